@@ -1,0 +1,58 @@
+// ============================================================================
+// snd_params.vh : engine sizes and field widths
+// ============================================================================
+
+// Addresses
+localparam ADDR_W        = 40;
+localparam LINE_BYTES    = 64;
+localparam LINE_W        = 512;
+localparam STRB_W        = 64;
+localparam OFFSET_W      = 6;
+localparam CH_LINE_W     = 34;   // channel line index, addr[39:6]
+localparam SUB_LINE_W    = 33;   // subchannel line address, addr[39:7]
+localparam SUB_SEL_BIT   = 6;    // address bit that picks the pipeline
+
+// AXI4 slave
+localparam AXI_ID_W      = 8;
+localparam AXI_DATA_W    = 512;
+localparam AXI_STRB_W    = 64;
+localparam AXI_LEN_W     = 8;
+
+// Atomic channel
+localparam TAG_W         = 10;
+localparam OP_W          = 4;
+localparam SIZE_W        = 3;
+localparam OPND_W        = 128;
+localparam LANE_BYTES    = 16;
+localparam STATUS_W      = 2;
+
+// Scheduler interface
+localparam CW_W          = 640;
+localparam BEATS         = 16;
+localparam BEAT_W        = 40;
+localparam DEVICES       = 10;
+localparam CREDIT_W      = 8;
+localparam WRQ_DEPTH     = 4;
+
+// Per-pipeline resources
+localparam ENTRIES       = 128;
+localparam ENTRY_W       = 7;
+localparam BUFFERS       = 64;
+localparam BUF_W         = 6;
+localparam SLOTS         = 512;
+localparam SLOT_W        = 9;
+localparam QLEN_W        = 10;
+localparam STORE_ENTRIES = 64;
+localparam STORE_W       = 6;
+localparam CONTEXTS      = 4;
+localparam CTX_W         = 2;
+localparam ROB_SLOTS     = 80;
+localparam ROB_W         = 7;
+localparam BUF_LOW_MARK  = 8;    // write back idle lines early below this many free buffers
+localparam CTX_OP_LIMIT  = 64;   // ops before a context yields to a waiting line
+
+// Configuration
+localparam WB_DELAY_W    = 16;
+localparam PATROL_IVL_W  = 24;
+localparam CE_COUNT_W    = 16;
+localparam LOG_DEPTH     = 16;

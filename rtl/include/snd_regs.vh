@@ -1,0 +1,56 @@
+// ============================================================================
+// snd_regs.vh : APB register offsets and fields
+// ============================================================================
+
+localparam       APB_ADDR_W        = 12;
+localparam       APB_DATA_W        = 32;
+
+// Identification and modes
+localparam [11:0] REG_ID             = 12'h000;
+localparam [11:0] REG_MODE           = 12'h004;
+localparam [11:0] REG_WB_DELAY       = 12'h008;
+
+// Patrol scrub
+localparam [11:0] REG_PATROL_CTRL    = 12'h010;
+localparam [11:0] REG_PATROL_IVL     = 12'h014;
+localparam [11:0] REG_PATROL_BASE_LO = 12'h018;
+localparam [11:0] REG_PATROL_BASE_HI = 12'h01c;
+localparam [11:0] REG_PATROL_LIM_LO  = 12'h020;
+localparam [11:0] REG_PATROL_LIM_HI  = 12'h024;
+localparam [11:0] REG_PATROL_POS_LO  = 12'h028;
+localparam [11:0] REG_PATROL_POS_HI  = 12'h02c;
+localparam [11:0] REG_PATROL_PASSES  = 12'h030;
+
+// Device marks
+localparam [11:0] REG_MARK0          = 12'h040;
+localparam [11:0] REG_MARK1          = 12'h044;
+
+// Interrupt
+localparam [11:0] REG_IRQ_STATUS     = 12'h050;
+localparam [11:0] REG_IRQ_ENABLE     = 12'h054;
+localparam [11:0] REG_CE_THRESHOLD   = 12'h058;
+
+// Error record FIFO
+localparam [11:0] REG_LOG_STATUS     = 12'h060;
+localparam [11:0] REG_LOG_POP        = 12'h064;
+localparam [11:0] REG_LOG_DATA0      = 12'h068;
+localparam [11:0] REG_LOG_DATA1      = 12'h06c;
+
+// Counters: CE of subchannel s device d at REG_CE_COUNT + 4*(10*s+d)
+localparam [11:0] REG_CE_COUNT       = 12'h100;
+localparam [11:0] REG_UE_COUNT0      = 12'h180;
+localparam [11:0] REG_UE_COUNT1      = 12'h184;
+
+// Field positions
+localparam ID_VALUE                  = 32'h534e_4401;
+localparam MODE_STRICT               = 0;
+localparam MODE_UE_ERROR             = 1;
+localparam MODE_DEMAND_SCRUB         = 2;
+localparam MODE_RESET                = 32'h0000_0004;
+localparam WB_DELAY_RESET            = 32'd64;
+localparam PATROL_IVL_RESET          = 32'd4096;
+localparam MARK_DEVICE_LSB           = 0;
+localparam MARK_VALID                = 8;
+localparam IRQ_CE_THRESHOLD          = 0;
+localparam IRQ_UE                    = 1;
+localparam CE_THRESHOLD_RESET        = 32'h0000_ffff;
