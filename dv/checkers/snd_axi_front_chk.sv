@@ -1,0 +1,317 @@
+// ============================================================================
+// snd_axi_front_chk.sv : AXI front end handshake and slot checks
+// ============================================================================
+
+module snd_axi_front_chk (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [  7:0] axi_awid,
+    input wire [ 39:0] axi_awaddr,
+    input wire [  7:0] axi_awlen,
+    input wire [  2:0] axi_awsize,
+    input wire [  1:0] axi_awburst,
+    input wire         axi_awlock,
+    input wire         axi_awvalid,
+    input wire         axi_awready,
+    input wire [511:0] axi_wdata,
+    input wire [ 63:0] axi_wstrb,
+    input wire         axi_wlast,
+    input wire         axi_wvalid,
+    input wire         axi_wready,
+    input wire [  7:0] axi_bid,
+    input wire [  1:0] axi_bresp,
+    input wire         axi_bvalid,
+    input wire         axi_bready,
+    input wire [  7:0] axi_arid,
+    input wire [ 39:0] axi_araddr,
+    input wire [  7:0] axi_arlen,
+    input wire [  2:0] axi_arsize,
+    input wire [  1:0] axi_arburst,
+    input wire         axi_arlock,
+    input wire         axi_arvalid,
+    input wire         axi_arready,
+    input wire [  7:0] axi_rid,
+    input wire [511:0] axi_rdata,
+    input wire [  1:0] axi_rresp,
+    input wire         axi_rlast,
+    input wire         axi_ruser,
+    input wire         axi_rvalid,
+    input wire         axi_rready,
+    input wire         rd0_valid,
+    input wire         rd0_ready,
+    input wire [ 32:0] rd0_line,
+    input wire [  6:0] rd0_rob,
+    input wire         rd1_valid,
+    input wire         rd1_ready,
+    input wire [ 32:0] rd1_line,
+    input wire [  6:0] rd1_rob,
+    input wire         wr0_valid,
+    input wire         wr0_ready,
+    input wire [ 32:0] wr0_line,
+    input wire [511:0] wr0_data,
+    input wire [ 63:0] wr0_strb,
+    input wire         wr0_accept,
+    input wire         wr1_valid,
+    input wire         wr1_ready,
+    input wire [ 32:0] wr1_line,
+    input wire [511:0] wr1_data,
+    input wire [ 63:0] wr1_strb,
+    input wire         wr1_accept,
+    input wire         rob0_wr_valid,
+    input wire [  6:0] rob0_wr_slot,
+    input wire [511:0] rob0_wr_data,
+    input wire         rob0_wr_poison,
+    input wire         rob0_wr_error,
+    input wire         rob1_wr_valid,
+    input wire [  6:0] rob1_wr_slot,
+    input wire [511:0] rob1_wr_data,
+    input wire         rob1_wr_poison,
+    input wire         rob1_wr_error
+);
+
+  // ==========================================================================
+  // Outputs in reset
+  // ==========================================================================
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+      !axi_awready && !axi_wready && !axi_bvalid && !axi_arready && !axi_rvalid &&
+      !rd0_valid && !rd1_valid && !wr0_valid && !wr1_valid)
+  else $error("ready or valid output high in reset");
+
+  // ==========================================================================
+  // Slave outputs hold until taken
+  // ==========================================================================
+
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_rvalid && !axi_rready |=> axi_rvalid && $stable(
+      axi_rid
+  ) && $stable(
+      axi_rdata
+  ) && $stable(
+      axi_rresp
+  ) && $stable(
+      axi_rlast
+  ) && $stable(
+      axi_ruser
+  ))
+  else $error("R changed before RREADY");
+
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_bvalid && !axi_bready |=> axi_bvalid && $stable(
+      axi_bid
+  ) && $stable(
+      axi_bresp
+  ))
+  else $error("B changed before BREADY");
+
+  a_bresp_okay :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_bvalid |-> axi_bresp == 2'b00)
+  else $error("BRESP is not OKAY");
+
+  a_rresp_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_rvalid |-> axi_rresp == 2'b00 || axi_rresp == 2'b10)
+  else $error("RRESP is neither OKAY nor SLVERR");
+
+  a_rd0_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rd0_valid && !rd0_ready |=> rd0_valid && $stable(
+      rd0_line
+  ) && $stable(
+      rd0_rob
+  ))
+  else $error("rd0 beat changed before ready");
+
+  a_rd1_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rd1_valid && !rd1_ready |=> rd1_valid && $stable(
+      rd1_line
+  ) && $stable(
+      rd1_rob
+  ))
+  else $error("rd1 beat changed before ready");
+
+  a_wr0_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) wr0_valid && !wr0_ready |=> wr0_valid && $stable(
+      wr0_line
+  ) && $stable(
+      wr0_data
+  ) && $stable(
+      wr0_strb
+  ))
+  else $error("wr0 beat changed before ready");
+
+  a_wr1_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) wr1_valid && !wr1_ready |=> wr1_valid && $stable(
+      wr1_line
+  ) && $stable(
+      wr1_data
+  ) && $stable(
+      wr1_strb
+  ))
+  else $error("wr1 beat changed before ready");
+
+  // ==========================================================================
+  // Master inputs hold until taken
+  // ==========================================================================
+
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_arvalid && !axi_arready |=> axi_arvalid && $stable(
+      axi_arid
+  ) && $stable(
+      axi_araddr
+  ) && $stable(
+      axi_arlen
+  ) && $stable(
+      axi_arsize
+  ) && $stable(
+      axi_arburst
+  ) && $stable(
+      axi_arlock
+  ))
+  else $error("AR changed before ARREADY");
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_awvalid && !axi_awready |=> axi_awvalid && $stable(
+      axi_awid
+  ) && $stable(
+      axi_awaddr
+  ) && $stable(
+      axi_awlen
+  ) && $stable(
+      axi_awsize
+  ) && $stable(
+      axi_awburst
+  ) && $stable(
+      axi_awlock
+  ))
+  else $error("AW changed before AWREADY");
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid && !axi_wready |=> axi_wvalid && $stable(
+      axi_wdata
+  ) && $stable(
+      axi_wstrb
+  ) && $stable(
+      axi_wlast
+  ))
+  else $error("W changed before WREADY");
+
+  // ==========================================================================
+  // Internal invariants
+  // ==========================================================================
+
+  // WLAST agrees with the beat count taken from AWLEN
+  a_wlast_match :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid && axi_wready |-> axi_wlast == u_write.axw_last_beat)
+  else $error("WLAST disagrees with AWLEN");
+
+  // A tracker accept always finds its burst
+  a_accept0_known :
+  assert property (@(posedge clk) disable iff (!rst_n) wr0_accept |-> u_write.u_track0.out_valid)
+  else $error("wr0_accept without an outstanding beat");
+
+  a_accept1_known :
+  assert property (@(posedge clk) disable iff (!rst_n) wr1_accept |-> u_write.u_track1.out_valid)
+  else $error("wr1_accept without an outstanding beat");
+
+  // The R output queue always has room for the line in flight
+  a_r_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) u_read.axr_fly_q |-> u_read.u_r_out.in_ready)
+  else $error("R output queue overflow");
+
+  // One grant at most, and only to an eligible burst
+  a_r_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) u_read.axr_issue |-> $onehot(
+      u_read.axr_grant
+  ) && ((u_read.axr_grant & ~u_read.axr_eligible) == '0))
+  else $error("R grant is not one eligible burst");
+
+  // ==========================================================================
+  // Corner counts
+  // ==========================================================================
+
+  // Printed at the end so that a test list can show the rare cases ran
+  int unsigned n_handoff = 0;
+  int unsigned n_id_race = 0;
+  int unsigned n_fill_bypass = 0;
+  int unsigned n_rob_full = 0;
+  int unsigned n_r_stall = 0;
+  int unsigned n_w_ahead = 0;
+  int unsigned n_accept_pair = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // A burst's only unsent beat leaves as its next beat gets a slot
+      if (u_read.axr_gen_go && u_read.axr_issue && (u_read.axr_gen_burst_q == u_read.axr_sel) &&
+          (u_read.axr_pending_q[u_read.axr_sel] == 8'd1))
+        n_handoff++;
+      // An AR joins an ID whose youngest burst ends in this cycle
+      if (u_read.axr_accept && |(u_read.axr_id_hit & u_read.axr_finish_hot)) n_id_race++;
+      // A burst advances onto a line filled in this cycle
+      if (u_read.axr_issue && (u_read.axr_pending_q[u_read.axr_sel] > 8'd1) &&
+          u_read.axr_sel_link_filled &&
+          !(u_read.axr_sel_link[7] ? u_read.u_rob1.rob_filled_q[u_read.axr_sel_link[6:0]] :
+                                     u_read.u_rob0.rob_filled_q[u_read.axr_sel_link[6:0]]))
+        n_fill_bypass++;
+      if (u_read.axr_gen_valid_q && !(u_read.axr_gen_pipe ? u_read.rob1_free_valid : u_read.rob0_free_valid))
+        n_rob_full++;
+      if (axi_rvalid && !axi_rready) n_r_stall++;
+      if (axi_wvalid && !axi_wready && (u_write.axw_wait_q == 0)) n_w_ahead++;
+      if (wr0_accept && wr1_accept && (u_write.axw_acc0_burst == u_write.axw_acc1_burst)) n_accept_pair++;
+    end
+  end
+
+  final begin
+    $display(
+        "cover: handoff %0d, id_race %0d, fill_bypass %0d, rob_full %0d, r_stall %0d, w_ahead %0d, accept_pair %0d",
+        n_handoff, n_id_race, n_fill_bypass, n_rob_full, n_r_stall, n_w_ahead, n_accept_pair);
+  end
+
+endmodule
+
+// ============================================================================
+// Reorder slot checks, one per bank
+// ============================================================================
+
+module snd_axi_rob_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        rob_alloc,
+    input wire        rob_free_valid,
+    input wire [ 6:0] rob_free_slot,
+    input wire        rob_fill_valid,
+    input wire [ 6:0] rob_fill_slot,
+    input wire        rob_rd_en,
+    input wire [ 6:0] rob_rd_slot,
+    input wire [79:0] rob_busy_q,
+    input wire [79:0] rob_filled_q
+);
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_alloc |-> rob_free_valid && !rob_busy_q[rob_free_slot] && rob_free_slot < 7'd80)
+  else $error("reorder slot %0d allocated twice", rob_free_slot);
+
+  a_fill_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_fill_valid |-> rob_fill_slot < 7'd80 && rob_busy_q[rob_fill_slot] && !rob_filled_q[rob_fill_slot])
+  else $error("fill of reorder slot %0d that is free or already filled", rob_fill_slot);
+
+  a_read_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_rd_en |-> rob_busy_q[rob_rd_slot] && rob_filled_q[rob_rd_slot])
+  else $error("read of reorder slot %0d before its fill", rob_rd_slot);
+
+  a_read_not_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_rd_en && rob_fill_valid |-> rob_rd_slot != rob_fill_slot)
+  else $error("read and fill of one reorder slot in one cycle");
+
+  a_filled_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (rob_filled_q & ~rob_busy_q) == 80'd0)
+  else $error("filled reorder slot that is not allocated");
+
+endmodule
+
+bind snd_axi_front snd_axi_front_chk u_axi_front_chk (.*);
+
+bind snd_axi_rob snd_axi_rob_chk u_axi_rob_chk (.*);
