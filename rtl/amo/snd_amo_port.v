@@ -3,8 +3,8 @@
 // ============================================================================
 
 module snd_amo_port (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Atomic request channel
     input  wire         amo_req_valid,
@@ -39,9 +39,125 @@ module snd_amo_port (
     output wire [127:0] amo1_operand1,
 
     // Decode errors to the response return
-    output wire         decerr_valid,
-    input  wire         decerr_ready,
-    output wire [  9:0] decerr_tag
+    output wire       decerr_valid,
+    input  wire       decerr_ready,
+    output wire [9:0] decerr_tag
 );
+
+  // The shared include files hold more constants than this module uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "snd_params.vh"
+  `include "snd_ops.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam QUEUE_DEPTH = 2;
+  localparam REQ_W = SUB_LINE_W + OFFSET_W + OP_W + SIZE_W + TAG_W + 2 * OPND_W;
+
+  // ==========================================================================
+  // Op, size and alignment decode
+  // ==========================================================================
+
+  wire amp_op_ok = (amo_req_op <= OP_FADD);
+  wire amp_size_4 = (amo_req_size == SIZE_4);
+  wire amp_size_8 = (amo_req_size == SIZE_8);
+  wire amp_size_16 = (amo_req_size == SIZE_16);
+  wire amp_size_ok = amp_size_4 || amp_size_8 || amp_size_16;
+  wire amp_pair_ok = (amo_req_op != OP_FADD) || !amp_size_16;
+
+  wire amp_aligned = (amp_size_4 && (amo_req_addr[1:0] == 2'd0)) ||
+                     (amp_size_8 && (amo_req_addr[2:0] == 3'd0)) ||
+                     (amp_size_16 && (amo_req_addr[3:0] == 4'd0));
+
+  wire amp_legal = amp_op_ok && amp_size_ok && amp_pair_ok && amp_aligned;
+  wire amp_upper = amo_req_addr[SUB_SEL_BIT];
+
+  // ==========================================================================
+  // Routing into one queue per destination
+  // ==========================================================================
+
+  // Each queue is two deep and the request ready is taken from queue
+  // occupancy alone, so it never waits on a pipeline ready in the same cycle.
+  wire amp_accept = amo_req_valid && amo_req_ready;
+  wire amp_push0 = amp_accept && amp_legal && !amp_upper;
+  wire amp_push1 = amp_accept && amp_legal && amp_upper;
+  wire amp_push_decerr = amp_accept && !amp_legal;
+
+  wire [REQ_W-1:0] amp_request = {
+    amo_req_addr[ADDR_W-1:SUB_SEL_BIT+1],
+    amo_req_addr[OFFSET_W-1:0],
+    amo_req_op,
+    amo_req_size,
+    amo_req_tag,
+    amo_req_operand0,
+    amo_req_operand1
+  };
+
+  wire amp_ready0;
+  wire amp_ready1;
+  wire amp_ready_decerr;
+  wire [REQ_W-1:0] amp_request0;
+  wire [REQ_W-1:0] amp_request1;
+
+  // Occupancy is read through the ready flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] amp_count0;
+  wire [1:0] amp_count1;
+  wire [1:0] amp_count_decerr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  snd_fifo #(
+      .WIDTH(REQ_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_pipe0_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (amp_push0),
+      .in_ready (amp_ready0),
+      .in_data  (amp_request),
+      .out_valid(amo0_valid),
+      .out_ready(amo0_ready),
+      .out_data (amp_request0),
+      .count    (amp_count0)
+  );
+
+  snd_fifo #(
+      .WIDTH(REQ_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_pipe1_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (amp_push1),
+      .in_ready (amp_ready1),
+      .in_data  (amp_request),
+      .out_valid(amo1_valid),
+      .out_ready(amo1_ready),
+      .out_data (amp_request1),
+      .count    (amp_count1)
+  );
+
+  snd_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_decerr_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (amp_push_decerr),
+      .in_ready (amp_ready_decerr),
+      .in_data  (amo_req_tag),
+      .out_valid(decerr_valid),
+      .out_ready(decerr_ready),
+      .out_data (decerr_tag),
+      .count    (amp_count_decerr)
+  );
+
+  // Held low while in reset, and high in the first cycle after it
+  assign amo_req_ready = rst_n && amp_ready0 && amp_ready1 && amp_ready_decerr;
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign {amo0_line, amo0_offset, amo0_op, amo0_size, amo0_tag, amo0_operand0, amo0_operand1} = amp_request0;
+  assign {amo1_line, amo1_offset, amo1_op, amo1_size, amo1_tag, amo1_operand0, amo1_operand1} = amp_request1;
 
 endmodule

@@ -3,8 +3,8 @@
 // ============================================================================
 
 module snd_resp_return (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Pipeline 0 responses
     input  wire         rsp0_valid,
@@ -21,9 +21,9 @@ module snd_resp_return (
     input  wire [  1:0] rsp1_status,
 
     // Decode errors from the port
-    input  wire         decerr_valid,
-    output wire         decerr_ready,
-    input  wire [  9:0] decerr_tag,
+    input  wire       decerr_valid,
+    output wire       decerr_ready,
+    input  wire [9:0] decerr_tag,
 
     // Atomic response channel
     output wire         amo_rsp_valid,
@@ -32,5 +32,114 @@ module snd_resp_return (
     output wire [127:0] amo_rsp_data,
     output wire [  1:0] amo_rsp_status
 );
+
+  // The shared include files hold more constants than this module uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "snd_params.vh"
+  `include "snd_ops.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam RSP_DEPTH = 4;
+  localparam RSP_W = TAG_W + OPND_W + STATUS_W;
+  localparam SOURCES = 3;
+  localparam SRC_PIPE0 = 0;
+  localparam SRC_PIPE1 = 1;
+  localparam SRC_DECERR = 2;
+
+  // ==========================================================================
+  // Response queues, one per pipeline
+  // ==========================================================================
+
+  wire [SOURCES-1:0] rtn_head_valid;
+  wire [SOURCES-1:0] rtn_pop;
+  wire [  RSP_W-1:0] rtn_head0;
+  wire [  RSP_W-1:0] rtn_head1;
+  wire [  RSP_W-1:0] rtn_head_decerr;
+
+  // Occupancy is read through the ready flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        2:0] rtn_count0;
+  wire [        2:0] rtn_count1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  snd_fifo #(
+      .WIDTH(RSP_W),
+      .DEPTH(RSP_DEPTH)
+  ) u_pipe0_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rsp0_valid),
+      .in_ready (rsp0_ready),
+      .in_data  ({rsp0_tag, rsp0_data, rsp0_status}),
+      .out_valid(rtn_head_valid[SRC_PIPE0]),
+      .out_ready(rtn_pop[SRC_PIPE0]),
+      .out_data (rtn_head0),
+      .count    (rtn_count0)
+  );
+
+  snd_fifo #(
+      .WIDTH(RSP_W),
+      .DEPTH(RSP_DEPTH)
+  ) u_pipe1_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rsp1_valid),
+      .in_ready (rsp1_ready),
+      .in_data  ({rsp1_tag, rsp1_data, rsp1_status}),
+      .out_valid(rtn_head_valid[SRC_PIPE1]),
+      .out_ready(rtn_pop[SRC_PIPE1]),
+      .out_data (rtn_head1),
+      .count    (rtn_count1)
+  );
+
+  // Decode errors already wait in the port's queue
+  assign rtn_head_valid[SRC_DECERR] = decerr_valid;
+  assign rtn_head_decerr            = {decerr_tag, {OPND_W{1'b0}}, ST_DECERR};
+  assign decerr_ready               = rtn_pop[SRC_DECERR];
+
+  // ==========================================================================
+  // Round-robin among the three sources
+  // ==========================================================================
+
+  // While the channel stalls, the arbiter sees only the source it granted,
+  // so the response on the channel cannot be replaced by a newer one.
+  reg                rtn_hold_q;
+  reg  [SOURCES-1:0] rtn_held_q;
+  wire [SOURCES-1:0] rtn_grant;
+  wire [SOURCES-1:0] rtn_request = rtn_hold_q ? rtn_held_q : rtn_head_valid;
+  wire               rtn_fire = amo_rsp_valid && amo_rsp_ready;
+
+  snd_rr_arbiter #(
+      .N(SOURCES)
+  ) u_arbiter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rtn_request),
+      .advance(rtn_fire),
+      .grant  (rtn_grant)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtn_hold_q <= 1'b0;
+      rtn_held_q <= {SOURCES{1'b0}};
+    end else begin
+      rtn_hold_q <= amo_rsp_valid && !amo_rsp_ready;
+      rtn_held_q <= rtn_grant;
+    end
+  end
+
+  assign rtn_pop = rtn_grant & {SOURCES{amo_rsp_ready}};
+
+  // ==========================================================================
+  // Channel
+  // ==========================================================================
+
+  wire [RSP_W-1:0] rtn_response = ({RSP_W{rtn_grant[SRC_PIPE0]}} & rtn_head0) |
+                                  ({RSP_W{rtn_grant[SRC_PIPE1]}} & rtn_head1) |
+                                  ({RSP_W{rtn_grant[SRC_DECERR]}} & rtn_head_decerr);
+
+  assign amo_rsp_valid                               = |rtn_request;
+  assign {amo_rsp_tag, amo_rsp_data, amo_rsp_status} = rtn_response;
 
 endmodule

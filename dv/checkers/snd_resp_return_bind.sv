@@ -1,0 +1,20 @@
+// ============================================================================
+// snd_resp_return_bind.sv : binds the response merge checker
+// ============================================================================
+
+bind snd_resp_return snd_resp_return_chk u_snd_resp_return_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rsp0_valid    (rsp0_valid),
+    .rsp0_ready    (rsp0_ready),
+    .rsp1_valid    (rsp1_valid),
+    .rsp1_ready    (rsp1_ready),
+    .decerr_valid  (decerr_valid),
+    .decerr_ready  (decerr_ready),
+    .decerr_tag    (decerr_tag),
+    .amo_rsp_valid (amo_rsp_valid),
+    .amo_rsp_ready (amo_rsp_ready),
+    .amo_rsp_tag   (amo_rsp_tag),
+    .amo_rsp_data  (amo_rsp_data),
+    .amo_rsp_status(amo_rsp_status)
+);

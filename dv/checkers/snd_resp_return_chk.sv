@@ -1,0 +1,63 @@
+// ============================================================================
+// snd_resp_return_chk.sv : channel handshake checks bound into the merge
+// ============================================================================
+
+module snd_resp_return_chk (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         rsp0_valid,
+    input wire         rsp0_ready,
+    input wire         rsp1_valid,
+    input wire         rsp1_ready,
+    input wire         decerr_valid,
+    input wire         decerr_ready,
+    input wire [  9:0] decerr_tag,
+    input wire         amo_rsp_valid,
+    input wire         amo_rsp_ready,
+    input wire [  9:0] amo_rsp_tag,
+    input wire [127:0] amo_rsp_data,
+    input wire [  1:0] amo_rsp_status
+);
+
+  localparam logic [1:0] ST_DECERR = 2'd3;
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n && !decerr_valid |-> !amo_rsp_valid)
+  else $error("response valid in reset");
+
+  a_flags_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({rsp0_ready, rsp1_ready, decerr_ready, amo_rsp_valid}))
+  else $error("response merge ready or valid unknown");
+
+  a_channel_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_rsp_valid && !amo_rsp_ready |=> amo_rsp_valid && $stable({amo_rsp_tag, amo_rsp_data, amo_rsp_status}))
+  else $error("response dropped or changed before it was taken");
+
+  a_channel_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_rsp_valid |-> !$isunknown({amo_rsp_tag, amo_rsp_data, amo_rsp_status}))
+  else $error("response unknown while valid");
+
+  // A decode error leaves only by being on the channel as it is taken
+  a_decerr_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decerr_valid && decerr_ready |->
+      amo_rsp_valid && amo_rsp_ready && amo_rsp_tag == decerr_tag && amo_rsp_data == '0 && amo_rsp_status == ST_DECERR)
+  else $error("decode error taken without its response on the channel");
+
+  a_decerr_ready_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) decerr_ready |-> amo_rsp_ready)
+  else $error("decode error ready while the channel stalls");
+
+  // A pipeline response reaches the channel queue head in the next cycle
+  a_pipe0_next :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp0_valid && rsp0_ready |=> amo_rsp_valid)
+  else $error("channel idle in the cycle after a pipeline 0 response");
+
+  a_pipe1_next :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp1_valid && rsp1_ready |=> amo_rsp_valid)
+  else $error("channel idle in the cycle after a pipeline 1 response");
+
+endmodule
