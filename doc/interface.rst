@@ -1,0 +1,1228 @@
+.. ============================================================================
+.. interface.rst : Soundings-AMO interface specification
+.. ============================================================================
+
+=====================================
+Soundings-AMO Interface Specification
+=====================================
+
+1 Overview
+==========
+
+Soundings-AMO is a memory-side atomic and partial-write engine for one DDR5
+RDIMM channel. It sits between the home node of a coherent fabric and the DRAM
+command scheduler of the channel, and it owns the ECC of the channel. Requests
+arrive on an AXI4 slave port (reads and full or partial writes) and on an
+atomic request port. Each request names one or more 64-byte lines. Every
+request for a line passes through one hazard tracker, which fixes the order in
+which the requests of that line take effect.
+
+The engine has two identical line pipelines, one per 32-bit subchannel.
+Address bit 6 selects the pipeline. Each pipeline has its own scheduler
+interface, which carries 80-byte codewords (64 data bytes and 16 check bytes)
+in both directions. The codeword is the engine's own chipkill layout of eight
+RS(10,8) codewords. It corrects any single failed x4 device, and it can treat
+one marked device per subchannel as an erasure.
+
+The whole engine runs on one clock (``clk``, 320 MHz target on ASAP7) and one
+asynchronous active-low reset (``rst_n``). There is no clock-domain crossing
+inside the block.
+
+This specification covers everything visible at the ports of ``snd_top``, at
+the registers, and at the two observation points inside the pipelines that
+tests use (section 6.2 and section 9.5). Features that are specified but not
+yet built are listed in the Known Issues document.
+
+2 Ports
+=======
+
+Every port is synchronous to the rising edge of ``clk``. All valid and ready
+signals are active high. A field is meaningful only in a cycle where its
+valid is high.
+
+2.1 Clock and reset
+-------------------
+
+The clock and reset ports are listed below.
+
+===========  =====  ===  =====================================================
+Port         Width  Dir  Meaning
+===========  =====  ===  =====================================================
+``clk``      1      in   Clock, 320 MHz target
+``rst_n``    1      in   Reset, active low, asserted asynchronously and
+                         released synchronously to ``clk`` (section 13)
+===========  =====  ===  =====================================================
+
+2.2 AXI4 slave
+--------------
+
+The AXI4 slave port has 512-bit data, 8-bit IDs and 40-bit addresses. Its
+behaviour is given in section 5. The signals are listed below, channel by
+channel.
+
+==================  =====  ===  ==============================================
+Port                Width  Dir  Meaning
+==================  =====  ===  ==============================================
+``axi_awid``        8      in   Write burst ID
+``axi_awaddr``      40     in   Start byte address
+``axi_awlen``       8      in   Beats minus one
+``axi_awsize``      3      in   log2 of the bytes per beat, 0 to 6
+``axi_awburst``     2      in   FIXED 0, INCR 1, WRAP 2
+``axi_awlock``      1      in   Exclusive access, executed as normal (5.5)
+``axi_awcache``     4      in   Accepted and ignored
+``axi_awprot``      3      in   Accepted and ignored
+``axi_awqos``       4      in   Accepted and ignored
+``axi_awvalid``     1      in   Write address valid
+``axi_awready``     1      out  Write address ready
+``axi_wdata``       512    in   Write data, byte n on bits [8n+7:8n]
+``axi_wstrb``       64     in   Byte strobes, bit n for byte n
+``axi_wlast``       1      in   Last beat of the burst
+``axi_wvalid``      1      in   Write data valid
+``axi_wready``      1      out  Write data ready
+``axi_bid``         8      out  ID of the answered burst
+``axi_bresp``       2      out  Always OKAY (0)
+``axi_bvalid``      1      out  Write response valid
+``axi_bready``      1      in   Write response ready
+``axi_arid``        8      in   Read burst ID
+``axi_araddr``      40     in   Start byte address
+``axi_arlen``       8      in   Beats minus one
+``axi_arsize``      3      in   log2 of the bytes per beat, 0 to 6
+``axi_arburst``     2      in   FIXED 0, INCR 1, WRAP 2
+``axi_arlock``      1      in   Exclusive access, executed as normal (5.5)
+``axi_arcache``     4      in   Accepted and ignored
+``axi_arprot``      3      in   Accepted and ignored
+``axi_arqos``       4      in   Accepted and ignored
+``axi_arvalid``     1      in   Read address valid
+``axi_arready``     1      out  Read address ready
+``axi_rid``         8      out  ID of the burst the beat belongs to
+``axi_rdata``       512    out  The whole line of the beat, byte n on
+                                bits [8n+7:8n]
+``axi_rresp``       2      out  OKAY (0) or SLVERR (2)
+``axi_rlast``       1      out  Last beat of the burst
+``axi_ruser``       1      out  Poison flag of the line (POISON mode only)
+``axi_rvalid``      1      out  Read data valid
+``axi_rready``      1      in   Read data ready
+==================  =====  ===  ==============================================
+
+2.3 Atomic request and response
+-------------------------------
+
+The atomic port is a valid/ready request channel and a valid/ready response
+channel, matched by a 10-bit tag. The encodings are in section 4.
+
+=====================  =====  ===  ===========================================
+Port                   Width  Dir  Meaning
+=====================  =====  ===  ===========================================
+``amo_req_valid``      1      in   Request valid
+``amo_req_ready``      1      out  Request ready
+``amo_req_tag``        10     in   Tag, returned with the response
+``amo_req_op``         4      in   Op code (table 4.1)
+``amo_req_size``       3      in   log2 of the operand bytes (table 4.2)
+``amo_req_addr``       40     in   Byte address, aligned to the size
+``amo_req_operand0``   128    in   First operand, right-aligned
+``amo_req_operand1``   128    in   Second operand (CAS only), right-aligned
+``amo_rsp_valid``      1      out  Response valid
+``amo_rsp_ready``      1      in   Response ready
+``amo_rsp_tag``        10     out  Tag of the request
+``amo_rsp_data``       128    out  Old value, right-aligned, upper bits zero
+``amo_rsp_status``     2      out  Status (table 4.5)
+=====================  =====  ===  ===========================================
+
+2.4 Scheduler interfaces
+------------------------
+
+There is one scheduler interface per subchannel, with prefix ``sch0_`` for
+subchannel 0 (addr[6] = 0) and ``sch1_`` for subchannel 1. The signals of
+one interface are listed below with N standing for 0 or 1. The protocol is in
+section 7.
+
+=======================  =====  ===  =========================================
+Port                     Width  Dir  Meaning
+=======================  =====  ===  =========================================
+``schN_rd_cmd_valid``    1      out  Read command, one cycle per command
+``schN_rd_cmd_addr``     33     out  Subchannel line address, addr[39:7]
+``schN_rd_cmd_id``       7      out  Operation ID (tracker entry, 0 to 127)
+``schN_rd_credit``       1      in   One read credit returned per cycle high
+``schN_wr_cmd_valid``    1      out  Write command, one cycle per command
+``schN_wr_cmd_addr``     33     out  Subchannel line address, addr[39:7]
+``schN_wr_cmd_id``       7      out  Operation ID (tracker entry, 0 to 127)
+``schN_wr_cmd_data``     640    out  Codeword to write (section 8)
+``schN_wr_credit``       1      in   One write credit returned per cycle high
+``schN_rd_data_valid``   1      in   Read data return, never held back
+``schN_rd_data_id``      7      in   ID of the read command answered
+``schN_rd_data``         640    in   Codeword read (section 8)
+``schN_wr_done_valid``   1      in   Write completion, never held back
+``schN_wr_done_id``      7      in   ID of the write command completed
+=======================  =====  ===  =========================================
+
+2.5 APB4 and interrupt
+----------------------
+
+The register port is APB4 with a 12-bit byte address and 32-bit data. The
+register map is in section 10.
+
+=================  =====  ===  ===============================================
+Port               Width  Dir  Meaning
+=================  =====  ===  ===============================================
+``apb_psel``       1      in   Select
+``apb_penable``    1      in   Access phase
+``apb_pwrite``     1      in   Write
+``apb_paddr``      12     in   Byte address, a multiple of 4
+``apb_pwdata``     32     in   Write data
+``apb_pstrb``      4      in   Write byte strobes
+``apb_pprot``      3      in   Accepted and ignored
+``apb_pready``     1      out  High in every access phase
+``apb_prdata``     32     out  Read data, in the access phase
+``apb_pslverr``    1      out  Error, in the access phase of an unmapped
+                               access
+``irq``            1      out  Interrupt, level, active high, held low until
+                               the error log is built
+=================  =====  ===  ===============================================
+
+3 Addresses and Data
+====================
+
+3.1 Address fields
+------------------
+
+Addresses are channel-local byte addresses of 40 bits. A line is 64 bytes.
+The address fields used throughout this specification are listed below.
+
+=====================  ============  =========================================
+Field                  Bits          Use
+=====================  ============  =========================================
+Byte offset            addr[5:0]     Byte within the line
+Subchannel             addr[6]       Pipeline and scheduler interface
+Subchannel line        addr[39:7]    33 bits, on ``schN_*_cmd_addr``, on the
+                                     accept interface and in error events
+Channel line index     addr[39:6]    34 bits, for patrol limits and the error
+                                     log: {subchannel line, subchannel}
+=====================  ============  =========================================
+
+3.2 Byte order
+--------------
+
+Memory is little-endian. Byte n of a line is the byte at addr[5:0] = n. It
+travels on bits [8n+7:8n] of ``axi_wdata`` and ``axi_rdata`` whatever the
+beat address and size, and it is held in bits [8n+7:8n] of the 512-bit line.
+An operand of B bytes at offset o holds line bytes o to o+B-1, with byte o
+least significant.
+
+4 Atomic Operations
+===================
+
+An atomic request reads one aligned field of 4, 8 or 16 bytes, computes a new
+value from the old value and the operands, writes it back, and returns the old
+value. Requests that are legal enter the pipeline of their line and take
+effect in engine arrival order (section 6). Requests that are illegal are
+answered at once and never reach a pipeline.
+
+4.1 Op codes
+------------
+
+The op codes are listed below. Codes 11 to 15 are illegal.
+
+=====  ========  ==============================================================
+Code   Op        New value written
+=====  ========  ==============================================================
+0      SWAP      operand0
+1      ADD       old + operand0, modulo 2^(8B)
+2      AND       old AND operand0
+3      OR        old OR operand0
+4      XOR       old XOR operand0
+5      MIN       the smaller of old and operand0, signed
+6      MAX       the larger of old and operand0, signed
+7      MINU      the smaller of old and operand0, unsigned
+8      MAXU      the larger of old and operand0, unsigned
+9      CAS       operand1 if old equals operand0, else nothing is written
+10     FADD      old + operand0, IEEE 754 binary32 or binary64 (section 4.4)
+=====  ========  ==============================================================
+
+B is the operand size in bytes. Every op works on the full width of its size,
+so a 16-byte ADD is a 128-bit add and a 16-byte MIN compares 128-bit two's
+complement values.
+
+4.2 Sizes and legal pairs
+-------------------------
+
+``amo_req_size`` is log2 of the operand bytes. The legal sizes and the ops
+allowed with each are listed below. Any other size is illegal.
+
+=====  =====  ==================================================
+Size   Bytes  Legal ops
+=====  =====  ==================================================
+2      4      all eleven, FADD as binary32
+3      8      all eleven, FADD as binary64
+4      16     SWAP, ADD, AND, OR, XOR, MIN, MAX, MINU, MAXU, CAS
+=====  =====  ==================================================
+
+A request is illegal when its op is 11 to 15, its size is not 2, 3 or 4, it is
+FADD with size 4, or its address is not a multiple of the operand bytes. An
+illegal request is answered with status DECERR and data 0. It takes no part
+in the arrival order and never touches memory.
+
+4.3 Operands and results
+------------------------
+
+Operands are right-aligned. A 4-byte op uses ``amo_req_operand0[31:0]`` (and
+``amo_req_operand1[31:0]`` for CAS), an 8-byte op bits [63:0], a 16-byte op
+all 128 bits. Operand bits above the size are ignored. CAS compares the old
+value with operand0 and, when they are equal, writes operand1.
+
+The response data is the old value, right-aligned, with the bits above the
+size zero. Every op returns the old value, including a CAS that fails. A CAS
+that fails writes nothing and does not make the line dirty. Every other op
+performed on a line makes it dirty, even when the new value equals the old.
+
+4.4 Floating-point add
+----------------------
+
+FADD computes old + operand0 in IEEE 754 binary32 (size 2) or binary64
+(size 3) with rounding to nearest, ties to even. The following rules complete
+the standard:
+
+* Any NaN result is the canonical quiet NaN, 0x7FC00000 for binary32 and
+  0x7FF8000000000000 for binary64, whatever the NaN operands.
+* Subnormal operands and results are kept, never flushed to zero.
+* The exact sum of two values of opposite sign that is zero is +0.0, so
+  (-0.0) + (+0.0) = +0.0 and (-0.0) + (-0.0) = -0.0.
+* No exception flags are returned.
+
+Expected values can be taken from SoftFloat (the softfloatpy package) with
+rounding to nearest-even, replacing every NaN result by the canonical NaN.
+
+4.5 Response status
+-------------------
+
+The status codes are listed below.
+
+=====  =======  ==============================================================
+Code   Name     Meaning
+=====  =======  ==============================================================
+0      OKAY     Performed, data is the old value
+1      POISON   Line poisoned, UE mode POISON. Not performed, data is the old
+                value as stored (section 9.2)
+2      SLVERR   Line poisoned, UE mode ERROR. Not performed, data is the old
+                value as stored
+3      DECERR   Illegal request. Not performed, data is 0
+=====  =======  ==============================================================
+
+4.6 Tags and response order
+---------------------------
+
+Each request gets exactly one response carrying its tag. Responses may come
+in any order, also for requests to the same line, and DECERR responses may
+pass or follow any other. Requesters must keep tags unique among their
+outstanding requests. The engine does not check this, and a repeated tag
+still gets one response per request.
+
+5 AXI4 Behaviour
+================
+
+The AXI front end splits every burst into beats, and every beat into one
+operation on one line. Reads and writes of full and partial lines are
+supported at every burst type and size.
+
+5.1 Bursts and beats
+--------------------
+
+Beat addresses follow the AXI4 rules. With Number_Bytes = 2^AxSIZE and
+Aligned = the start address rounded down to Number_Bytes, the beats are:
+
+* INCR: beat 0 at the start address, beat n at Aligned + n * Number_Bytes.
+  Lengths 1 to 256.
+* FIXED: every beat at the start address. Lengths 1 to 16.
+* WRAP: lengths 2, 4, 8 and 16, start address aligned to Number_Bytes. Beat n
+  is at start + n * Number_Bytes, wrapped within the block of
+  Number_Bytes * length bytes that holds the start address.
+
+Because Number_Bytes is at most 64 and lines are aligned, each beat touches
+exactly one line, the line holding its beat address. The beat goes to the
+pipeline of addr[6] of that address. Consecutive beats of one burst can go to
+different pipelines. Addresses above 2^40 - 1 wrap to 0.
+
+5.2 Writes
+----------
+
+Write data is associated with write bursts in AW order. WREADY may stay low
+until the AW of the data has been accepted. Each beat becomes one operation
+on its line:
+
+* A beat with all 64 strobes set is a full write (kind FWRITE). It replaces
+  the line and clears its poison.
+* Any other beat is a partial write (kind PWRITE). Byte n of the line takes
+  ``axi_wdata[8n+7:8n]`` where ``axi_wstrb[n]`` is set. A beat with no strobe
+  set changes no byte.
+
+Strobes are applied as given. The engine does not mask them with the lanes
+that the beat address and size select, so a master must follow the AXI rule
+and set strobes only within the active lanes of a narrow beat.
+
+Every write beat makes its line dirty, a beat without strobes included. The
+beats of one burst take effect in beat order.
+
+One B response is sent per burst, after every beat of the burst has been
+accepted by its tracker. BID is the AWID and BRESP is always OKAY, whether or
+not the line is poisoned. B responses come in AW acceptance order across all
+IDs.
+
+5.3 Reads
+---------
+
+A read burst of AxLEN + 1 beats returns AxLEN + 1 R beats with RID = ARID and
+RLAST on the last. Each R beat carries on RDATA all 64 bytes of the line that
+holds the beat address, as they stand at the beat's place in the arrival
+order. A narrow beat therefore also returns the bytes outside its lanes.
+
+RRESP and RUSER depend on the line's poison and the UE mode, as listed below.
+
+==================  ==========  ======  ==============================
+Line                UE mode     RRESP   RUSER, RDATA
+==================  ==========  ======  ==============================
+not poisoned        either      OKAY    0, the line
+poisoned            POISON      OKAY    1, the line as stored (9.2)
+poisoned            ERROR       SLVERR  0, undefined
+==================  ==========  ======  ==============================
+
+The beats of one ID are returned in AR acceptance order, burst by burst and
+beat by beat. Beats of different IDs may pass each other and interleave beat
+by beat.
+
+5.4 Flow control
+----------------
+
+A read beat is sent to its pipeline only after it holds a slot of the read
+reorder buffer (80 slots per pipeline). The engine applies backpressure with
+ARREADY, AWREADY, WREADY and ``amo_req_ready`` only. Once a request is
+accepted on its channel it is never refused, retried or dropped (except by
+reset).
+
+The master must eventually accept every response. While ``amo_rsp_ready`` is
+low, a pipeline stops replaying once its atomic responses fill the response
+queues, and AXI requests to that pipeline wait with it. RREADY held low
+keeps reorder buffer slots busy and so holds back read bursts, and BREADY
+held low can hold back write bursts. Requests to the other channels go on as
+long as they do not depend on the stalled one.
+
+5.5 Exclusive accesses and ignored signals
+------------------------------------------
+
+An exclusive access (AxLOCK = 1) is executed as a normal access and answered
+OKAY, never EXOKAY, so it always fails as an exclusive. An exclusive write is
+performed. AxCACHE, AxPROT, AxQOS and PPROT are accepted and ignored.
+
+5.6 Master obligations
+----------------------
+
+The engine does not check the rules below. A master that breaks one gets the
+listed number of responses, but the lines touched and the data returned are
+then not specified:
+
+* AxSIZE must not exceed 6.
+* A WRAP burst must have length 2, 4, 8 or 16 and an aligned start address.
+* WLAST must be set on the last beat of each burst and only there.
+
+A burst that crosses a 4 KB boundary is the master's responsibility. It is
+not checked, and its beats continue at the addresses of section 5.1.
+
+6 Ordering
+==========
+
+6.1 Engine arrival order
+------------------------
+
+The engine arrival order of a line is the order in which its pipeline's
+tracker accepts the requests of that line. Every response and every DRAM
+write is as if the requests had been applied to memory one at a time in
+engine arrival order.
+
+The sources of a tracker are the atomic port, AXI reads, AXI writes and the
+patrol scrubber. Each source keeps its own order:
+
+* The atomic port dispatches legal requests in handshake order, each to the
+  pipeline of its line.
+* The AXI front end dispatches read beats in AR acceptance order, beat by
+  beat, and write beats in AW order and beat order.
+* Each tracker accepts the requests of each source in the order the source
+  dispatched them.
+
+Across sources the order at a tracker is free. Two requests on different
+pipelines are on different lines, so their order does not matter.
+
+A request whose port handshake comes after the master has received the
+response of an earlier request (a B response, an R beat or an atomic
+response) is ordered after that earlier request. The engine sends a B only
+after every beat of the burst is accepted, and an R beat or an atomic
+response only after the operation has been executed.
+
+6.2 Tracker accept interface
+----------------------------
+
+Each pipeline shows its accepted requests on the accept interface, the
+observation point of the arrival order. It is an output of ``snd_pipe`` and
+is reached in a testbench as ``<top>.u_pipe0.acc_*`` (subchannel 0) and
+``<top>.u_pipe1.acc_*`` (subchannel 1). At most one request per pipeline is
+accepted per cycle. The signals are listed below.
+
+==================  =====  ===================================================
+Signal              Width  Meaning
+==================  =====  ===================================================
+``acc_valid``       1      A request is accepted in this cycle
+``acc_kind``        3      READ 0, PWRITE 1, FWRITE 2, AMO 3, SCRUB 4
+``acc_line``        33     Subchannel line address, addr[39:7]
+``acc_offset``      6      AMO: addr[5:0]
+``acc_op``          4      AMO: op code
+``acc_size``        3      AMO: size code
+``acc_ref``         10     AMO: tag. READ: reorder buffer slot in [6:0],
+                           [9:7] zero
+``acc_operand0``    128    AMO: operand0 as received
+``acc_operand1``    128    AMO: operand1 as received
+``acc_wdata``       512    PWRITE, FWRITE: write data of the beat
+``acc_wstrb``       64     PWRITE, FWRITE: strobes of the beat (all ones
+                           for FWRITE)
+==================  =====  ===================================================
+
+A field not listed for a kind is undefined. Illegal atomics never appear
+here. Because each source keeps its order, a testbench can match the n-th
+accepted request of a kind on a pipeline with the n-th request of that
+source sent to that pipeline.
+
+6.3 Requests that meet
+----------------------
+
+The outcome wherever requests can meet on one address or resource is listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Meeting
+     - Outcome
+   * - Same line, any kinds
+     - Applied one at a time in arrival order. Reads and atomics see every
+       request ahead of them and none behind.
+   * - Same word, many atomics (folding)
+     - Each op returns its own old value, the value left by the op ahead of
+       it in arrival order. Folding changes timing only.
+   * - Same tag
+     - Not checked. Each request gets one response, and their order is free.
+   * - Same AXI ID
+     - R beats in AR order per ID. B responses in AW order across all IDs.
+       A read and a write of one ID have no order between them.
+   * - AXI read and AXI write or atomic on one line
+     - Order at the tracker is free across sources, unless the later request
+       was issued after the response of the earlier (section 6.1).
+   * - Beats of one burst on one line (FIXED, narrow INCR)
+     - In beat order.
+   * - Scrub and queued ops on one line
+     - The scrub takes its place in arrival order and changes no data. The
+       ops respond as in arrival order. A line whose fill was corrected on an
+       unmarked device is written back once, with the effect of every op ahead
+       of the write-back.
+   * - Write-back and new ops on one line
+     - Ops accepted after the write-back was decided wait for the write to
+       complete, then for a new read of the line. The write carries the line
+       as left by the requests before them.
+   * - Full write and queued partial writes ahead of it
+     - The partial writes ahead are cancelled back to the last read or atomic
+       in the queue. The result equals applying all of them in order.
+   * - Partial writes that together cover the line
+     - Treated as partial writes. They never clear poison.
+   * - Mode or mark change and queued ops
+     - Queues are never reordered. Each setting takes effect at the point
+       listed in section 10.4, and a request in flight when the register is
+       written may see the old or the new value.
+   * - Two pipelines on the atomic response channel
+     - Responses of the two pipelines and the DECERR responses are merged
+       round-robin. Their order is free.
+   * - Two pipelines on the AXI R channel
+     - Per-ID order is kept across pipelines. Beats of different IDs are in
+       free order.
+   * - Read and write completion of one line at the scheduler
+     - Never both outstanding (section 7.3).
+
+6.4 Residencies
+---------------
+
+The engine keeps a line while requests for it are active, and gives it up
+between requests. The requests of a line therefore fall, in arrival order,
+into consecutive runs called residencies:
+
+* A residency starts with a read command for the line, or with a full write
+  that finds the line absent, which issues no read.
+* Every request accepted between a read command and its read data return
+  belongs to the residency of that read.
+* The line as decoded from that read (section 8) is the state seen by the
+  first request of the residency. Writes merged before the data returned
+  keep their bytes.
+* A residency ends by releasing a clean line or by writing back a dirty line.
+  The write carries the line after every request of the residency.
+
+The end of a residency of a clean line is not visible at the ports. A request
+accepted after a read data return (or after a full write that started a
+residency) and before the next read command of its line belongs to one of the
+two residencies, and only one cut separates them. Responses do not depend on
+the cut as long as each read of a line decodes to the line as the engine last
+wrote it, or, for a line the engine has not written, to the same line every
+time. That holds when errors are injected into the DRAM content (and replaced
+by the next write of the line) rather than into single returned codewords, and
+when marks are not changed while the subchannel has reads outstanding. An
+error injected into one returned codeword, or a mark changed in mid-traffic,
+is seen by the requests of one residency only, and a test must then accept any
+cut consistent with the commands seen.
+
+7 Scheduler Protocol
+====================
+
+7.1 Commands and credits
+------------------------
+
+A read command is one cycle of ``schN_rd_cmd_valid`` with the address and ID.
+A write command is one cycle of ``schN_wr_cmd_valid`` with the address, ID
+and codeword. Commands have no ready. Each read command spends one read
+credit and each write command one write credit, and the engine sends a
+command only while it holds a credit of that kind. At most one read and one
+write command are sent per cycle on each interface.
+
+The scheduler returns one credit per cycle that ``schN_rd_credit`` or
+``schN_wr_credit`` is high. A credit returned in cycle c can be spent from
+cycle c+1. After reset the engine holds no credits, and the scheduler grants
+them by pulses. The credit counters are 8 bits wide, so the scheduler must
+never let more than 255 credits of one kind be held by the engine at once.
+
+7.2 Returns
+-----------
+
+Each read command is answered by exactly one read data return
+(``schN_rd_data_valid`` with the ID and the codeword), and each write command
+by exactly one write completion (``schN_wr_done_valid`` with the ID). A
+return comes at least one cycle after its command. Returns have no
+backpressure, may come in any order across IDs, and may come in the same
+cycle as each other and as commands.
+
+The codeword of a read is the one last written to the line, or the initial
+content of the DRAM model, with any errors the model injects. A write is
+complete when its completion returns. A read command issued after that
+returns the written codeword, so the scheduler need not keep same-line order.
+
+7.3 IDs and outstanding operations
+----------------------------------
+
+The ID of a command is the index of the tracker entry that holds the line
+(0 to 127). An ID is used by at most one outstanding DRAM operation, read or
+write. The engine never has two DRAM operations for one line outstanding,
+and a write counts until its completion returns. The next command for a
+line comes in a later cycle than the return of the previous one.
+
+7.4 What is written
+-------------------
+
+A write command is sent only for a dirty line, when its residency ends. A
+line becomes dirty by a write beat, by an atomic that is performed (a failed
+CAS excepted), and by a demand-scrub or patrol-scrub correction (section
+9.3). The codeword written is the encoding of the line after every request
+of its residencies so far (section 6.4), with the poison pattern when the
+line is poisoned. Every codeword written decodes as CLEAN or as POISON.
+
+A dirty line that has no more requests is written back after WB_DELAY idle
+cycles (section 11.2). Tests that compare the DRAM content with a reference
+at the end of traffic can write 0 to WB_DELAY, which writes every idle dirty
+line back.
+
+7.5 Reset
+---------
+
+The scheduler shares the engine's reset. It drops every command from before
+the reset, sends no return for them and grants its credits afresh
+(section 13).
+
+8 Codeword and ECC
+==================
+
+8.1 Codeword layout
+-------------------
+
+The 640-bit codeword is 16 beats of 40 bits. Beat b is bits
+[40b+39:40b], and device k (0 to 9) drives bits [40b+4k+3:40b+4k] of beat b.
+Devices 0 to 7 carry data, devices 8 and 9 check symbols.
+
+Line byte n travels in beat n/4 (integer division). Its low nibble is on
+device 2(n mod 4) and its high nibble on device 2(n mod 4) + 1. Bits
+[40b+31:40b] of the codeword are therefore line bits [32b+31:32b], and bits
+[40b+39:40b+32] carry the check devices. Every device gives one nibble to
+each beat and one byte to each of eight codewords.
+
+Symbol j (j = 0 to 7) of device k is the 8-bit value {nibble of beat 2j+1,
+nibble of beat 2j}, with beat 2j+1 in the upper four bits. For a data device k
+this is {nibble h of byte 8j+4+k/2, nibble h of byte 8j+k/2}, where h is the
+low nibble for even k and the high nibble for odd k.
+
+8.2 Reed-Solomon code
+---------------------
+
+Codeword j (j = 0 to 7) consists of symbol j of the ten devices. It is a
+systematic RS(10,8) codeword over GF(2^8) with the primitive polynomial
+x^8+x^4+x^3+x^2+1 (0x11D), alpha = 2, and generator polynomial
+(x - alpha^0)(x - alpha^1) = x^2 + 3x + 2.
+
+Device k (0 to 9) is the coefficient of x^(9-k), so the codeword polynomial
+is c(x) = sum over k of symbol(k) * x^(9-k). The positions are listed below.
+
+==========  ========  ===========================
+Device      Position  Role
+==========  ========  ===========================
+0 to 7      9 to 2    Data, device 0 highest
+8           1         Check
+9           0         Check
+==========  ========  ===========================
+
+8.3 Reference implementations
+-----------------------------
+
+Written in device order 0 to 9, a codeword is exactly what the two Python
+packages below produce, with the data symbols of devices 0 to 7 as the
+message:
+
+* reedsolo: ``reedsolo.RSCodec(nsym=2, nsize=10, fcr=0, prim=0x11d,
+  generator=2, c_exp=8).encode(message)``.
+* galois: ``GF = galois.GF(2**8, irreducible_poly=0x11d,
+  primitive_element=2)`` and ``galois.ReedSolomon(255, 253, field=GF,
+  alpha=GF(2), c=0).encode(GF(message))``, which encodes the shortened code.
+
+Both calls were run on 500 random messages with galois 0.4.12 and reedsolo
+1.7.0, and gave the same codewords, whose syndromes (section 8.4) were
+zero.
+
+8.4 Syndromes
+-------------
+
+For codeword j with symbols c_k of devices k = 0 to 9:
+
+* S0_j = sum over k of c_k
+* S1_j = sum over k of c_k * alpha^(9-k)
+
+Both are zero for every codeword the encoder writes without poison. An error
+of value e on the device at position p gives S0 = e and S1 = e * alpha^p.
+
+8.5 Poison pattern
+------------------
+
+A poisoned line is encoded from its data as usual. Then alpha^j is added
+(XOR) to the symbol of device 8 and alpha^(j+1) to the symbol of device 9 in
+codeword j. The data devices are unchanged. This gives S1_j = 0 and
+S0_j = K_j = alpha^j + alpha^(j+1) in every codeword. The constants are listed
+below (hexadecimal).
+
+=====  ==  ==  ==  ==  ==  ==  ==  ==
+j      0   1   2   3   4   5   6   7
+=====  ==  ==  ==  ==  ==  ==  ==  ==
+dev 8  01  02  04  08  10  20  40  80
+dev 9  02  04  08  10  20  40  80  1D
+K_j    03  06  0C  18  30  60  C0  9D
+=====  ==  ==  ==  ==  ==  ==  ==  ==
+
+The constant differs per codeword because of errors that repeat one value in
+every codeword, such as a uniform device error or a DQ stuck against a fixed
+data pattern. With one constant K in all codewords, an error of value
+K/(1 + alpha) on device 8 (1 for K = 03) turns every codeword's syndromes into
+those of a single error on device 9, and the decoder would return the
+poisoned line as corrected. With distinct K_j no single error value added to
+one device in every codeword can make all eight codewords point at one
+position. A poisoned line with such an error decodes as UE, so it stays
+poisoned.
+
+8.6 Decoder without a mark
+--------------------------
+
+Each codeword is classified from its syndromes:
+
+* Clean: S0 = 0 and S1 = 0.
+* Points at position p: S0 != 0, S1 != 0 and S1 = S0 * alpha^p for a p in
+  0 to 9. The symbol at p is corrected by adding S0.
+* Uncorrectable: anything else.
+
+The line status follows from the eight codewords, in this order of rules:
+
+1. All codewords clean: CLEAN.
+2. S0_j = K_j and S1_j = 0 for all eight j (the poison signature): POISON.
+3. Every codeword that is not clean points at the same position p:
+   CORRECTED, with the device at p.
+4. Otherwise: UE.
+
+8.7 Decoder with a mark
+-----------------------
+
+With device m marked in the subchannel (position pm), each codeword passes
+when S1 = S0 * alpha^pm. A passing codeword is corrected by adding S0 to its
+symbol of device m. The line status follows in this order of rules:
+
+1. All eight codewords pass and every S0 is zero: CLEAN.
+2. All eight codewords pass: CORRECTED, with device m, marked.
+3. S0_j + S1_j * alpha^(-pm) = K_j for all eight j (the poison signature
+   under the mark): POISON.
+4. Otherwise: UE.
+
+With a mark, an error on any device other than the marked one makes the line
+UE, even if it alone would be correctable. A mark with a device number above
+9 is treated as no mark.
+
+8.8 Decoder outputs
+-------------------
+
+The line data delivered is the corrected data for CORRECTED and the raw data
+of devices 0 to 7 otherwise (CLEAN, POISON and UE). The decoder takes exactly
+3 cycles for every outcome. The mark is sampled when a codeword enters the
+decoder.
+
+The decoder status codes are DEC_CLEAN 0, DEC_CORRECTED 1, DEC_UE 2 and
+DEC_POISON 3.
+
+9 Errors and Poison
+===================
+
+9.1 Fill outcomes
+-----------------
+
+Each read data return (a fill) is decoded, and the line takes the state
+listed below.
+
+==============  ===========================================================
+Decode          Line state
+==============  ===========================================================
+CLEAN           The data, not poisoned
+CORRECTED       The corrected data, not poisoned. Dirty when demand scrub
+                applies (9.3)
+UE              The raw data, poisoned, unless a full write of the same
+                residency is already merged, which leaves the line clean
+POISON          The raw data, poisoned. Not a new error
+==============  ===========================================================
+
+Bytes merged by partial writes before the fill keep the written values, and
+the other bytes take the fill data. Poison is a property of the whole line.
+
+A full write clears poison. Partial writes and atomics never clear it, even
+when together they cover every byte, so the outcome does not depend on when
+the fill lands. A dirty poisoned line is written back with the poison
+pattern. A poisoned line that is not dirty is not written back, and a later
+read of it decodes as before.
+
+9.2 Requests on a poisoned line
+-------------------------------
+
+The outcome of each kind of request on a poisoned line, by UE mode
+(MODE.UE_ERROR), is listed below. "As stored" is the line data held by the
+engine: the raw fill data with the writes of the residency applied.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Request
+     - POISON mode (UE_ERROR = 0)
+     - ERROR mode (UE_ERROR = 1)
+   * - AXI read beat
+     - RRESP OKAY, RUSER 1, data as stored
+     - RRESP SLVERR, RUSER 0, data undefined
+   * - Atomic
+     - Not performed, status POISON, old value as stored. The line is not
+       made dirty.
+     - Not performed, status SLVERR, old value as stored. The line is not
+       made dirty.
+   * - Partial write
+     - Merged, the line stays poisoned and becomes dirty, B OKAY
+     - Same as POISON mode
+   * - Full write
+     - Line replaced and no longer poisoned, B OKAY
+     - Same as POISON mode
+   * - Scrub
+     - No effect
+     - No effect
+
+Reads of a corrected line get the corrected data with RRESP OKAY and RUSER 0,
+and atomics on it are performed normally.
+
+9.3 Demand scrub and patrol scrub
+---------------------------------
+
+With MODE.DEMAND_SCRUB set (the reset value), a fill that is CORRECTED on an
+unmarked device makes the line dirty, so that the corrected line is written
+back when its residency ends. This holds for a lone AXI read too, that is a
+read that finds its line absent and is alone in its residency. Its data is
+returned at once, and the corrected line is still written back.
+
+A scrub request (kind SCRUB, from the patrol scrubber) makes the line dirty
+when its residency's fill was CORRECTED on an unmarked device, whatever
+DEMAND_SCRUB. It changes no data and has no response.
+
+Corrections of a marked device never make a line dirty.
+
+9.4 Error events
+----------------
+
+Each fill that is CORRECTED on an unmarked device, and each fill that is UE,
+produces one error event with the subchannel, the line, the device, the type
+and the source. A CLEAN fill, a POISON fill and a fill CORRECTED on the marked
+device produce none. The source is patrol when the read was issued for a
+scrub request, and demand otherwise. Events feed the error log and its
+counters, which are not yet built.
+
+9.5 Error event observation point
+---------------------------------
+
+Until the error log exists, tests observe the events on the ``err_*``
+outputs of each ``snd_pipe`` (``<top>.u_pipe0.err_*`` and
+``<top>.u_pipe1.err_*``), one event per cycle at most, in fill order within
+the pipeline. The signals are listed below.
+
+==============  =====  ======================================================
+Signal          Width  Meaning
+==============  =====  ======================================================
+``err_valid``   1      One event in this cycle
+``err_line``    33     Subchannel line address
+``err_status``  2      DEC_CORRECTED 1 or DEC_UE 2
+``err_device``  4      Device 0 to 9 for DEC_CORRECTED, undefined for UE
+``err_patrol``  1      1 for a patrol source, 0 for demand
+==============  =====  ======================================================
+
+10 Registers
+============
+
+10.1 APB access
+---------------
+
+The registers are accessed through APB4 with zero wait states. PREADY is high
+in every access phase, so a transfer completes in its first access cycle.
+PRDATA and PSLVERR are valid in the access phase and PRDATA is 0 otherwise.
+An address that is not a multiple of 4 is unmapped.
+
+An access to an unmapped address completes with PSLVERR and PRDATA 0, and a
+write to it has no effect. A write to a read-only register is ignored without
+error. PSTRB is honoured per byte on writes and ignored on reads. Reserved
+bits read as 0 and ignore writes.
+
+10.2 Register map
+-----------------
+
+The registers that exist now are listed below. Offsets are bytes.
+
+======  ==========  ======  ============  =====================================
+Offset  Name        Access  Reset         Contents
+======  ==========  ======  ============  =====================================
+0x000   ID          RO      0x534E4401    Block identification
+0x004   MODE        RW      0x00000004    Coalescing, UE mode, demand scrub
+0x008   WB_DELAY    RW      0x00000040    Idle cycles before write-back
+0x040   MARK0       RW      0x00000000    Device mark, subchannel 0
+0x044   MARK1       RW      0x00000000    Device mark, subchannel 1
+======  ==========  ======  ============  =====================================
+
+10.3 Register fields
+--------------------
+
+The fields of the read-write registers are listed below. All other bits are
+reserved.
+
+==========  ======  ============  =====  ======================================
+Register    Bits    Field         Reset  Meaning
+==========  ======  ============  =====  ======================================
+MODE        0       STRICT        0      0 folding, 1 strict (section 11.1)
+MODE        1       UE_ERROR      0      0 POISON mode, 1 ERROR mode (9.2)
+MODE        2       DEMAND_SCRUB  1      Write back lines corrected on an
+                                         unmarked device (9.3)
+WB_DELAY    15:0    DELAY         64     Idle cycles before a dirty idle line
+                                         is written back (11.2)
+MARKn       3:0     DEVICE        0      Marked device, 0 to 9
+MARKn       8       VALID         0      Mark in use. With DEVICE above 9 it
+                                         is treated as no mark
+==========  ======  ============  =====  ======================================
+
+10.4 When a write takes effect
+------------------------------
+
+A register written in an access phase in cycle c holds the new value from
+cycle c+1. Each setting is then used at the point listed below, and queued
+requests are never reordered by a change.
+
+=============  ==============================================================
+Setting        Sampled
+=============  ==============================================================
+STRICT         When a line enters a replay context, and every cycle for
+               idle lines, which are written back while it is set
+UE_ERROR       When an op issues from its context
+DEMAND_SCRUB   When a fill leaves the decoder
+WB_DELAY       Every cycle, for every idle line, from cycle c+1
+MARKn          When a codeword enters the decoder
+=============  ==============================================================
+
+A request whose port handshake comes after cycle c and that causes a new fill
+sees the new value of every setting. A request in flight at cycle c, or one
+that joins a line already in the engine, may see the old or the new value.
+Data already decoded keeps the outcome of its fill until its residency ends.
+
+10.5 Reserved registers
+-----------------------
+
+The offsets below are reserved for the patrol scrubber and the error log.
+They are not yet implemented and answer as unmapped addresses (PSLVERR,
+PRDATA 0) until they are. The Known Issues document lists them.
+
+==============  ==========================================================
+Offset          Register
+==============  ==========================================================
+0x010           PATROL_CTRL
+0x014           PATROL_IVL (reset 4096)
+0x018 - 0x01C   PATROL_BASE_LO, PATROL_BASE_HI (channel line index)
+0x020 - 0x024   PATROL_LIM_LO, PATROL_LIM_HI (channel line index)
+0x028 - 0x02C   PATROL_POS_LO, PATROL_POS_HI
+0x030           PATROL_PASSES
+0x050           IRQ_STATUS (bit 0 CE threshold, bit 1 UE)
+0x054           IRQ_ENABLE
+0x058           CE_THRESHOLD (reset 0xFFFF)
+0x060           LOG_STATUS
+0x064           LOG_POP
+0x068 - 0x06C   LOG_DATA0, LOG_DATA1
+0x100 - 0x14C   CE_COUNT, device d of subchannel s at 0x100 + 4(10s + d)
+0x180           UE_COUNT0
+0x184           UE_COUNT1
+==============  ==========================================================
+
+11 Modes
+========
+
+11.1 Folding and strict
+-----------------------
+
+In folding mode (MODE.STRICT = 0, the reset value) all ops that queue behind
+one fill replay back to back against that line and share its write-back.
+
+In strict mode each line that enters a replay context executes at most one
+queued op. When it retires, a dirty line is written back at once and a clean
+line released. The next op of the line then waits for a new read. A line that
+leaves a context in strict mode never stays idle in the engine, and the dirty
+bit decides the write-back whatever the op was, so a line made dirty by a
+merge, by a demand-scrub correction or by an earlier folded op is written
+back.
+
+Responses and DRAM content are the same in both modes. Only latency and the
+number of DRAM operations differ.
+
+11.2 Write-back of idle lines
+-----------------------------
+
+When a line's context ends with no request queued, a clean line is released. A
+dirty line is written back at once when WB_DELAY is 0, in strict mode, or when
+fewer than 8 of the pipeline's 64 line buffers are free. Otherwise it stays in
+the engine as an idle line. An idle line is written back once it has had no
+request for WB_DELAY cycles, or as soon as WB_DELAY is 0, STRICT is set or
+fewer than 8 buffers are free. A request for an idle line hits it there, and a
+write to it merges at once and restarts the count. Once no request is in
+flight, every dirty line sends its write command within WB_DELAY + 32 cycles,
+provided write credits are held. This bound is for tests and is not a target.
+
+12 Performance
+==============
+
+12.1 Latency targets
+--------------------
+
+The latency targets of the requirements are listed below. R is the read
+latency of the scheduler, from ``schN_rd_cmd_valid`` to the matching
+``schN_rd_data_valid``. Targets assume ``amo_rsp_ready`` high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Target
+     - Requirement figure
+     - Measured at the ports
+   * - Integer atomic hit, otherwise idle engine
+     - Responds within 6 cycles of acceptance
+     - Handshake in cycle t, ``amo_rsp_valid`` by t+6. The line is in a
+       replay context or in its line buffer.
+   * - Folding, 64 requesters adding to one word
+     - k-th queued integer op within k+8 cycles of the line's data
+     - Data on ``schN_rd_data_valid`` in cycle d, k-th op's
+       ``amo_rsp_valid`` by d+k+8 (k = 1, 2, ...)
+   * - Dependent FP adds to one word
+     - One every 3 cycles
+     - Consecutive responses 3 cycles apart, the k-th by d+3k+8
+   * - Decoder
+     - Fixed 3 cycles, corrected or not
+     - The latency from read data return to RVALID of a lone read is the
+       same for CLEAN, CORRECTED, POISON and UE fills
+   * - RMW throughput
+     - 0.5 lines per cycle per pipeline, covering R = 120 under load
+     - Section 12.4
+
+The stage map of the hit is listed below, with t the handshake cycle. The
+internal stages are described in the pipeline design chapter (Pipeline
+Design, section Stage map).
+
+=====  =====================================================================
+Cycle  Step
+=====  =====================================================================
+t      Request handshake, decoded and registered toward its pipeline
+t+1    At the pipeline input, accepted by the tracker (``acc_valid``)
+t+2    Issue from the line's context (forwarded from the queue, or loaded
+       from the buffer by a read started at acceptance)
+t+3    ALU
+t+4    Merge into the working line, response queued
+t+5    ``rsp_valid`` at the pipeline output
+t+6    ``amo_rsp_valid``
+=====  =====================================================================
+
+The stage map of folding is listed below, with d the cycle of the read data
+return.
+
+================  ==========================================================
+Cycle             Step
+================  ==========================================================
+d to d+3          Decoder (codeword in at d, line out at d+3)
+d+4               Line in a free context, merged with buffered write bytes
+d+4+k             Issue of the k-th queued op
+d+5+k             ALU (an FP add takes d+5+k to d+7+k)
+d+6+k             Merge, response queued
+d+7+k             ``rsp_valid``
+d+8+k             ``amo_rsp_valid``
+================  ==========================================================
+
+A dependent FP add issues 3 cycles after the FP add ahead of it, because the
+result is forwarded from the last FP stage to the first.
+
+12.2 Worst-case latency of an accepted atomic
+---------------------------------------------
+
+Under contention the latency of an atomic from its acceptance at the tracker
+(cycle a) to ``amo_rsp_valid`` is bounded as follows, with
+``amo_rsp_ready`` high and credits available::
+
+    amo_rsp_valid <= T + (c + 1) + (k - 1) * P + 4 + 2f + (s - 1)
+
+The terms are listed below.
+
+======  =======================================================================
+Term    Meaning
+======  =======================================================================
+T       Cycle the line is available to its context (table below)
+c       Other contexts of the pipeline with ops ready, 0 to 3
+k       Position of the op in its line's queue when the line becomes
+        available (1 for the head)
+s       Sources with responses waiting on the atomic response channel (the
+        two pipelines and the DECERR path), 1 to 3
+P       Issue period of the line: (c + 1) * s, or max((c + 1) * s, 3 + c)
+        behind a dependent FP add
+f       1 for an FP add, 0 for an integer op or CAS
+======  =======================================================================
+
+T depends on the state of the line at acceptance, as listed below. G_r and
+G_w are the cycles a read or write command waits for credits, including the
+waits of the commands queued ahead of it in the scheduler interface.
+
+=========================  ===================================================
+Line at acceptance         T
+=========================  ===================================================
+In a context, or buffered  a
+with a context free
+Read outstanding           d + 4, d the cycle of its read data return
+Absent                     d + 4, with d <= a + 1 + G_r + R
+Write-back decided         d + 4 of the re-read, with d <= (write command) +
+                           W + 1 + G_r + R, and the write command within
+                           2 + G_w of the decision
+=========================  ===================================================
+
+W is the write completion latency, from ``schN_wr_cmd_valid`` to the
+matching ``schN_wr_done_valid``.
+
+When no context is free the line waits READY. A context yields after 64
+issued ops while a line waits, so each group of four waiting lines ahead
+adds at most 256s + 8 cycles to T. A line that yields with ops still queued
+adds the same for each further 64 of its ops. Cycles with ``amo_rsp_ready``
+low add one each.
+
+Between handshake and acceptance a request waits for the requests ahead of
+it in its source at the same pipeline, at most 4 cycles each, because the
+tracker takes its four sources round-robin. Acceptance also waits while the
+pipeline lacks a resource the request needs: a pool slot (512), a tracker
+entry (128), a line buffer (64) or, for writes, a write data store entry
+(64). Each of these frees as other lines progress, within the bounds above.
+
+An AXI read beat follows the same bound up to its issue. Its R beat then
+waits for the earlier beats of its ID and for RREADY. A write burst's B is
+sent within 2 cycles of the acceptance of its last beat, after the earlier B
+responses and BREADY.
+
+12.3 Throughput
+---------------
+
+The throughput figures are listed below.
+
+===============================  =============================================
+Path                             Figure
+===============================  =============================================
+Tracker acceptance               1 request per cycle per pipeline
+Replay issue                     1 op per cycle per pipeline
+Atomic port                      1 request per cycle
+Atomic response channel          1 response per cycle for the engine
+AXI AR, AW, W, R, B              1 transfer per cycle each
+Scheduler commands               1 read and 1 write per cycle per subchannel
+Decoder, encoder                 1 codeword per cycle per pipeline
+Line bandwidth                   64 bytes per cycle per pipeline,
+                                 20.48 GB/s at 320 MHz
+===============================  =============================================
+
+12.4 Read-modify-write rate
+---------------------------
+
+The requirement is 0.5 read-modify-write lines per cycle per pipeline, which
+with 64 line buffers covers a 120-cycle read latency under load. It is
+measured with a stream of atomics, or of one partial write per line, to
+distinct lines of one pipeline, with R = 120, W = 120, at least 64 read and
+64 write credits granted, and the reset values of MODE and WB_DELAY. The rate
+is the number of write commands per cycle in steady state.
+
+The resources of a pipeline bound the rate as listed below.
+
+===============  ==========================  ================================
+Resource         Held                        Bound on lines per cycle
+===============  ==========================  ================================
+Line buffers     From acceptance until the   64 / (R + 5), 0.512 at R = 120
+                 line enters a context
+Tracker entries  From acceptance to write    128 / (R + W + 12), 0.508 at
+                 completion                  R = W = 120
+Read credits     One per read in flight      credits / R
+Write credits    One per write in flight     credits / W
+Reorder buffer   Lone reads, acceptance to   80 / (R + 8) for lone reads
+                 R beat
+===============  ==========================  ================================
+
+A lone AXI read takes no line buffer, so reads add to the RMW rate rather
+than take from it. An idle dirty line holds a tracker entry and a buffer for
+up to WB_DELAY cycles. Under full load fewer than 8 buffers stay free, so
+idle lines are written back at once.
+
+13 Reset
+========
+
+The engine has one reset domain, and the APB registers and the scheduler
+share it. ``rst_n`` is asserted asynchronously and released synchronously to
+``clk``.
+
+* While ``rst_n`` is low, every ready and valid output of ``snd_top`` is low,
+  and ``irq`` is low. Data outputs are undefined while their valid is low.
+* Every port accepts transfers from the first cycle after ``rst_n`` rises.
+  In that cycle ``axi_awready``, ``axi_arready`` and ``amo_req_ready`` are
+  high, credit pulses are counted, and an APB setup phase may start, whose
+  access phase then completes without wait states.
+* Reset drops every request in flight without a response: atomics, AXI
+  bursts whose R or B was not yet sent, queued ops and writes, and dirty
+  lines not yet written to DRAM, whose updates are lost.
+* The registers return to their reset values, and the engine holds no
+  credits.
+* DRAM contents survive. A line whose write command was sent before the reset
+  holds its old or its new codeword.
+* The scheduler resets with the engine. It drops every command from before
+  the reset, sends no return for them, and grants its credits afresh.
+
+A scheduler that did not reset with the engine could return read data for an
+ID that a new line has since taken. That configuration is not supported.
