@@ -1,11 +1,18 @@
 #!/usr/bin/env python3
 # ============================================================================
-# run_tests.py : run the test list in parallel and summarize
+# run_tests.py : run the test lists in parallel and summarize
 # ============================================================================
-"""Each line of a list is: name filelist top seed [plusargs...] [xfail].
+"""Usage: run_tests.py LIST...
 
-A test passes when the simulator exits 0 and its log holds a line starting
-with "TEST PASSED" and no line starting with "TEST FAILED".
+Each line of a list is: name filelist top seed [plusarg ...] [random_init=MODULE] [xfail].
+random_init=MODULE starts every instance of MODULE from a random state drawn
+from the seed. A test passes when the simulator exits 0 and its log holds a
+line starting with "TEST PASSED" and no line starting with "TEST FAILED". A
+test marked xfail is a known issue: it runs, and its result does not count.
+
+The simulator command comes from the environment, as make sets it: SIM_CMD,
+SIM_ARGS (with {filelist}, {top} and {seed}) and SIM_RANDOM_INIT (with {seed}
+and {module}).
 """
 import concurrent.futures
 import os
@@ -18,63 +25,96 @@ import time
 def parse(path):
     tests = []
     with open(path) as handle:
-        for line in handle:
-            line = line.split("#", 1)[0].strip()
-            if not line:
+        for number, line in enumerate(handle, 1):
+            words = line.split("#", 1)[0].split()
+            if not words:
                 continue
-            words = line.split()
             xfail = words[-1] == "xfail"
             if xfail:
                 words = words[:-1]
-            name, flist, top, seed = words[:4]
-            tests.append((name, flist, top, seed, words[4:], xfail))
+            if len(words) < 4 or not words[3].isdigit():
+                raise SystemExit(f"{path}:{number}: expected name filelist top seed, got: {line.strip()}")
+            tests.append((words[0], words[1], words[2], words[3], words[4:], xfail))
     return tests
 
 
-def run(test, sim, build, timeout):
-    name, flist, top, seed, plusargs, xfail = test
-    os.makedirs(build, exist_ok=True)
+def command(test, env):
+    name, flist, top, seed, extra, xfail = test
+    cmd = shlex.split(env["SIM_CMD"])
+    cmd += [word.format(filelist=flist, top=top, seed=seed) for word in shlex.split(env["SIM_ARGS"])]
+    for word in extra:
+        if word.startswith("random_init="):
+            module = word.split("=", 1)[1]
+            cmd += [part.format(seed=seed, module=module) for part in shlex.split(env["SIM_RANDOM_INIT"])]
+        else:
+            cmd.append(word)
+    return cmd
+
+
+def run(test, env, build, timeout):
+    name, flist = test[0], test[1]
     log = os.path.join(build, name + ".log")
-    cmd = shlex.split(sim) + ["-f", flist, "--top", top, "--seed", seed] + plusargs
     start = time.time()
+    if not os.path.isfile(flist):
+        with open(log, "w") as out:
+            out.write(f"file list {flist} not found\n")
+        return name, False, "no file list", time.time() - start, log
     try:
         with open(log, "w") as out:
-            proc = subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
+            out.write(" ".join(command(test, env)) + "\n")
+            out.flush()
+            proc = subprocess.run(command(test, env), stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
         code = proc.returncode
     except subprocess.TimeoutExpired:
-        code = "timeout"
+        code = "time-out"
+    except OSError as error:
+        with open(log, "a") as out:
+            out.write(f"simulator did not start: {error}\n")
+        code = "not started"
     with open(log, errors="replace") as handle:
-        text = handle.read()
-    passed = (code == 0 and "\nTEST PASSED" in "\n" + text and "\nTEST FAILED" not in "\n" + text)
-    return name, passed, xfail, code, time.time() - start, log
+        lines = handle.read().splitlines()
+    passed = (code == 0 and any(l.startswith("TEST PASSED") for l in lines)
+              and not any(l.startswith("TEST FAILED") for l in lines))
+    return name, passed, code, time.time() - start, log
 
 
 def main():
-    sim = os.environ.get("SIM_CMD")
-    if not sim:
-        print("SIM_CMD is not set; run through make")
+    env = {key: os.environ.get(key, "") for key in ("SIM_CMD", "SIM_ARGS", "SIM_RANDOM_INIT")}
+    missing = [key for key, value in env.items() if not value]
+    if missing:
+        print(f"{', '.join(missing)} not set; run through make")
         return 1
     build = os.environ.get("BUILD", "build/test")
     jobs = int(os.environ.get("JOBS", os.cpu_count() or 2))
     timeout = int(os.environ.get("TEST_TIMEOUT", "900"))
     only = os.environ.get("TESTS", "").split()
-    tests = [t for path in sys.argv[1:] for t in parse(path) if not only or t[0] in only]
-    failed = expected = 0
+    os.makedirs(build, exist_ok=True)
+
+    tests = [test for path in sys.argv[1:] for test in parse(path)]
+    names = [test[0] for test in tests]
+    doubles = sorted({name for name in names if names.count(name) > 1})
+    unknown = [name for name in only if name not in names]
+    if doubles or unknown:
+        print(f"listed twice: {' '.join(doubles) or 'none'}; not listed: {' '.join(unknown) or 'none'}")
+        return 1
+    if only:
+        tests = [test for test in tests if test[0] in only]
+    xfails = {test[0] for test in tests if test[5]}
+
+    failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for name, passed, xfail, code, secs, log in pool.map(lambda t: run(t, sim, build, timeout), tests):
-            if passed and not xfail:
+        for name, passed, code, secs, log in pool.map(lambda t: run(t, env, build, timeout), tests):
+            if name in xfails:
+                verdict = "XPASS" if passed else "XFAIL"
+                known += 1
+            elif passed:
                 verdict = "PASS"
-            elif xfail:
-                verdict = "XPASS (known issue now passes)" if passed else "XFAIL (known issue)"
-                expected += 1
             else:
                 verdict = "FAIL"
                 failed += 1
-            print(f"{verdict:8s} {name:40s} {secs:7.1f}s  exit {code}  {log}", flush=True)
-    passed = len(tests) - failed - expected
-    if expected:
-        print(f"{expected} known-issue tests ran and were not counted")
-    print(f"{passed} passed, {failed} failed")
+            print(f"{verdict:6s} {name:36s} {secs:7.1f} s  exit {code}  {log}", flush=True)
+    passed = len(tests) - failed - known
+    print(f"tests: {passed} passed, {failed} failed, {known} known issues run and not counted")
     return 1 if failed or not tests else 0
 
 

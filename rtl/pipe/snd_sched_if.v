@@ -3,14 +3,14 @@
 // ============================================================================
 
 module snd_sched_if (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Read commands from the tracker
-    input  wire         rd_valid,
-    output wire         rd_ready,
-    input  wire [ 32:0] rd_line,
-    input  wire [  6:0] rd_id,
+    input  wire        rd_valid,
+    output wire        rd_ready,
+    input  wire [32:0] rd_line,
+    input  wire [ 6:0] rd_id,
 
     // Write commands from the encoder
     input  wire         wr_valid,
@@ -42,5 +42,166 @@ module snd_sched_if (
     input  wire         sch_wr_done_valid,
     input  wire [  6:0] sch_wr_done_id
 );
+
+  `include "snd_params.vh"
+
+  localparam RDQ_DEPTH = 4;
+  localparam RDQ_W = SUB_LINE_W + ENTRY_W;
+  localparam WRQ_W = SUB_LINE_W + ENTRY_W + CW_W;
+  localparam RDQ_CNT_W = $clog2(RDQ_DEPTH + 1);
+  localparam WRQ_CNT_W = $clog2(WRQ_DEPTH + 1);
+
+  // ==========================================================================
+  // Read commands
+  // ==========================================================================
+
+  wire                  sif_rdq_valid;
+  wire [     RDQ_W-1:0] sif_rdq_data;
+  wire [ RDQ_CNT_W-1:0] sif_rdq_count;
+  wire                  sif_rd_push;
+  wire                  sif_rd_pop;
+  wire                  sif_rd_bypass;
+  wire                  sif_rd_issue;
+  wire                  sif_rd_credit_held;
+
+  reg  [  CREDIT_W-1:0] sif_rd_credit_q;
+  reg                   sif_rd_cmd_valid_q;
+  reg  [SUB_LINE_W-1:0] sif_rd_cmd_addr_q;
+  reg  [   ENTRY_W-1:0] sif_rd_cmd_id_q;
+
+  // A command goes straight from the tracker to the output register when the
+  // queue is empty, to keep read issue at one cycle.
+  assign sif_rd_credit_held = (sif_rd_credit_q != {CREDIT_W{1'b0}});
+  assign sif_rd_pop         = sif_rdq_valid && sif_rd_credit_held;
+  assign sif_rd_bypass      = !sif_rdq_valid && rd_valid && sif_rd_credit_held;
+  assign sif_rd_issue       = sif_rd_pop || sif_rd_bypass;
+  assign sif_rd_push        = rd_valid && !sif_rd_bypass;
+
+  snd_fifo #(
+      .WIDTH(RDQ_W),
+      .DEPTH(RDQ_DEPTH)
+  ) u_rdq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sif_rd_push),
+      .in_ready (rd_ready),
+      .in_data  ({rd_line, rd_id}),
+      .out_valid(sif_rdq_valid),
+      .out_ready(sif_rd_pop),
+      .out_data (sif_rdq_data),
+      .count    (sif_rdq_count)
+  );
+
+  // Read credits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sif_rd_credit_q <= {CREDIT_W{1'b0}};
+    end else if (sch_rd_credit && !sif_rd_issue) begin
+      sif_rd_credit_q <= sif_rd_credit_q + 1'b1;
+    end else if (!sch_rd_credit && sif_rd_issue) begin
+      sif_rd_credit_q <= sif_rd_credit_q - 1'b1;
+    end
+  end
+
+  // Read command register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sif_rd_cmd_valid_q <= 1'b0;
+    end else begin
+      sif_rd_cmd_valid_q <= sif_rd_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sif_rd_issue) begin
+      {sif_rd_cmd_addr_q, sif_rd_cmd_id_q} <= sif_rdq_valid ? sif_rdq_data : {rd_line, rd_id};
+    end
+  end
+
+  assign sch_rd_cmd_valid = sif_rd_cmd_valid_q;
+  assign sch_rd_cmd_addr  = sif_rd_cmd_addr_q;
+  assign sch_rd_cmd_id    = sif_rd_cmd_id_q;
+
+  // ==========================================================================
+  // Write commands
+  // ==========================================================================
+
+  wire                  sif_wrq_valid;
+  wire [     WRQ_W-1:0] sif_wrq_data;
+  wire [ WRQ_CNT_W-1:0] sif_wrq_count;
+  wire                  sif_wr_push;
+  wire                  sif_wr_pop;
+  wire                  sif_wr_bypass;
+  wire                  sif_wr_issue;
+  wire                  sif_wr_credit_held;
+
+  reg  [  CREDIT_W-1:0] sif_wr_credit_q;
+  reg                   sif_wr_cmd_valid_q;
+  reg  [SUB_LINE_W-1:0] sif_wr_cmd_addr_q;
+  reg  [   ENTRY_W-1:0] sif_wr_cmd_id_q;
+  reg  [      CW_W-1:0] sif_wr_cmd_data_q;
+
+  assign sif_wr_credit_held = (sif_wr_credit_q != {CREDIT_W{1'b0}});
+  assign sif_wr_pop         = sif_wrq_valid && sif_wr_credit_held;
+  assign sif_wr_bypass      = !sif_wrq_valid && wr_valid && sif_wr_credit_held;
+  assign sif_wr_issue       = sif_wr_pop || sif_wr_bypass;
+  assign sif_wr_push        = wr_valid && !sif_wr_bypass;
+
+  snd_fifo #(
+      .WIDTH(WRQ_W),
+      .DEPTH(WRQ_DEPTH)
+  ) u_wrq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sif_wr_push),
+      .in_ready (wr_ready),
+      .in_data  ({wr_line, wr_id, wr_codeword}),
+      .out_valid(sif_wrq_valid),
+      .out_ready(sif_wr_pop),
+      .out_data (sif_wrq_data),
+      .count    (sif_wrq_count)
+  );
+
+  // Write credits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sif_wr_credit_q <= {CREDIT_W{1'b0}};
+    end else if (sch_wr_credit && !sif_wr_issue) begin
+      sif_wr_credit_q <= sif_wr_credit_q + 1'b1;
+    end else if (!sch_wr_credit && sif_wr_issue) begin
+      sif_wr_credit_q <= sif_wr_credit_q - 1'b1;
+    end
+  end
+
+  // Write command register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sif_wr_cmd_valid_q <= 1'b0;
+    end else begin
+      sif_wr_cmd_valid_q <= sif_wr_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sif_wr_issue) begin
+      {sif_wr_cmd_addr_q, sif_wr_cmd_id_q, sif_wr_cmd_data_q} <= sif_wrq_valid ? sif_wrq_data :
+          {wr_line, wr_id, wr_codeword};
+    end
+  end
+
+  assign sch_wr_cmd_valid = sif_wr_cmd_valid_q;
+  assign sch_wr_cmd_addr  = sif_wr_cmd_addr_q;
+  assign sch_wr_cmd_id    = sif_wr_cmd_id_q;
+  assign sch_wr_cmd_data  = sif_wr_cmd_data_q;
+
+  // ==========================================================================
+  // Returns
+  // ==========================================================================
+
+  assign fill_valid       = sch_rd_data_valid;
+  assign fill_id          = sch_rd_data_id;
+  assign fill_codeword    = sch_rd_data;
+  assign done_valid       = sch_wr_done_valid;
+  assign done_id          = sch_wr_done_id;
 
 endmodule

@@ -1,0 +1,19 @@
+// ============================================================================
+// snd_fifo_bind.sv : binds the FIFO checker to every FIFO
+// ============================================================================
+
+bind snd_fifo snd_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH),
+    .CNT_W(CNT_W)
+) u_snd_fifo_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);

@@ -1,0 +1,17 @@
+// ============================================================================
+// snd_regs_bind.sv : binds the APB checker to the register file
+// ============================================================================
+
+bind snd_regs snd_regs_chk u_snd_regs_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .apb_psel   (apb_psel),
+    .apb_penable(apb_penable),
+    .apb_pwrite (apb_pwrite),
+    .apb_paddr  (apb_paddr),
+    .apb_pwdata (apb_pwdata),
+    .apb_pstrb  (apb_pstrb),
+    .apb_pready (apb_pready),
+    .apb_prdata (apb_prdata),
+    .apb_pslverr(apb_pslverr)
+);

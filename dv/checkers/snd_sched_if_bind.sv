@@ -1,0 +1,28 @@
+// ============================================================================
+// snd_sched_if_bind.sv : binds the scheduler interface checker
+// ============================================================================
+
+bind snd_sched_if snd_sched_if_chk u_snd_sched_if_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rd_valid        (rd_valid),
+    .rd_ready        (rd_ready),
+    .rd_line         (rd_line),
+    .rd_id           (rd_id),
+    .wr_valid        (wr_valid),
+    .wr_ready        (wr_ready),
+    .wr_line         (wr_line),
+    .wr_id           (wr_id),
+    .wr_codeword     (wr_codeword),
+    .sch_rd_cmd_valid(sch_rd_cmd_valid),
+    .sch_rd_cmd_addr (sch_rd_cmd_addr),
+    .sch_rd_cmd_id   (sch_rd_cmd_id),
+    .sch_rd_credit   (sch_rd_credit),
+    .sch_wr_cmd_valid(sch_wr_cmd_valid),
+    .sch_wr_cmd_addr (sch_wr_cmd_addr),
+    .sch_wr_cmd_id   (sch_wr_cmd_id),
+    .sch_wr_cmd_data (sch_wr_cmd_data),
+    .sch_wr_credit   (sch_wr_credit),
+    .rd_credit_count (sif_rd_credit_q),
+    .wr_credit_count (sif_wr_credit_q)
+);

@@ -1,0 +1,144 @@
+// ============================================================================
+// snd_sched_if_chk.sv : bound checks of the scheduler interface
+// ============================================================================
+
+module snd_sched_if_chk #(
+    parameter int LINE_W   = 33,
+    parameter int ID_W     = 7,
+    parameter int DATA_W   = 640,
+    parameter int CREDIT_W = 8
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                rd_valid,
+    input logic                rd_ready,
+    input logic [  LINE_W-1:0] rd_line,
+    input logic [    ID_W-1:0] rd_id,
+    input logic                wr_valid,
+    input logic                wr_ready,
+    input logic [  LINE_W-1:0] wr_line,
+    input logic [    ID_W-1:0] wr_id,
+    input logic [  DATA_W-1:0] wr_codeword,
+    input logic                sch_rd_cmd_valid,
+    input logic [  LINE_W-1:0] sch_rd_cmd_addr,
+    input logic [    ID_W-1:0] sch_rd_cmd_id,
+    input logic                sch_rd_credit,
+    input logic                sch_wr_cmd_valid,
+    input logic [  LINE_W-1:0] sch_wr_cmd_addr,
+    input logic [    ID_W-1:0] sch_wr_cmd_id,
+    input logic [  DATA_W-1:0] sch_wr_cmd_data,
+    input logic                sch_wr_credit,
+    input logic [CREDIT_W-1:0] rd_credit_count,
+    input logic [CREDIT_W-1:0] wr_credit_count
+);
+
+  localparam int SHADOW_W = CREDIT_W + 2;
+  localparam logic [SHADOW_W-1:0] CREDIT_MAX = SHADOW_W'((1 << CREDIT_W) - 1);
+
+  // --------------------------------------------------------------------------
+  // Shadow credit counts
+  // --------------------------------------------------------------------------
+
+  // Credits granted before this cycle less commands seen before this cycle
+  logic [SHADOW_W-1:0] rd_shadow_q;
+  logic [SHADOW_W-1:0] wr_shadow_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_shadow_q <= '0;
+      wr_shadow_q <= '0;
+    end else begin
+      rd_shadow_q <= rd_shadow_q + SHADOW_W'(sch_rd_credit) - SHADOW_W'(sch_rd_cmd_valid);
+      wr_shadow_q <= wr_shadow_q + SHADOW_W'(sch_wr_credit) - SHADOW_W'(sch_wr_cmd_valid);
+    end
+  end
+
+  a_rd_cmd_credit : assert property (@(posedge clk) disable iff (!rst_n) sch_rd_cmd_valid |-> rd_shadow_q != '0)
+  else $error("snd_sched_if_chk %m: read command without a read credit");
+
+  a_wr_cmd_credit : assert property (@(posedge clk) disable iff (!rst_n) sch_wr_cmd_valid |-> wr_shadow_q != '0)
+  else $error("snd_sched_if_chk %m: write command without a write credit");
+
+  a_rd_credit_limit : assert property (@(posedge clk) disable iff (!rst_n) rd_shadow_q <= CREDIT_MAX)
+  else $error("snd_sched_if_chk %m: %0d read credits outstanding, counter wraps", rd_shadow_q);
+
+  a_wr_credit_limit : assert property (@(posedge clk) disable iff (!rst_n) wr_shadow_q <= CREDIT_MAX)
+  else $error("snd_sched_if_chk %m: %0d write credits outstanding, counter wraps", wr_shadow_q);
+
+  // The counter is spent one cycle before its command shows at the output
+  a_rd_count : assert property (@(posedge clk) disable iff (!rst_n)
+      SHADOW_W'(rd_credit_count) == rd_shadow_q - SHADOW_W'(sch_rd_cmd_valid))
+  else $error("snd_sched_if_chk %m: read credit counter %0d, shadow %0d", rd_credit_count, rd_shadow_q);
+
+  a_wr_count : assert property (@(posedge clk) disable iff (!rst_n)
+      SHADOW_W'(wr_credit_count) == wr_shadow_q - SHADOW_W'(sch_wr_cmd_valid))
+  else $error("snd_sched_if_chk %m: write credit counter %0d, shadow %0d", wr_credit_count, wr_shadow_q);
+
+  // --------------------------------------------------------------------------
+  // Handshakes from the tracker and the encoder
+  // --------------------------------------------------------------------------
+
+  // The tracker may replace a read request that was not taken by another
+  // pending one, so reads are followed from the handshake on. A write must
+  // hold until it is taken.
+
+  a_wr_hold : assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && wr_valid && !wr_ready |=> wr_valid && $stable(wr_line) && $stable(wr_id) && $stable(wr_codeword))
+  else $error("snd_sched_if_chk %m: write request dropped or changed before it was taken");
+
+  a_cmd_known : assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({sch_rd_cmd_valid, sch_wr_cmd_valid, rd_ready, wr_ready}))
+  else $error("snd_sched_if_chk %m: unknown valid or ready");
+
+  a_rd_cmd_fields : assert property (@(posedge clk) disable iff (!rst_n)
+      sch_rd_cmd_valid |-> !$isunknown({sch_rd_cmd_addr, sch_rd_cmd_id}))
+  else $error("snd_sched_if_chk %m: read command with unknown address or id");
+
+  a_wr_cmd_fields : assert property (@(posedge clk) disable iff (!rst_n)
+      sch_wr_cmd_valid |-> !$isunknown({sch_wr_cmd_addr, sch_wr_cmd_id}))
+  else $error("snd_sched_if_chk %m: write command with unknown address or id");
+
+  // --------------------------------------------------------------------------
+  // Order, nothing lost or added
+  // --------------------------------------------------------------------------
+
+  logic [LINE_W+ID_W-1:0] rd_expect_q[$];
+  logic [LINE_W+ID_W+DATA_W-1:0] wr_expect_q[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_expect_q.delete();
+      wr_expect_q.delete();
+    end else begin
+      if (sch_rd_cmd_valid) begin
+        if (rd_expect_q.size() == 0) begin
+          $error("snd_sched_if_chk %m: read command %h/%h that was never requested", sch_rd_cmd_addr, sch_rd_cmd_id);
+        end else begin
+          if ({sch_rd_cmd_addr, sch_rd_cmd_id} !== rd_expect_q[0]) begin
+            $error("snd_sched_if_chk %m: read command %h/%h, expected %h/%h", sch_rd_cmd_addr, sch_rd_cmd_id,
+                   rd_expect_q[0][ID_W+:LINE_W], rd_expect_q[0][ID_W-1:0]);
+          end
+          void'(rd_expect_q.pop_front());
+        end
+      end
+      if (sch_wr_cmd_valid) begin
+        if (wr_expect_q.size() == 0) begin
+          $error("snd_sched_if_chk %m: write command %h/%h that was never requested", sch_wr_cmd_addr, sch_wr_cmd_id);
+        end else begin
+          if ({sch_wr_cmd_addr, sch_wr_cmd_id, sch_wr_cmd_data} !== wr_expect_q[0]) begin
+            $error("snd_sched_if_chk %m: write command %h/%h differs from the request taken",
+                   sch_wr_cmd_addr, sch_wr_cmd_id);
+          end
+          void'(wr_expect_q.pop_front());
+        end
+      end
+      if (rd_valid && rd_ready) begin
+        rd_expect_q.push_back({rd_line, rd_id});
+      end
+      if (wr_valid && wr_ready) begin
+        wr_expect_q.push_back({wr_line, wr_id, wr_codeword});
+      end
+    end
+  end
+
+endmodule

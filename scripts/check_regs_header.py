@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+# ============================================================================
+# check_regs_header.py : C register header against the RTL include file
+# ============================================================================
+"""Usage: check_regs_header.py REGS_VH PARAMS_VH HEADER DUMP
+
+DUMP holds "NAME VALUE" lines printed by a program compiled against HEADER.
+Every constant of REGS_VH must appear in the dump as SND_<name> with the same
+value, every macro of HEADER must appear in the dump, and every dumped value
+that REGS_VH does not hold must follow from a rule below.
+"""
+import math
+import re
+import sys
+
+LOCALPARAM = re.compile(r"^\s*localparam\s+(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);")
+NUMBER = re.compile(r"^(?:(\d+)?'([hdb]))?([0-9a-fA-F_]+)$")
+
+
+def verilog_value(text):
+    match = NUMBER.match(text.strip())
+    if not match:
+        raise ValueError(f"cannot read the value {text!r}")
+    base = {"h": 16, "d": 10, "b": 2, None: 10}[match.group(2)]
+    return int(match.group(3).replace("_", ""), base)
+
+
+def read_vh(path):
+    values = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            code = line.split("//", 1)[0]
+            if not code.strip():
+                continue
+            match = LOCALPARAM.match(code)
+            if not match:
+                raise ValueError(f"{path}:{number}: line not understood: {line.rstrip()}")
+            values[match.group(1)] = verilog_value(match.group(2))
+    return values
+
+
+def main():
+    if len(sys.argv) != 5:
+        print(__doc__)
+        return 1
+    regs = read_vh(sys.argv[1])
+    params = read_vh(sys.argv[2])
+    with open(sys.argv[3]) as handle:
+        header = handle.read()
+    dump = {}
+    with open(sys.argv[4]) as handle:
+        for line in handle:
+            name, value = line.rsplit(None, 1)
+            dump[name.replace(" ", "")] = int(value, 16)
+
+    # Values that the register include file does not hold itself
+    devices = params["DEVICES"]
+    rules = {
+        "SND_DEVICES": devices,
+        "SND_WB_DELAY_MASK": (1 << params["WB_DELAY_W"]) - 1,
+        "SND_MARK_DEVICE_MASK": ((1 << math.ceil(math.log2(devices))) - 1) << regs["MARK_DEVICE_LSB"],
+    }
+    for field in ("MODE_STRICT", "MODE_UE_ERROR", "MODE_DEMAND_SCRUB", "MARK_VALID", "IRQ_CE_THRESHOLD", "IRQ_UE"):
+        rules[f"SND_{field}_MASK"] = 1 << regs[field]
+    for sub in (0, 1):
+        for device in (0, devices - 1):
+            rules[f"SND_REG_CE_COUNT_OF({sub},{device})"] = regs["REG_CE_COUNT"] + 4 * (devices * sub + device)
+
+    errors = []
+    expected = {f"SND_{name}": value for name, value in regs.items()}
+    expected.update(rules)
+    for name, value in expected.items():
+        if name not in dump:
+            errors.append(f"{name} is missing from the header")
+        elif dump[name] != value:
+            errors.append(f"{name} is 0x{dump[name]:x} in the header, 0x{value:x} in the RTL")
+    for name in dump:
+        if name not in expected:
+            errors.append(f"{name} has no counterpart in the RTL")
+
+    guard = re.search(r"#ifndef\s+(\w+)", header).group(1)
+    for name in re.findall(r"^#define\s+(\w+)", header, re.M):
+        if name != guard and not any(key == name or key.startswith(name + "(") for key in dump):
+            errors.append(f"{name} is defined in the header but not printed")
+
+    for error in errors:
+        print("header-check:", error)
+    print(f"header-check: {len(expected)} constants compared, {len(errors)} differences")
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

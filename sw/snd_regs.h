@@ -1,0 +1,97 @@
+/* ============================================================================
+ * snd_regs.h : Soundings-AMO APB register map
+ * ========================================================================== */
+
+#ifndef SND_REGS_H
+#define SND_REGS_H
+
+/* Bus */
+#define SND_APB_ADDR_W               12u
+#define SND_APB_DATA_W               32u
+
+/* ----------------------------------------------------------------------------
+ * Register offsets
+ * ------------------------------------------------------------------------- */
+
+/* Identification and modes */
+#define SND_REG_ID                   0x000u
+#define SND_REG_MODE                 0x004u
+#define SND_REG_WB_DELAY             0x008u
+
+/* The patrol, interrupt, error record and counter registers below are not
+ * present in the RTL yet, and an access to one of them gets PSLVERR. */
+
+/* Patrol scrub */
+#define SND_REG_PATROL_CTRL          0x010u
+#define SND_REG_PATROL_IVL           0x014u
+#define SND_REG_PATROL_BASE_LO       0x018u
+#define SND_REG_PATROL_BASE_HI       0x01cu
+#define SND_REG_PATROL_LIM_LO        0x020u
+#define SND_REG_PATROL_LIM_HI        0x024u
+#define SND_REG_PATROL_POS_LO        0x028u
+#define SND_REG_PATROL_POS_HI        0x02cu
+#define SND_REG_PATROL_PASSES        0x030u
+
+/* Device marks, one per subchannel */
+#define SND_REG_MARK0                0x040u
+#define SND_REG_MARK1                0x044u
+
+/* Interrupt */
+#define SND_REG_IRQ_STATUS           0x050u
+#define SND_REG_IRQ_ENABLE           0x054u
+#define SND_REG_CE_THRESHOLD         0x058u
+
+/* Error record FIFO */
+#define SND_REG_LOG_STATUS           0x060u
+#define SND_REG_LOG_POP              0x064u
+#define SND_REG_LOG_DATA0            0x068u
+#define SND_REG_LOG_DATA1            0x06cu
+
+/* Counters */
+#define SND_REG_CE_COUNT             0x100u
+#define SND_REG_UE_COUNT0            0x180u
+#define SND_REG_UE_COUNT1            0x184u
+
+/* Corrected-error counter of device d (0 to 9) on subchannel s (0 or 1) */
+#define SND_DEVICES                  10u
+#define SND_REG_CE_COUNT_OF(s, d)    (SND_REG_CE_COUNT + 4u * (SND_DEVICES * (unsigned)(s) + (unsigned)(d)))
+
+/* ----------------------------------------------------------------------------
+ * Fields: bit positions, masks and reset values
+ * ------------------------------------------------------------------------- */
+
+/* ID, read-only */
+#define SND_ID_VALUE                 0x534e4401u
+
+/* MODE */
+#define SND_MODE_STRICT              0u
+#define SND_MODE_UE_ERROR            1u
+#define SND_MODE_DEMAND_SCRUB        2u
+#define SND_MODE_STRICT_MASK         (1u << SND_MODE_STRICT)
+#define SND_MODE_UE_ERROR_MASK       (1u << SND_MODE_UE_ERROR)
+#define SND_MODE_DEMAND_SCRUB_MASK   (1u << SND_MODE_DEMAND_SCRUB)
+#define SND_MODE_RESET               0x00000004u
+
+/* WB_DELAY, idle cycles before a dirty idle line is written back */
+#define SND_WB_DELAY_MASK            0x0000ffffu
+#define SND_WB_DELAY_RESET           64u
+
+/* MARK0 and MARK1. A device above 9 with VALID set marks nothing. */
+#define SND_MARK_DEVICE_LSB          0u
+#define SND_MARK_VALID               8u
+#define SND_MARK_DEVICE_MASK         (0xfu << SND_MARK_DEVICE_LSB)
+#define SND_MARK_VALID_MASK          (1u << SND_MARK_VALID)
+
+/* Patrol interval */
+#define SND_PATROL_IVL_RESET         4096u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define SND_IRQ_CE_THRESHOLD         0u
+#define SND_IRQ_UE                   1u
+#define SND_IRQ_CE_THRESHOLD_MASK    (1u << SND_IRQ_CE_THRESHOLD)
+#define SND_IRQ_UE_MASK              (1u << SND_IRQ_UE)
+
+/* CE_THRESHOLD */
+#define SND_CE_THRESHOLD_RESET       0x0000ffffu
+
+#endif /* SND_REGS_H */

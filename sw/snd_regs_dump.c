@@ -1,0 +1,67 @@
+/* ============================================================================
+ * snd_regs_dump.c : prints every constant of snd_regs.h
+ * ========================================================================== */
+
+#include <stdio.h>
+
+#include "snd_regs.h"
+
+#define SHOW(name) printf("%-28s 0x%08lx\n", #name, (unsigned long)(name))
+
+int main(void)
+{
+    SHOW(SND_APB_ADDR_W);
+    SHOW(SND_APB_DATA_W);
+
+    SHOW(SND_REG_ID);
+    SHOW(SND_REG_MODE);
+    SHOW(SND_REG_WB_DELAY);
+    SHOW(SND_REG_PATROL_CTRL);
+    SHOW(SND_REG_PATROL_IVL);
+    SHOW(SND_REG_PATROL_BASE_LO);
+    SHOW(SND_REG_PATROL_BASE_HI);
+    SHOW(SND_REG_PATROL_LIM_LO);
+    SHOW(SND_REG_PATROL_LIM_HI);
+    SHOW(SND_REG_PATROL_POS_LO);
+    SHOW(SND_REG_PATROL_POS_HI);
+    SHOW(SND_REG_PATROL_PASSES);
+    SHOW(SND_REG_MARK0);
+    SHOW(SND_REG_MARK1);
+    SHOW(SND_REG_IRQ_STATUS);
+    SHOW(SND_REG_IRQ_ENABLE);
+    SHOW(SND_REG_CE_THRESHOLD);
+    SHOW(SND_REG_LOG_STATUS);
+    SHOW(SND_REG_LOG_POP);
+    SHOW(SND_REG_LOG_DATA0);
+    SHOW(SND_REG_LOG_DATA1);
+    SHOW(SND_REG_CE_COUNT);
+    SHOW(SND_REG_UE_COUNT0);
+    SHOW(SND_REG_UE_COUNT1);
+    SHOW(SND_DEVICES);
+    SHOW(SND_REG_CE_COUNT_OF(0, 0));
+    SHOW(SND_REG_CE_COUNT_OF(0, 9));
+    SHOW(SND_REG_CE_COUNT_OF(1, 0));
+    SHOW(SND_REG_CE_COUNT_OF(1, 9));
+
+    SHOW(SND_ID_VALUE);
+    SHOW(SND_MODE_STRICT);
+    SHOW(SND_MODE_UE_ERROR);
+    SHOW(SND_MODE_DEMAND_SCRUB);
+    SHOW(SND_MODE_STRICT_MASK);
+    SHOW(SND_MODE_UE_ERROR_MASK);
+    SHOW(SND_MODE_DEMAND_SCRUB_MASK);
+    SHOW(SND_MODE_RESET);
+    SHOW(SND_WB_DELAY_MASK);
+    SHOW(SND_WB_DELAY_RESET);
+    SHOW(SND_MARK_DEVICE_LSB);
+    SHOW(SND_MARK_VALID);
+    SHOW(SND_MARK_DEVICE_MASK);
+    SHOW(SND_MARK_VALID_MASK);
+    SHOW(SND_PATROL_IVL_RESET);
+    SHOW(SND_IRQ_CE_THRESHOLD);
+    SHOW(SND_IRQ_UE);
+    SHOW(SND_IRQ_CE_THRESHOLD_MASK);
+    SHOW(SND_IRQ_UE_MASK);
+    SHOW(SND_CE_THRESHOLD_RESET);
+    return 0;
+}
