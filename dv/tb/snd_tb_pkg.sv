@@ -1,0 +1,549 @@
+// ============================================================================
+// snd_tb_pkg.sv : scheduler model and traffic generators
+// ============================================================================
+
+package snd_tb_pkg;
+
+  import snd_ecc_model_pkg::*;
+  import snd_ref_model_pkg::*;
+
+  // Injected error kinds
+  localparam int ERR_NONE = 0;
+  localparam int ERR_BIT = 1;
+  localparam int ERR_DEVICE = 2;
+  localparam int ERR_TWO_DEVICES = 3;
+  localparam int ERR_UNIFORM = 4;
+
+  // ==========================================================================
+  // Scheduler and DRAM model, one per subchannel
+  // ==========================================================================
+
+  class sched_cmd;
+    bit        is_write;
+    bit [32:0] addr;
+    bit [33:0] line;
+    bit [6:0]  id;
+    cw_t       data;
+    longint    t_cmd;
+    longint    t_take;
+    longint    t_due;
+  endclass
+
+  class sched_model;
+    int           sub;
+    snd_ref_model model;
+
+    // Settings
+    int           rd_credits = 32;
+    int           wr_credits = 32;
+    int           rd_lat_min = 20;
+    int           rd_lat_max = 160;
+    int           wr_lat_min = 10;
+    int           wr_lat_max = 120;
+    int           take_max = 3;
+    int           grant_gap = 0;
+    bit           hold_wr = 0;
+    bit           write_lands_on_reset = 0;
+    int           pm_bit = 0;
+    int           pm_device = 0;
+    int           pm_two = 0;
+    int           force_err[bit [33:0]];
+
+    // Queues
+    sched_cmd     waiting[$];
+    sched_cmd     flight[$];
+    sched_cmd     rd_ret[$];
+    sched_cmd     wr_ret[$];
+    int           rd_owed;
+    int           wr_owed;
+    int           engine_rd;
+    int           engine_wr;
+    bit           id_busy[int];
+    sched_cmd     line_busy[bit [33:0]];
+
+    // Outputs for the next cycle
+    bit           o_rd_credit;
+    bit           o_wr_credit;
+    bit           o_rd_valid;
+    bit [6:0]     o_rd_id;
+    cw_t          o_rd_data;
+    bit           o_wr_done;
+    bit [6:0]     o_wr_id;
+    bit [33:0]    last_rd_line;
+    int           marked_bias = 70;
+
+    // Counts
+    int           n_rd;
+    int           n_wr;
+    int           n_injected[5];
+    int           n_ue_injected;
+    int           n_skipped;
+    longint       last_cmd_cycle;
+
+    function new(int sub, snd_ref_model model);
+      this.sub   = sub;
+      this.model = model;
+      reset();
+    endfunction
+
+    function bit [33:0] chan_line(bit [32:0] addr);
+      return {addr, sub[0]};
+    endfunction
+
+    function bit idle();
+      return waiting.size() == 0 && flight.size() == 0 && rd_ret.size() == 0 &&
+          wr_ret.size() == 0;
+    endfunction
+
+    // Drop every command. A write still queued lands or is lost at random,
+    // as either is allowed.
+    function void reset();
+      foreach (waiting[i]) land_on_reset(waiting[i]);
+      foreach (flight[i]) land_on_reset(flight[i]);
+      waiting.delete();
+      flight.delete();
+      rd_ret.delete();
+      wr_ret.delete();
+      id_busy.delete();
+      line_busy.delete();
+      rd_owed     = rd_credits;
+      wr_owed     = wr_credits;
+      engine_rd   = 0;
+      engine_wr   = 0;
+      o_rd_credit = 0;
+      o_wr_credit = 0;
+      o_rd_valid  = 0;
+      o_wr_done   = 0;
+    endfunction
+
+    function void land_on_reset(sched_cmd c);
+      if (c.is_write && (write_lands_on_reset || $urandom_range(0, 1))) model.dram.write(c.line, c.data);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Error injection
+    // ------------------------------------------------------------------------
+
+    function cw_t device_error(int dev, bit uniform);
+      cw_t  e = '0;
+      sym_t u = sym_t'($urandom_range(1, 255));
+      int   hit = $urandom_range(0, 7);
+      for (int j = 0; j < 8; j++) begin
+        sym_t s = uniform ? u : ((j == hit || $urandom_range(0, 1)) ? sym_t'($urandom_range(1, 255)) : 8'h00);
+        e = put_sym(e, dev, j, s);
+      end
+      return e;
+    endfunction
+
+    function cw_t make_error(int kind);
+      cw_t e = '0;
+      case (kind)
+        ERR_BIT: e[$urandom_range(0, 639)] = 1'b1;
+        ERR_DEVICE: begin
+          int dev = $urandom_range(0, 9);
+          if (mark_on(sub) && $urandom_range(0, 99) < marked_bias) dev = mark_dev[sub];
+          e = device_error(dev, 0);
+        end
+        ERR_UNIFORM: e = device_error($urandom_range(0, 9), 1);
+        ERR_TWO_DEVICES: begin
+          int   d1 = $urandom_range(0, 9);
+          int   d2 = (d1 + $urandom_range(1, 9)) % 10;
+          int   j = $urandom_range(0, 7);
+          e = device_error(d1, 0) ^ device_error(d2, 0);
+          e = put_sym(e, d1, j, sym_t'($urandom_range(1, 255)));
+          e = put_sym(e, d2, j, sym_t'($urandom_range(1, 255)));
+        end
+        default: ;
+      endcase
+      return e;
+    endfunction
+
+    function int pick_kind();
+      int r = $urandom_range(0, 999);
+      if (r < pm_bit) return ERR_BIT;
+      r -= pm_bit;
+      if (r < pm_device) return ($urandom_range(0, 3) == 0) ? ERR_UNIFORM : ERR_DEVICE;
+      r -= pm_device;
+      if (r < pm_two) return ERR_TWO_DEVICES;
+      return ERR_NONE;
+    endfunction
+
+    // A correctable error must decode to the stored value. An uncorrectable
+    // one is only used where the fill's epoch is known to start at the
+    // model's anchor, and it is kept in the DRAM so that every later fill
+    // of the line sees the same raw data.
+    function cw_t read_data(bit [33:0] line, bit epoch_known);
+      cw_t   stored = model.dram.read(line);
+      lval_t want = model.dram.value(line);
+      int    kind = ERR_NONE;
+      bit    forced = 0;
+      if (force_err.exists(line)) begin
+        kind   = force_err[line];
+        forced = 1;
+        force_err.delete(line);
+      end else if (!model.dram.is_corrupt(line)) begin
+        kind = pick_kind();
+      end
+      if (kind == ERR_NONE) return stored;
+      for (int attempt = 0; attempt < 16; attempt++) begin
+        cw_t   bad = stored ^ make_error(kind);
+        int    status;
+        int    device;
+        bit    marked;
+        line_t data;
+        decode(bad, mark_on(sub), mark_dev[sub], status, data, device, marked);
+        if (status == DEC_CLEAN || status == DEC_CORRECTED) begin
+          if (!want.poison && data == want.data) begin
+            n_injected[kind]++;
+            note($sformatf("sub %0d line %h read with error kind %0d, decodes %0d device %0d marked %0d",
+                           sub, line, kind, status, device, marked));
+            return bad;
+          end
+        end else if (status == DEC_POISON && want.poison && data == want.data) begin
+          n_injected[kind]++;
+          return bad;
+        end else if (epoch_known) begin
+          lval_t raw;
+          raw.data   = data;
+          raw.poison = 1;
+          model.dram.mem[line] = bad;
+          model.dram.corrupt[line] = 1;
+          model.fill_ue(line, raw);
+          n_injected[kind]++;
+          n_ue_injected++;
+          return bad;
+        end
+      end
+      n_skipped++;
+      if (forced) fail($sformatf("could not inject error kind %0d into line %h", kind, line));
+      return stored;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Commands from the engine
+    // ------------------------------------------------------------------------
+
+    function void command(bit is_write, bit [32:0] addr, bit [6:0] id, cw_t data);
+      sched_cmd c = new();
+      c.is_write = is_write;
+      c.addr     = addr;
+      c.line     = chan_line(addr);
+      c.id       = id;
+      c.t_cmd    = cycle;
+      last_cmd_cycle = cycle;
+      if (is_write) begin
+        n_wr++;
+        if (engine_wr <= 0) fail($sformatf("sub %0d write command without a write credit", sub));
+        engine_wr--;
+      end else begin
+        n_rd++;
+        if (engine_rd <= 0) fail($sformatf("sub %0d read command without a read credit", sub));
+        engine_rd--;
+      end
+      if (id_busy.exists(int'(id)))
+        fail($sformatf("sub %0d id %0d reused while its DRAM operation is outstanding", sub, id));
+      if (line_busy.exists(c.line))
+        fail($sformatf("sub %0d line %h: %s command while a %s is outstanding", sub, c.line,
+                       is_write ? "write" : "read",
+                       line_busy[c.line].is_write ? "write" : "read"));
+      id_busy[int'(id)] = 1;
+      line_busy[c.line] = c;
+      if (is_write) begin
+        c.data = data;
+        model.write_command(c.line, data);
+      end else begin
+        bit known = model.read_command(c.line);
+        c.data = read_data(c.line, known);
+      end
+      waiting.push_back(c);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // One cycle
+    // ------------------------------------------------------------------------
+
+    function void step();
+      sched_cmd keep[$];
+
+      // Take commands from the queue
+      foreach (waiting[i]) begin
+        sched_cmd c = waiting[i];
+        if (cycle >= c.t_cmd + longint'($urandom_range(0, take_max))) begin
+          int lat = c.is_write ? $urandom_range(wr_lat_min, wr_lat_max) :
+              $urandom_range(rd_lat_min, rd_lat_max);
+          c.t_take = cycle;
+          c.t_due  = c.t_cmd + lat - 1;
+          if (c.t_due < cycle) c.t_due = cycle;
+          if (c.is_write) wr_owed++;
+          else rd_owed++;
+          flight.push_back(c);
+        end else begin
+          keep.push_back(c);
+        end
+      end
+      waiting = keep;
+
+      // Completions, in due order
+      keep.delete();
+      foreach (flight[i]) begin
+        sched_cmd c = flight[i];
+        if (cycle >= c.t_due) begin
+          if (c.is_write) begin
+            model.dram.write(c.line, c.data);
+            wr_ret.push_back(c);
+          end else begin
+            rd_ret.push_back(c);
+          end
+        end else begin
+          keep.push_back(c);
+        end
+      end
+      flight = keep;
+
+      // Returns, one of each per cycle
+      o_rd_valid = 0;
+      o_wr_done  = 0;
+      if (rd_ret.size() > 0) begin
+        sched_cmd c = rd_ret.pop_front();
+        o_rd_valid = 1;
+        o_rd_id    = c.id;
+        o_rd_data  = c.data;
+        last_rd_line = c.line;
+        id_busy.delete(int'(c.id));
+        line_busy.delete(c.line);
+      end
+      if (wr_ret.size() > 0) begin
+        sched_cmd c = wr_ret.pop_front();
+        o_wr_done = 1;
+        o_wr_id   = c.id;
+        id_busy.delete(int'(c.id));
+        line_busy.delete(c.line);
+      end
+
+      // Credit pulses
+      o_rd_credit = 0;
+      o_wr_credit = 0;
+      if (rd_owed > 0 && (grant_gap == 0 || cycle % (grant_gap + 1) == 0)) begin
+        rd_owed--;
+        engine_rd++;
+        o_rd_credit = 1;
+      end
+      if (wr_owed > 0 && !hold_wr) begin
+        wr_owed--;
+        engine_wr++;
+        o_wr_credit = 1;
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Traffic
+  // ==========================================================================
+
+  class line_pool;
+    bit [39:0] lines[$];
+
+    // n lines spread over the 40-bit space, pipelines mixed
+    function void spread(int n, int seed_salt);
+      lines.delete();
+      for (int i = 0; i < n; i++) begin
+        bit [39:0] a = {$urandom(), $urandom()};
+        a[5:0] = 0;
+        if (a[11:6] == 6'h3f) a[11:6] = 6'h3e;
+        lines.push_back(a);
+      end
+    endfunction
+
+    // n consecutive lines from base
+    function void block(bit [39:0] base, int n);
+      lines.delete();
+      for (int i = 0; i < n; i++) lines.push_back(base + 40'(64 * i));
+    endfunction
+
+    // n lines on one pipeline only
+    function void one_pipe(bit [39:0] base, int n, int pipe);
+      lines.delete();
+      for (int i = 0; i < n; i++) lines.push_back(base + 40'(128 * i) + 40'(64 * pipe));
+    endfunction
+
+    function bit [39:0] pick();
+      return lines[$urandom_range(0, lines.size() - 1)];
+    endfunction
+  endclass
+
+  class traffic;
+    // Knobs
+    int id_max = 15;
+    int pct_fixed = 10;
+    int pct_wrap = 15;
+    int pct_full = 20;
+    int max_len = 16;
+    int pct_long = 3;
+    int pct_lock = 5;
+    int pct_strobe_all = 40;
+    int pct_strobe_none = 2;
+    int pct_illegal = 3;
+    int pct_fp_special = 25;
+    int size_min = 0;
+    int size_max = 6;
+    int amo_size_max = 4;
+    snd_ref_model model;
+
+    function new(snd_ref_model model);
+      this.model = model;
+    endfunction
+
+    function line_t rand_line();
+      line_t d;
+      for (int i = 0; i < 16; i++) d[32*i+:32] = $urandom();
+      return d;
+    endfunction
+
+    // Burst of any legal shape starting in the given line
+    function axi_burst burst(bit is_write, bit [39:0] line_addr);
+      axi_burst b = new();
+      int       r = $urandom_range(0, 99);
+      int       nbytes;
+      b.is_write = is_write;
+      b.id       = 8'($urandom_range(0, id_max));
+      b.lock     = ($urandom_range(0, 99) < pct_lock);
+      if (is_write && $urandom_range(0, 99) < pct_full) begin
+        b.burst = BURST_INCR;
+        b.size  = 6;
+        b.addr  = line_addr;
+        b.len   = 8'($urandom_range(0, 3));
+      end else begin
+        b.size = 3'($urandom_range(size_min, size_max));
+        nbytes = 1 << b.size;
+        if (r < pct_fixed) begin
+          b.burst = BURST_FIXED;
+          b.len   = 8'($urandom_range(0, 15));
+          b.addr  = line_addr + 40'($urandom_range(0, 63));
+        end else if (r < pct_fixed + pct_wrap) begin
+          int lens[4] = '{1, 3, 7, 15};
+          b.burst = BURST_WRAP;
+          b.len   = 8'(lens[$urandom_range(0, 3)]);
+          b.addr  = line_addr + 40'($urandom_range(0, 63) / nbytes * nbytes);
+        end else begin
+          int room;
+          int cap = ($urandom_range(0, 99) < pct_long) ? 256 : max_len;
+          b.burst = BURST_INCR;
+          b.addr  = line_addr + 40'($urandom_range(0, 63));
+          if ($urandom_range(0, 1)) b.addr = b.addr / nbytes * nbytes;
+          room = (4096 - int'(b.addr[11:0] / nbytes * nbytes)) / nbytes;
+          if (room > cap) room = cap;
+          b.len = 8'($urandom_range(0, room - 1));
+        end
+      end
+      b.plan();
+      if (is_write) fill_write(b);
+      return b;
+    endfunction
+
+    function void fill_write(axi_burst b);
+      b.wdata = new[b.beats()];
+      b.wstrb = new[b.beats()];
+      for (int i = 0; i < b.beats(); i++) begin
+        bit [63:0] lanes = b.lane_mask(i);
+        int        r = $urandom_range(0, 99);
+        b.wdata[i] = rand_line();
+        if (r < pct_strobe_none) b.wstrb[i] = '0;
+        else if (r < pct_strobe_none + pct_strobe_all) b.wstrb[i] = lanes;
+        else b.wstrb[i] = lanes & {$urandom(), $urandom()};
+      end
+    endfunction
+
+    // Directed bursts
+    function axi_burst read_burst(bit [7:0] id, bit [39:0] addr, int len, int size, int btype);
+      axi_burst b = new();
+      b.is_write = 0;
+      b.id       = id;
+      b.addr     = addr;
+      b.len      = 8'(len);
+      b.size     = 3'(size);
+      b.burst    = 2'(btype);
+      b.plan();
+      return b;
+    endfunction
+
+    function axi_burst write_burst(bit [7:0] id, bit [39:0] addr, int len, int size, int btype);
+      axi_burst b = new();
+      b.is_write = 1;
+      b.id       = id;
+      b.addr     = addr;
+      b.len      = 8'(len);
+      b.size     = 3'(size);
+      b.burst    = 2'(btype);
+      b.plan();
+      b.wdata = new[b.beats()];
+      b.wstrb = new[b.beats()];
+      for (int i = 0; i < b.beats(); i++) begin
+        b.wdata[i] = rand_line();
+        b.wstrb[i] = b.lane_mask(i);
+      end
+      return b;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Atomics
+    // ------------------------------------------------------------------------
+
+    function bit [63:0] fp_special(bit dbl);
+      bit [63:0] v32[10] = '{64'h0000_0000, 64'h8000_0000, 64'h7f80_0000, 64'hff80_0000,
+                              64'h7fc0_0000, 64'h7f80_0001, 64'hffc1_2345, 64'h0000_0001,
+                              64'h8070_0000, 64'h7f7f_ffff};
+      bit [63:0] v64[10] = '{64'h0, 64'h8000_0000_0000_0000, 64'h7ff0_0000_0000_0000,
+                              64'hfff0_0000_0000_0000, 64'h7ff8_0000_0000_0000,
+                              64'h7ff0_0000_0000_0001, 64'hfff8_1234_5678_9abc, 64'h1,
+                              64'h800f_ffff_ffff_ffff, 64'h7fef_ffff_ffff_ffff};
+      int        i = $urandom_range(0, 9);
+      return dbl ? v64[i] : v32[i];
+    endfunction
+
+    function bit [63:0] fp_value(bit dbl);
+      if ($urandom_range(0, 99) < pct_fp_special) return fp_special(dbl);
+      if (dbl) return {1'($urandom_range(0, 1)), 11'($urandom_range(1000, 1080)), $urandom(), 20'($urandom())};
+      return {32'd0, 1'($urandom_range(0, 1)), 8'($urandom_range(110, 140)), 23'($urandom())};
+    endfunction
+
+    function amo_exp amo(bit [39:0] line_addr);
+      amo_exp e = new();
+      int     nbytes;
+      e.op   = 4'($urandom_range(0, 10));
+      e.size = (e.op == OP_FADD) ? 3'($urandom_range(2, 3)) : 3'($urandom_range(2, amo_size_max));
+      nbytes = 1 << e.size;
+      e.addr = line_addr + 40'($urandom_range(0, 64 / nbytes - 1) * nbytes);
+      e.operand0 = {$urandom(), $urandom(), $urandom(), $urandom()};
+      e.operand1 = {$urandom(), $urandom(), $urandom(), $urandom()};
+      if (e.op == OP_FADD) e.operand0 = {64'd0, fp_value(e.size == 3)};
+      if (e.op == OP_CAS && $urandom_range(0, 1)) begin
+        lval_t v = model.get(line_addr[39:6]).current();
+        e.operand0 = 128'(v.data >> (8 * int'(e.addr[5:0])));
+      end
+      if ($urandom_range(0, 99) < pct_illegal) begin
+        case ($urandom_range(0, 3))
+          0: e.op = 4'($urandom_range(11, 15));
+          1: e.size = 3'($urandom_range(0, 1));
+          2: e.size = 3'($urandom_range(5, 7));
+          default: begin
+            if (e.size == 2) e.addr[1:0] = 2'($urandom_range(1, 3));
+            else e.addr[0] = 1;
+          end
+        endcase
+      end
+      return e;
+    endfunction
+
+    function amo_exp amo_directed(bit [3:0] op, bit [2:0] size, bit [39:0] addr, bit [127:0] o0,
+                                  bit [127:0] o1);
+      amo_exp e = new();
+      e.op       = op;
+      e.size     = size;
+      e.addr     = addr;
+      e.operand0 = o0;
+      e.operand1 = o1;
+      return e;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,23 @@
+-f rtl/snd_top.f
++incdir+dv/tb
+dv/model/snd_fp_ref.c
+dv/model/snd_ecc_model_pkg.sv
+dv/model/snd_ref_model_pkg.sv
+dv/tb/snd_tb_pkg.sv
+dv/tb/tb_top.sv
+dv/checkers/snd_amo_port_chk.sv
+dv/checkers/snd_amo_port_bind.sv
+dv/checkers/snd_ecc_decoder_chk.sv
+dv/checkers/snd_ecc_decoder_bind.sv
+dv/checkers/snd_ecc_encoder_chk.sv
+dv/checkers/snd_ecc_encoder_bind.sv
+dv/checkers/snd_fifo_chk.sv
+dv/checkers/snd_fifo_bind.sv
+dv/checkers/snd_regs_chk.sv
+dv/checkers/snd_regs_bind.sv
+dv/checkers/snd_resp_return_chk.sv
+dv/checkers/snd_resp_return_bind.sv
+dv/checkers/snd_rr_arbiter_chk.sv
+dv/checkers/snd_rr_arbiter_bind.sv
+dv/checkers/snd_sched_if_chk.sv
+dv/checkers/snd_sched_if_bind.sv

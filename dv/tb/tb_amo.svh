@@ -1,0 +1,85 @@
+// ============================================================================
+// tb_amo.svh : atomic requesters of the testbench
+// ============================================================================
+
+amo_exp amo_q[$];
+amo_exp amo_cur;
+bit     amo_shown = 0;
+bit     rsp_ready_q = 0;
+int     free_tags[$];
+bit     tag_busy[int];
+
+function automatic void amo_send(amo_exp e);
+  amo_q.push_back(e);
+endfunction
+
+function automatic bit amo_idle();
+  return amo_q.size() == 0 && !amo_shown;
+endfunction
+
+function automatic void amo_free_all();
+  int order[1024];
+  free_tags.delete();
+  tag_busy.delete();
+  foreach (order[i]) order[i] = i;
+  order.shuffle();
+  foreach (order[i]) free_tags.push_back(order[i]);
+endfunction
+
+function automatic void amo_sample();
+  if (amo_shown && amo_req_ready) begin
+    model.amo_requested(amo_cur);
+    amo_shown = 0;
+  end
+  if (rsp_ready_q && amo_rsp_valid) begin
+    int t = int'(amo_rsp_tag);
+    model.amo_response(amo_rsp_tag, amo_rsp_data, amo_rsp_status);
+    if (tag_busy.exists(t)) begin
+      tag_busy.delete(t);
+      if ($urandom_range(0, 1)) free_tags.push_back(t);
+      else free_tags.push_front(t);
+    end
+  end
+endfunction
+
+function automatic int take_tag(int want);
+  if (want >= 0) begin
+    if (tag_busy.exists(want)) return -1;
+    foreach (free_tags[i]) begin
+      if (free_tags[i] == want) begin
+        free_tags.delete(i);
+        break;
+      end
+    end
+    return want;
+  end
+  if (free_tags.size() == 0) return -1;
+  return free_tags.pop_front();
+endfunction
+
+function automatic void amo_drive();
+  if (!amo_shown && amo_q.size() > 0 && roll(valid_pct)) begin
+    int t = take_tag(amo_q[0].tag_set ? int'(amo_q[0].tag) : -1);
+    if (t >= 0) begin
+      amo_cur     = amo_q.pop_front();
+      amo_cur.tag = 10'(t);
+      tag_busy[t] = 1;
+      amo_req_tag      <= amo_cur.tag;
+      amo_req_op       <= amo_cur.op;
+      amo_req_size     <= amo_cur.size;
+      amo_req_addr     <= amo_cur.addr;
+      amo_req_operand0 <= amo_cur.operand0;
+      amo_req_operand1 <= amo_cur.operand1;
+      amo_shown = 1;
+    end
+  end
+  amo_req_valid <= amo_shown;
+  rsp_ready_q = roll(rsp_ready_pct);
+  amo_rsp_ready <= rsp_ready_q;
+endfunction
+
+function automatic void amo_reset();
+  if (amo_shown) amo_shown = 0;
+  rsp_ready_q = 0;
+  amo_free_all();
+endfunction

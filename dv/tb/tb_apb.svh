@@ -1,0 +1,77 @@
+// ============================================================================
+// tb_apb.svh : APB master of the testbench
+// ============================================================================
+
+localparam bit [11:0] REG_ID = 12'h000;
+localparam bit [11:0] REG_MODE = 12'h004;
+localparam bit [11:0] REG_WB_DELAY = 12'h008;
+localparam bit [11:0] REG_PATROL_CTRL = 12'h010;
+localparam bit [11:0] REG_MARK0 = 12'h040;
+localparam bit [11:0] REG_MARK1 = 12'h044;
+localparam bit [31:0] ID_VALUE = 32'h534e_4401;
+
+int wb_delay_now = 64;
+
+task automatic apb_access(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
+                          output bit [31:0] rdata, output bit err);
+  int waits = 0;
+  @(posedge clk);
+  apb_psel    <= 1;
+  apb_penable <= 0;
+  apb_pwrite  <= write;
+  apb_paddr   <= addr;
+  apb_pwdata  <= wdata;
+  apb_pstrb   <= write ? strb : 4'b0000;
+  apb_pprot   <= 3'($urandom());
+  @(posedge clk);
+  apb_penable <= 1;
+  @(posedge clk);
+  while (!apb_pready) begin
+    waits++;
+    if (waits == 1) fail($sformatf("APB access to %h took a wait state", addr));
+    if (waits > 100) begin
+      fail($sformatf("APB access to %h never completed", addr));
+      break;
+    end
+    @(posedge clk);
+  end
+  rdata = apb_prdata;
+  err   = apb_pslverr;
+  apb_psel    <= 0;
+  apb_penable <= 0;
+endtask
+
+task automatic apb_write(bit [11:0] addr, bit [31:0] data);
+  bit [31:0] rdata;
+  bit        err;
+  apb_access(1, addr, data, 4'hf, rdata, err);
+  if (err) fail($sformatf("APB write to %h got PSLVERR", addr));
+  if (addr == REG_MODE) begin
+    if (mode_ue_error != data[1]) ue_mode_changed_at = cycle;
+    mode_strict       = data[0];
+    mode_ue_error     = data[1];
+    mode_demand_scrub = data[2];
+  end
+  if (addr == REG_WB_DELAY) wb_delay_now = int'(data[15:0]);
+  if (addr == REG_MARK0 || addr == REG_MARK1) begin
+    int s = (addr == REG_MARK1);
+    mark_valid[s] = data[8];
+    mark_dev[s]   = int'(data[3:0]);
+  end
+endtask
+
+task automatic apb_read(bit [11:0] addr, output bit [31:0] data, output bit err);
+  apb_access(0, addr, 0, 0, data, err);
+endtask
+
+task automatic set_mode(bit strict, bit ue_error, bit demand_scrub = 1);
+  apb_write(REG_MODE, {29'd0, demand_scrub, ue_error, strict});
+endtask
+
+task automatic set_wb_delay(int n);
+  apb_write(REG_WB_DELAY, 32'(n));
+endtask
+
+task automatic set_mark(int sub, int dev, bit valid);
+  apb_write(sub ? REG_MARK1 : REG_MARK0, {23'd0, valid, 4'd0, 4'(dev)});
+endtask

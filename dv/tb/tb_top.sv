@@ -1,0 +1,429 @@
+// ============================================================================
+// tb_top.sv : top-level testbench of the engine
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_top;
+
+  import snd_ecc_model_pkg::*;
+  import snd_ref_model_pkg::*;
+  import snd_tb_pkg::*;
+
+  // ==========================================================================
+  // Clock, reset and ports
+  // ==========================================================================
+
+  logic         clk = 0;
+  logic         rst_n = 1;
+
+  // A falling edge at the start so that asynchronous resets take effect at once
+  initial #0.1 rst_n = 0;
+
+  always #1.5625 clk = ~clk;
+
+  logic [  7:0] axi_awid = 0;
+  logic [ 39:0] axi_awaddr = 0;
+  logic [  7:0] axi_awlen = 0;
+  logic [  2:0] axi_awsize = 0;
+  logic [  1:0] axi_awburst = 0;
+  logic         axi_awlock = 0;
+  logic [  3:0] axi_awcache = 0;
+  logic [  2:0] axi_awprot = 0;
+  logic [  3:0] axi_awqos = 0;
+  logic         axi_awvalid = 0;
+  wire          axi_awready;
+  logic [511:0] axi_wdata = 0;
+  logic [ 63:0] axi_wstrb = 0;
+  logic         axi_wlast = 0;
+  logic         axi_wvalid = 0;
+  wire          axi_wready;
+  wire  [  7:0] axi_bid;
+  wire  [  1:0] axi_bresp;
+  wire          axi_bvalid;
+  logic         axi_bready = 0;
+  logic [  7:0] axi_arid = 0;
+  logic [ 39:0] axi_araddr = 0;
+  logic [  7:0] axi_arlen = 0;
+  logic [  2:0] axi_arsize = 0;
+  logic [  1:0] axi_arburst = 0;
+  logic         axi_arlock = 0;
+  logic [  3:0] axi_arcache = 0;
+  logic [  2:0] axi_arprot = 0;
+  logic [  3:0] axi_arqos = 0;
+  logic         axi_arvalid = 0;
+  wire          axi_arready;
+  wire  [  7:0] axi_rid;
+  wire  [511:0] axi_rdata;
+  wire  [  1:0] axi_rresp;
+  wire          axi_rlast;
+  wire          axi_ruser;
+  wire          axi_rvalid;
+  logic         axi_rready = 0;
+
+  logic         amo_req_valid = 0;
+  wire          amo_req_ready;
+  logic [  9:0] amo_req_tag = 0;
+  logic [  3:0] amo_req_op = 0;
+  logic [  2:0] amo_req_size = 0;
+  logic [ 39:0] amo_req_addr = 0;
+  logic [127:0] amo_req_operand0 = 0;
+  logic [127:0] amo_req_operand1 = 0;
+  wire          amo_rsp_valid;
+  logic         amo_rsp_ready = 0;
+  wire  [  9:0] amo_rsp_tag;
+  wire  [127:0] amo_rsp_data;
+  wire  [  1:0] amo_rsp_status;
+
+  wire          sch_rd_cmd_valid [2];
+  wire  [ 32:0] sch_rd_cmd_addr  [2];
+  wire  [  6:0] sch_rd_cmd_id    [2];
+  logic         sch_rd_credit    [2] = '{0, 0};
+  wire          sch_wr_cmd_valid [2];
+  wire  [ 32:0] sch_wr_cmd_addr  [2];
+  wire  [  6:0] sch_wr_cmd_id    [2];
+  wire  [639:0] sch_wr_cmd_data  [2];
+  logic         sch_wr_credit    [2] = '{0, 0};
+  logic         sch_rd_data_valid[2] = '{0, 0};
+  logic [  6:0] sch_rd_data_id   [2] = '{0, 0};
+  logic [639:0] sch_rd_data      [2] = '{0, 0};
+  logic         sch_wr_done_valid[2] = '{0, 0};
+  logic [  6:0] sch_wr_done_id   [2] = '{0, 0};
+
+  logic         apb_psel = 0;
+  logic         apb_penable = 0;
+  logic         apb_pwrite = 0;
+  logic [ 11:0] apb_paddr = 0;
+  logic [ 31:0] apb_pwdata = 0;
+  logic [  3:0] apb_pstrb = 0;
+  logic [  2:0] apb_pprot = 0;
+  wire          apb_pready;
+  wire  [ 31:0] apb_prdata;
+  wire          apb_pslverr;
+  wire          irq;
+
+  // ==========================================================================
+  // Engine
+  // ==========================================================================
+
+  snd_top dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .axi_awid          (axi_awid),
+      .axi_awaddr        (axi_awaddr),
+      .axi_awlen         (axi_awlen),
+      .axi_awsize        (axi_awsize),
+      .axi_awburst       (axi_awburst),
+      .axi_awlock        (axi_awlock),
+      .axi_awcache       (axi_awcache),
+      .axi_awprot        (axi_awprot),
+      .axi_awqos         (axi_awqos),
+      .axi_awvalid       (axi_awvalid),
+      .axi_awready       (axi_awready),
+      .axi_wdata         (axi_wdata),
+      .axi_wstrb         (axi_wstrb),
+      .axi_wlast         (axi_wlast),
+      .axi_wvalid        (axi_wvalid),
+      .axi_wready        (axi_wready),
+      .axi_bid           (axi_bid),
+      .axi_bresp         (axi_bresp),
+      .axi_bvalid        (axi_bvalid),
+      .axi_bready        (axi_bready),
+      .axi_arid          (axi_arid),
+      .axi_araddr        (axi_araddr),
+      .axi_arlen         (axi_arlen),
+      .axi_arsize        (axi_arsize),
+      .axi_arburst       (axi_arburst),
+      .axi_arlock        (axi_arlock),
+      .axi_arcache       (axi_arcache),
+      .axi_arprot        (axi_arprot),
+      .axi_arqos         (axi_arqos),
+      .axi_arvalid       (axi_arvalid),
+      .axi_arready       (axi_arready),
+      .axi_rid           (axi_rid),
+      .axi_rdata         (axi_rdata),
+      .axi_rresp         (axi_rresp),
+      .axi_rlast         (axi_rlast),
+      .axi_ruser         (axi_ruser),
+      .axi_rvalid        (axi_rvalid),
+      .axi_rready        (axi_rready),
+      .amo_req_valid     (amo_req_valid),
+      .amo_req_ready     (amo_req_ready),
+      .amo_req_tag       (amo_req_tag),
+      .amo_req_op        (amo_req_op),
+      .amo_req_size      (amo_req_size),
+      .amo_req_addr      (amo_req_addr),
+      .amo_req_operand0  (amo_req_operand0),
+      .amo_req_operand1  (amo_req_operand1),
+      .amo_rsp_valid     (amo_rsp_valid),
+      .amo_rsp_ready     (amo_rsp_ready),
+      .amo_rsp_tag       (amo_rsp_tag),
+      .amo_rsp_data      (amo_rsp_data),
+      .amo_rsp_status    (amo_rsp_status),
+      .sch0_rd_cmd_valid (sch_rd_cmd_valid[0]),
+      .sch0_rd_cmd_addr  (sch_rd_cmd_addr[0]),
+      .sch0_rd_cmd_id    (sch_rd_cmd_id[0]),
+      .sch0_rd_credit    (sch_rd_credit[0]),
+      .sch0_wr_cmd_valid (sch_wr_cmd_valid[0]),
+      .sch0_wr_cmd_addr  (sch_wr_cmd_addr[0]),
+      .sch0_wr_cmd_id    (sch_wr_cmd_id[0]),
+      .sch0_wr_cmd_data  (sch_wr_cmd_data[0]),
+      .sch0_wr_credit    (sch_wr_credit[0]),
+      .sch0_rd_data_valid(sch_rd_data_valid[0]),
+      .sch0_rd_data_id   (sch_rd_data_id[0]),
+      .sch0_rd_data      (sch_rd_data[0]),
+      .sch0_wr_done_valid(sch_wr_done_valid[0]),
+      .sch0_wr_done_id   (sch_wr_done_id[0]),
+      .sch1_rd_cmd_valid (sch_rd_cmd_valid[1]),
+      .sch1_rd_cmd_addr  (sch_rd_cmd_addr[1]),
+      .sch1_rd_cmd_id    (sch_rd_cmd_id[1]),
+      .sch1_rd_credit    (sch_rd_credit[1]),
+      .sch1_wr_cmd_valid (sch_wr_cmd_valid[1]),
+      .sch1_wr_cmd_addr  (sch_wr_cmd_addr[1]),
+      .sch1_wr_cmd_id    (sch_wr_cmd_id[1]),
+      .sch1_wr_cmd_data  (sch_wr_cmd_data[1]),
+      .sch1_wr_credit    (sch_wr_credit[1]),
+      .sch1_rd_data_valid(sch_rd_data_valid[1]),
+      .sch1_rd_data_id   (sch_rd_data_id[1]),
+      .sch1_rd_data      (sch_rd_data[1]),
+      .sch1_wr_done_valid(sch_wr_done_valid[1]),
+      .sch1_wr_done_id   (sch_wr_done_id[1]),
+      .apb_psel          (apb_psel),
+      .apb_penable       (apb_penable),
+      .apb_pwrite        (apb_pwrite),
+      .apb_paddr         (apb_paddr),
+      .apb_pwdata        (apb_pwdata),
+      .apb_pstrb         (apb_pstrb),
+      .apb_pprot         (apb_pprot),
+      .apb_pready        (apb_pready),
+      .apb_prdata        (apb_prdata),
+      .apb_pslverr       (apb_pslverr),
+      .irq               (irq)
+  );
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  snd_ref_model model;
+  sched_model   sched[2];
+  traffic       gen;
+
+  // Settings from plusargs
+  string        test_name = "smoke_read";
+  longint       max_cycles = 400000;
+  int           hang_cycles = 30000;
+  int           n_ops = 400;
+  int           rready_pct = 100;
+  int           bready_pct = 100;
+  int           rsp_ready_pct = 100;
+  int           valid_pct = 100;
+  int           max_reads = 64;
+  int           max_writes = 64;
+  bit           w_lead = 1;
+  bit           check_reset_outputs = 1;
+  bit           monitor_acc = 1;
+
+  // Cycle log of the run
+  longint       reset_entered = -1;
+  int           resets_done = 0;
+  bit           in_reset = 1;
+  int           reset_hold = 0;
+  bit           first_cycle_check = 0;
+  bit           first_cycle_armed = 0;
+
+  `include "tb_acc.svh"
+  `include "tb_err.svh"
+  `include "tb_axi.svh"
+  `include "tb_amo.svh"
+  `include "tb_apb.svh"
+  `include "tb_sched.svh"
+
+  // ==========================================================================
+  // Cycle loop
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      if (!in_reset) enter_reset();
+      in_reset = 1;
+      check_outputs_in_reset();
+      drive_idle();
+      if (reset_hold > 0) reset_hold--;
+      if (reset_hold == 0) begin
+        // Release now, and present traffic in the first cycle after it
+        rst_n <= 1;
+        in_reset = 0;
+        resets_done++;
+        first_cycle_armed = first_cycle_check;
+        sched_drive();
+        axi_drive();
+        amo_drive();
+      end
+    end else begin
+      if (monitor_acc) acc_sample();
+      if (monitor_acc) err_sample();
+      sched_sample();
+      if (first_cycle_armed) check_first_cycle();
+      axi_sample();
+      amo_sample();
+      sched_drive();
+      axi_drive();
+      amo_drive();
+      watchdog();
+    end
+  end
+
+  // Reset request from a test, asserted at the next edge
+  task automatic apply_reset(int cycles);
+    @(posedge clk);
+    reset_hold <= cycles;
+    rst_n      <= 0;
+    @(posedge clk);
+    while (!rst_n || in_reset) @(posedge clk);
+  endtask
+
+  function automatic void enter_reset();
+    reset_entered = cycle;
+    foreach (sched[s]) sched[s].reset();
+    model.reset();
+    err_expected[0].delete();
+    err_expected[1].delete();
+    axi_reset();
+    amo_reset();
+  endfunction
+
+  function automatic void check_outputs_in_reset();
+    if (!check_reset_outputs) return;
+    if (axi_awready || axi_wready || axi_arready || axi_bvalid || axi_rvalid || amo_req_ready ||
+        amo_rsp_valid || sch_rd_cmd_valid[0] || sch_rd_cmd_valid[1] || sch_wr_cmd_valid[0] ||
+        sch_wr_cmd_valid[1] || apb_pready || irq)
+      fail($sformatf(
+           "output high in reset: awready %b wready %b arready %b bvalid %b rvalid %b amo_req_ready %b amo_rsp_valid %b rd_cmd %b%b wr_cmd %b%b pready %b irq %b",
+           axi_awready, axi_wready, axi_arready, axi_bvalid, axi_rvalid, amo_req_ready,
+           amo_rsp_valid, sch_rd_cmd_valid[1], sch_rd_cmd_valid[0], sch_wr_cmd_valid[1],
+           sch_wr_cmd_valid[0], apb_pready, irq));
+  endfunction
+
+  function automatic void drive_idle();
+    axi_awvalid      <= 0;
+    axi_wvalid       <= 0;
+    axi_arvalid      <= 0;
+    axi_bready       <= 0;
+    axi_rready       <= 0;
+    amo_req_valid    <= 0;
+    amo_rsp_ready    <= 0;
+    sch_rd_credit    <= '{0, 0};
+    sch_wr_credit    <= '{0, 0};
+    sch_rd_data_valid <= '{0, 0};
+    sch_wr_done_valid <= '{0, 0};
+  endfunction
+
+  // Every port must take a transfer in the first cycle after reset
+  function automatic void check_first_cycle();
+    first_cycle_armed = 0;
+    if (aw_shown && !axi_awready) fail("AWREADY low in the first cycle after reset");
+    if (!apb_pready) fail("PREADY low in the first cycle after reset");
+    if (ar_shown && !axi_arready) fail("ARREADY low in the first cycle after reset");
+    if (amo_shown && !amo_req_ready) fail("amo_req_ready low in the first cycle after reset");
+  endfunction
+
+  // ==========================================================================
+  // Watchdog and drain
+  // ==========================================================================
+
+  function automatic bit traffic_idle();
+    return axi_idle() && amo_idle() && model.outstanding() == 0;
+  endfunction
+
+  function automatic void watchdog();
+    if (cycle > max_cycles) begin
+      $display("watchdog: %0d cycles, %s", cycle, model.pending_summary());
+      $display("TEST FAILED");
+      $finish;
+    end
+    if (!traffic_idle() && cycle - model.last_progress > hang_cycles &&
+        cycle - sched_activity() > hang_cycles) begin
+      $display("watchdog: no progress for %0d cycles, %s", hang_cycles, model.pending_summary());
+      for (int s = 0; s < 2; s++)
+        $display("watchdog: sub %0d engine holds %0d read and %0d write credits, %0d commands outstanding, last command at %0d",
+                 s, sched[s].engine_rd, sched[s].engine_wr, sched[s].line_busy.size(),
+                 sched[s].last_cmd_cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+  endfunction
+
+  function automatic longint sched_activity();
+    longint t = sched[0].last_cmd_cycle;
+    if (sched[1].last_cmd_cycle > t) t = sched[1].last_cmd_cycle;
+    if (reset_entered > t) t = reset_entered;
+    return t;
+  endfunction
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Wait until every request is answered, then for idle write-backs
+  task automatic drain(int wb_delay = 64);
+    longint quiet;
+    while (!traffic_idle()) @(posedge clk);
+    quiet = cycle;
+    while (cycle - quiet < wb_delay + 400) begin
+      @(posedge clk);
+      if (!sched[0].idle() || !sched[1].idle() || sched_activity() > quiet) quiet = cycle;
+    end
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  `include "tb_tests.svh"
+
+  function automatic void summary();
+    $display("summary: acc read %0d pwrite %0d fwrite %0d amo %0d scrub %0d", model.n_acc[0],
+             model.n_acc[1], model.n_acc[2], model.n_acc[3], model.n_acc[4]);
+    $display("summary: amo rsp %0d, R beats %0d, B %0d, write-backs %0d, lines %0d, error events %0d",
+             model.n_amo_rsp, model.n_r_beats, model.n_b, model.n_wb, model.lines.size(),
+             n_err_events);
+    for (int s = 0; s < 2; s++)
+      $display("summary: sub %0d reads %0d writes %0d injected bit %0d device %0d two %0d uniform %0d (UE %0d, skipped %0d)",
+               s, sched[s].n_rd, sched[s].n_wr, sched[s].n_injected[ERR_BIT],
+               sched[s].n_injected[ERR_DEVICE], sched[s].n_injected[ERR_TWO_DEVICES],
+               sched[s].n_injected[ERR_UNIFORM], sched[s].n_ue_injected, sched[s].n_skipped);
+  endfunction
+
+  initial begin
+    int seed;
+    if ($value$plusargs("TEST=%s", test_name)) ;
+    if ($value$plusargs("MAX_CYCLES=%d", max_cycles)) ;
+    if ($value$plusargs("HANG=%d", hang_cycles)) ;
+    if ($value$plusargs("N=%d", n_ops)) ;
+    if ($test$plusargs("VERBOSE")) verbose = 1;
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    model    = new();
+    sched[0] = new(0, model);
+    sched[1] = new(1, model);
+    gen      = new(model);
+    if ($value$plusargs("RD_CREDITS=%d", sched[0].rd_credits)) sched[1].rd_credits = sched[0].rd_credits;
+    if ($value$plusargs("WR_CREDITS=%d", sched[0].wr_credits)) sched[1].wr_credits = sched[0].wr_credits;
+    sched[0].reset();
+    sched[1].reset();
+    amo_free_all();
+    reset_hold = 5;
+    $display("test %s", test_name);
+    run_test(test_name);
+    summary();
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("%0d errors", errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
