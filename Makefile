@@ -4,46 +4,77 @@
 
 include tools/tools.mk
 
-BUILD     ?= build
-SEED      ?= 1
-RTL_F     := rtl/snd_top.f
-TEST_LIST := $(sort $(wildcard dv/lists/*.list))
-RTL_SRC   := $(shell sed -n 's/^\([^+#-].*\.v\)$$/\1/p' $(RTL_F))
+BUILD        ?= build
+RTL_F        := rtl/snd_top.f
+SYN_F        := rtl/snd_syn.f
+WAIVERS      := rtl/lint_waivers.vlt
+TEST_LIST    := $(sort $(wildcard dv/lists/*.list))
+RTL_SRC      := $(shell sed -n 's/^\([^+#/-].*\.v\)$$/\1/p' $(RTL_F))
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab model clean
+# RAM macros of the platform and their simulation models
+MACRO_NAMES  := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+MACRO_MODELS := $(patsubst %,dv/models/%.v,$(MACRO_NAMES))
+
+.PHONY: all lint lint-verilator-sim lint-verilator-syn lint-slang-sim lint-slang-syn lint-format header-check test \
+        elab model clean
 
 all: lint test elab
 
 # ----------------------------------------------------------------------------
-# Lint
+# Lint of the simulation build and of the synthesis build
 # ----------------------------------------------------------------------------
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator-sim lint-verilator-syn lint-slang-sim lint-slang-syn lint-format
 
-lint-verilator:
-	verilator --lint-only -Wall -Irtl/include rtl/lint_waivers.vlt -f $(RTL_F) --top-module snd_top
+lint-verilator-sim:
+	verilator --lint-only -Wall -Irtl/include $(WAIVERS) -f $(RTL_F) --top-module snd_top
 
-lint-slang:
+lint-verilator-syn:
+	verilator --lint-only -Wall -Irtl/include -DSYNTHESIS $(WAIVERS) $(MACRO_MODELS) -f $(SYN_F) --top-module snd_top
+
+lint-slang-sim:
 	slang -q -Irtl/include -f $(RTL_F) --top snd_top
 
+lint-slang-syn:
+	slang -q -Irtl/include -DSYNTHESIS $(MACRO_MODELS) -f $(SYN_F) --top snd_top
+
 lint-format:
-	verible-verilog-format --verify --flagfile=rtl/.verible-format $(RTL_SRC)
+	@command -v verible-verilog-format > /dev/null || { echo "lint-format: verible-verilog-format not found"; exit 1; }
+	@status=0; \
+	for file in $(RTL_SRC); do \
+	  verible-verilog-format --verify --flagfile=rtl/.verible-format $$file > /dev/null 2>&1 || \
+	    { echo "lint-format: $$file is not in the house format"; status=1; }; \
+	done; \
+	echo "lint-format: $(words $(RTL_SRC)) files checked"; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Register header against the RTL register map
+# ----------------------------------------------------------------------------
+
+header-check:
+	mkdir -p $(BUILD)/sw
+	cc -std=c99 -Wall -Wextra -Werror -pedantic -O1 -Isw -o $(BUILD)/sw/snd_regs_dump sw/snd_regs_dump.c
+	$(BUILD)/sw/snd_regs_dump > $(BUILD)/sw/snd_regs_dump.txt
+	python3 scripts/check_regs_header.py rtl/include/snd_regs.vh rtl/include/snd_params.vh sw/snd_regs.h \
+	    $(BUILD)/sw/snd_regs_dump.txt
 
 # ----------------------------------------------------------------------------
 # Simulation tests
 # ----------------------------------------------------------------------------
 
-test:
-	SIM_CMD="$(SIM) $(SIM_FLAGS)" BUILD=$(BUILD)/test TESTS="$(TESTS)" python3 scripts/run_tests.py $(TEST_LIST)
+test: header-check
+	SIM_CMD='$(SIM) $(SIM_FLAGS)' SIM_ARGS='$(SIM_ARGS)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' \
+	    BUILD=$(BUILD)/test TESTS='$(TESTS)' python3 scripts/run_tests.py $(TEST_LIST)
 
 # ----------------------------------------------------------------------------
-# Structural checks of the whole design
+# Structural read of the synthesis build by synthesis
 # ----------------------------------------------------------------------------
 
 elab:
 	mkdir -p $(BUILD)/elab
-	$(ELAB) $(ELAB_FLAGS) -f $(RTL_F) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
-	cat $(BUILD)/elab/elab.log
+	$(ELAB) $(ELAB_FLAGS) $(ELAB_MACROS) $(ELAB_FILELIST) $(SYN_F) > $(BUILD)/elab/elab.log 2>&1; \
+	    status=$$?; cat $(BUILD)/elab/elab.log; echo "elab: exit $$status"; exit $$status
 
 # ----------------------------------------------------------------------------
 # Protocol models, outside CI
@@ -54,3 +85,76 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# ============================================================================
+# Synthesis and early timing
+# ============================================================================
+
+# Slow corner of the ASAP7 platform of the open flow, RVT cells. The RAM
+# macros come last because the first library sets the units.
+FLOW_HOME      ?= /opt/orfs/flow
+SYN_PLATFORM   ?= $(FLOW_HOME)/platforms/asap7
+SYN_CELL_GROUPS = AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+                  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYN_MACROS      = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+SYN_LIBS        = $(patsubst %,$(SYN_PLATFORM)/lib/NLDM/asap7sc7p5t_%,$(SYN_CELL_GROUPS)) \
+                  $(patsubst %,$(SYN_PLATFORM)/lib/NLDM/%.lib,$(SYN_MACROS))
+SYN_LEFS        = $(SYN_PLATFORM)/lef/asap7_tech_1x_201209.lef $(SYN_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+                  $(patsubst %,$(SYN_PLATFORM)/lef/%.lef,$(SYN_MACROS))
+SYN_DONT_USE    = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_SDC         = syn/snd_top.sdc
+SYN_FILELIST    = rtl/snd_syn.f
+SYN_DIR         = $(BUILD)/syn
+
+# Largest array that may be built from flops, the RAM wrapper's own limit
+SYN_MEMORY_BITS = 4096
+
+# A unit with a timing wrapper in syn/ is synthesized inside it. Modules
+# below the unit are found by name in the RTL folders.
+SYN_UNITS      ?= snd_amo_alu snd_fp_add snd_ecc_encoder snd_ecc_decoder snd_amo_port snd_resp_return snd_axi_front \
+                  snd_axi_read snd_axi_write snd_axi_rob
+UNIT_WRAP       = $(wildcard syn/$(UNIT)_wrap.v)
+UNIT_TOP        = $(if $(UNIT_WRAP),$(UNIT)_wrap,$(UNIT))
+UNIT_SRC        = $(if $(UNIT_WRAP),$(UNIT_WRAP),$(wildcard rtl/*/$(UNIT).v))
+UNIT_LIBDIRS    = $(filter-out rtl/include,$(patsubst %/,%,$(wildcard rtl/*/)))
+
+SYN_ENV = SYN_SDC='$(SYN_SDC)' SYN_LIBS='$(SYN_LIBS)' SYN_LEFS='$(SYN_LEFS)' SYN_DONT_USE='$(SYN_DONT_USE)' \
+          SYN_EFFORT='$(SYN_EFFORT)' SYN_THREADS='$(SYN_THREADS)' SYN_INCDIRS='rtl/include' \
+          SYN_MEMORY_MAX_BITS='$(SYN_MEMORY_BITS)'
+
+# The summary of a run, or the end of its log where the run stopped early
+syn_show = if [ $$status -ne 0 ]; then tail -n 30 $(1)/synth.log; fi; \
+           if [ -f $(1)/summary.txt ]; then cat $(1)/summary.txt; fi
+
+.PHONY: synth synth-unit synth-units
+
+synth:
+	@echo "synth: snd_top into $(SYN_DIR)/snd_top"
+	@$(SYN_ENV) SYN_TOP=snd_top SYN_FILELIST='$(SYN_FILELIST)' SYN_OUT='$(SYN_DIR)/snd_top' $(SYN_RUN); \
+	    status=$$?; $(call syn_show,$(SYN_DIR)/snd_top); echo "synth: exit $$status"; exit $$status
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=module"; exit 1; }
+	@test -n "$(UNIT_SRC)" || { echo "synth-unit: no source for $(UNIT)"; exit 1; }
+	@echo "synth-unit: $(UNIT_TOP) into $(SYN_DIR)/$(UNIT)"
+	@$(SYN_ENV) SYN_TOP=$(UNIT_TOP) SYN_SOURCES='$(UNIT_SRC)' SYN_LIBDIRS='$(UNIT_LIBDIRS)' \
+	    SYN_OUT='$(SYN_DIR)/$(UNIT)' $(SYN_RUN); \
+	    status=$$?; $(call syn_show,$(SYN_DIR)/$(UNIT)); echo "synth-unit $(UNIT): exit $$status"; exit $$status
+
+# Every unit of SYN_UNITS in turn, then one summary line each
+synth-units:
+	@status=0; \
+	for unit in $(SYN_UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit > /dev/null 2>&1 || status=1; \
+	done; \
+	for unit in $(SYN_UNITS); do \
+	  summary=$(SYN_DIR)/$$unit/summary.txt; \
+	  if [ -f $$summary ]; then \
+	    awk -v unit=$$unit '{ value[$$1] = $$2 } END { printf "%-18s %7s cells %6s ps %5s ps  %s -> %s\n", unit, \
+	        value["cells"], value["clock_slack"], value["speed_spare"], value["latest_from"], \
+	        value["latest_to"] }' $$summary; \
+	  else \
+	    echo "$$unit: no summary, see $(SYN_DIR)/$$unit/synth.log"; \
+	  fi; \
+	done; \
+	exit $$status

@@ -1,0 +1,56 @@
+# ============================================================================
+# snd_top.sdc : 320 MHz clock and port budgets
+# ============================================================================
+
+# Times are in picoseconds and loads in femtofarads, the units of the ASAP7
+# cell libraries. The file names ports only through all_inputs and
+# all_outputs, so it constrains a single unit as well as the top level.
+
+# ----------------------------------------------------------------------------
+# Clock
+# ----------------------------------------------------------------------------
+
+set clock_period 3125.0
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Jitter and the skew left after clock tree synthesis
+set_clock_uncertainty -setup 50.0 [get_clocks clk]
+set_clock_uncertainty -hold 20.0 [get_clocks clk]
+
+# ----------------------------------------------------------------------------
+# Port budgets
+# ----------------------------------------------------------------------------
+
+# Every neighbour launches and captures on clk and keeps 30% of the cycle for
+# its own wires and logic. The minimum input delay is the fastest clock to
+# output of a register on the far side, and the minimum output delay is the
+# hold time of the register that captures there.
+set port_share 0.30
+
+set input_delay_max  [expr {$port_share * $clock_period}]
+set input_delay_min  50.0
+set output_delay_max [expr {$port_share * $clock_period}]
+set output_delay_min 20.0
+
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+
+set_input_delay -max $input_delay_max -clock clk $data_inputs
+set_input_delay -min $input_delay_min -clock clk $data_inputs
+set_output_delay -max $output_delay_max -clock clk $data_outputs
+set_output_delay -min $output_delay_min -clock clk $data_outputs
+
+# ----------------------------------------------------------------------------
+# Drive and load
+# ----------------------------------------------------------------------------
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4.0 $data_outputs
+
+# ----------------------------------------------------------------------------
+# Timing exceptions
+# ----------------------------------------------------------------------------
+
+# None. rst_n is timed as a data input, so recovery and removal at the
+# asynchronous reset pins are checked like any other path.
