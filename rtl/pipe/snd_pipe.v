@@ -3,18 +3,21 @@
 // ============================================================================
 
 module snd_pipe #(
+    // The subchannel number only names the instance
+    // verilator lint_off UNUSEDPARAM
     parameter SUB = 0
+    // verilator lint_on UNUSEDPARAM
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Configuration
-    input  wire         cfg_strict,
-    input  wire         cfg_ue_error,
-    input  wire         cfg_demand_scrub,
-    input  wire [ 15:0] cfg_wb_delay,
-    input  wire         cfg_mark_valid,
-    input  wire [  3:0] cfg_mark_device,
+    input wire        cfg_strict,
+    input wire        cfg_ue_error,
+    input wire        cfg_demand_scrub,
+    input wire [15:0] cfg_wb_delay,
+    input wire        cfg_mark_valid,
+    input wire [ 3:0] cfg_mark_device,
 
     // Atomic intake
     input  wire         amo_valid,
@@ -28,10 +31,10 @@ module snd_pipe #(
     input  wire [127:0] amo_operand1,
 
     // AXI read beats
-    input  wire         rd_valid,
-    output wire         rd_ready,
-    input  wire [ 32:0] rd_line,
-    input  wire [  6:0] rd_rob,
+    input  wire        rd_valid,
+    output wire        rd_ready,
+    input  wire [32:0] rd_line,
+    input  wire [ 6:0] rd_rob,
 
     // AXI write beats
     input  wire         wr_valid,
@@ -42,9 +45,9 @@ module snd_pipe #(
     output wire         wr_accept,
 
     // Patrol scrub
-    input  wire         scrub_valid,
-    output wire         scrub_ready,
-    input  wire [ 32:0] scrub_line,
+    input  wire        scrub_valid,
+    output wire        scrub_ready,
+    input  wire [32:0] scrub_line,
 
     // Read lines to the reorder buffer
     output wire         rob_wr_valid,
@@ -61,11 +64,11 @@ module snd_pipe #(
     output wire [  1:0] rsp_status,
 
     // Error events
-    output wire         err_valid,
-    output wire [ 32:0] err_line,
-    output wire [  1:0] err_status,
-    output wire [  3:0] err_device,
-    output wire         err_patrol,
+    output wire        err_valid,
+    output wire [32:0] err_line,
+    output wire [ 1:0] err_status,
+    output wire [ 3:0] err_device,
+    output wire        err_patrol,
 
     // Tracker accept interface, the engine arrival order
     output wire         acc_valid,
@@ -96,5 +99,763 @@ module snd_pipe #(
     input  wire         sch_wr_done_valid,
     input  wire [  6:0] sch_wr_done_id
 );
+
+  `include "snd_params.vh"
+  `include "snd_ops.vh"
+  `include "snd_ecc.vh"
+  `include "snd_pipe.vh"
+
+  localparam SOURCES = 4;
+  localparam INTAKE_DEPTH = 2;
+  localparam AMO_REQ_W = SUB_LINE_W + OFFSET_W + OP_W + SIZE_W + TAG_W + 2 * OPND_W;
+  localparam RD_REQ_W = SUB_LINE_W + ROB_W;
+  localparam WR_REQ_W = SUB_LINE_W + LINE_W + STRB_W;
+  localparam ENC_META_W = SUB_LINE_W + ENTRY_W;
+  localparam [DEV_W-1:0] LAST_DEVICE = DEVICES - 1;
+  localparam [SCRUB_WAIT_W-1:0] SCRUB_TURN = SCRUB_WAIT;
+
+  // ==========================================================================
+  // Intake
+  // ==========================================================================
+
+  wire [   SOURCES-1:0] in_valid;
+  wire [   SOURCES-1:0] in_pop;
+  wire [   SOURCES-1:0] in_ready;
+  wire [ AMO_REQ_W-1:0] in_amo;
+  wire [  RD_REQ_W-1:0] in_rd;
+  wire [  WR_REQ_W-1:0] in_wr;
+  wire [SUB_LINE_W-1:0] in_scrub;
+  wire [           1:0] in_amo_count_unused;
+  wire [           1:0] in_rd_count_unused;
+  wire [           1:0] in_wr_count_unused;
+  wire [           1:0] in_scrub_count_unused;
+
+  snd_fifo #(
+      .WIDTH(AMO_REQ_W),
+      .DEPTH(INTAKE_DEPTH)
+  ) u_amo_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (amo_valid && rst_n),
+      .in_ready (in_ready[SRC_AMO]),
+      .in_data  ({amo_line, amo_offset, amo_op, amo_size, amo_tag, amo_operand0, amo_operand1}),
+      .out_valid(in_valid[SRC_AMO]),
+      .out_ready(in_pop[SRC_AMO]),
+      .out_data (in_amo),
+      .count    (in_amo_count_unused)
+  );
+
+  snd_fifo #(
+      .WIDTH(RD_REQ_W),
+      .DEPTH(INTAKE_DEPTH)
+  ) u_rd_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rd_valid && rst_n),
+      .in_ready (in_ready[SRC_READ]),
+      .in_data  ({rd_line, rd_rob}),
+      .out_valid(in_valid[SRC_READ]),
+      .out_ready(in_pop[SRC_READ]),
+      .out_data (in_rd),
+      .count    (in_rd_count_unused)
+  );
+
+  snd_fifo #(
+      .WIDTH(WR_REQ_W),
+      .DEPTH(INTAKE_DEPTH)
+  ) u_wr_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wr_valid && rst_n),
+      .in_ready (in_ready[SRC_WRITE]),
+      .in_data  ({wr_line, wr_data, wr_strb}),
+      .out_valid(in_valid[SRC_WRITE]),
+      .out_ready(in_pop[SRC_WRITE]),
+      .out_data (in_wr),
+      .count    (in_wr_count_unused)
+  );
+
+  snd_fifo #(
+      .WIDTH(SUB_LINE_W),
+      .DEPTH(INTAKE_DEPTH)
+  ) u_scrub_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (scrub_valid && rst_n),
+      .in_ready (in_ready[SRC_SCRUB]),
+      .in_data  (scrub_line),
+      .out_valid(in_valid[SRC_SCRUB]),
+      .out_ready(in_pop[SRC_SCRUB]),
+      .out_data (in_scrub),
+      .count    (in_scrub_count_unused)
+  );
+
+  // Readies are held low through reset
+  assign amo_ready   = in_ready[SRC_AMO] && rst_n;
+  assign rd_ready    = in_ready[SRC_READ] && rst_n;
+  assign wr_ready    = in_ready[SRC_WRITE] && rst_n;
+  assign scrub_ready = in_ready[SRC_SCRUB] && rst_n;
+
+  // ==========================================================================
+  // Source arbitration
+  // ==========================================================================
+
+  wire pool_slot_valid;
+  wire store_valid;
+  wire trk_accept;
+  wire trk_pre;
+  wire trk_stall_entry;
+  wire trk_stall_buf;
+  wire trk_entry_free;
+  wire trk_buf_free;
+  wire [SOURCES-1:0] ar_grant;
+
+  // A source held up by a missing entry or buffer sits out until one frees,
+  // so the other sources go on.
+  reg [SOURCES-1:0] ar_wait_entry_q;
+  reg [SOURCES-1:0] ar_wait_buf_q;
+  reg [SCRUB_WAIT_W-1:0] ar_scrub_wait_q;
+
+  wire [SOURCES-1:0] ar_elig = in_valid & ~ar_wait_entry_q & ~ar_wait_buf_q &
+      {SOURCES{pool_slot_valid}} & ~({SOURCES{!store_valid}} & (4'b0001 << SRC_WRITE));
+
+  // The scrubber goes when no other source is ready, or when it has waited
+  // its turn, so it is never starved.
+  wire ar_others = (ar_elig & ~(4'b0001 << SRC_SCRUB)) != {SOURCES{1'b0}};
+  wire ar_scrub_turn = !ar_others || (ar_scrub_wait_q == SCRUB_TURN);
+  wire [SOURCES-1:0] ar_req = ar_elig & ~({SOURCES{!ar_scrub_turn}} & (4'b0001 << SRC_SCRUB));
+
+  snd_rr_arbiter #(
+      .N(SOURCES)
+  ) u_src_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (ar_req),
+      .advance(1'b1),
+      .grant  (ar_grant)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_wait_entry_q <= {SOURCES{1'b0}};
+      ar_wait_buf_q   <= {SOURCES{1'b0}};
+      ar_scrub_wait_q <= {SCRUB_WAIT_W{1'b0}};
+    end else begin
+      ar_wait_entry_q <= trk_entry_free ? {SOURCES{1'b0}} : (ar_wait_entry_q | ({SOURCES{trk_stall_entry}} & ar_grant));
+      ar_wait_buf_q <= trk_buf_free ? {SOURCES{1'b0}} : (ar_wait_buf_q | ({SOURCES{trk_stall_buf}} & ar_grant));
+      if (!ar_elig[SRC_SCRUB] || ar_grant[SRC_SCRUB]) begin
+        ar_scrub_wait_q <= {SCRUB_WAIT_W{1'b0}};
+      end else if (ar_scrub_wait_q != SCRUB_TURN) begin
+        ar_scrub_wait_q <= ar_scrub_wait_q + 1'b1;
+      end
+    end
+  end
+
+  assign in_pop = ar_grant & {SOURCES{trk_accept}};
+
+  // ==========================================================================
+  // Presented request
+  // ==========================================================================
+
+  reg [    KIND_W-1:0] rq_kind;
+  reg [SUB_LINE_W-1:0] rq_line;
+  reg [  OFFSET_W-1:0] rq_offset;
+  reg [      OP_W-1:0] rq_op;
+  reg [    SIZE_W-1:0] rq_size;
+  reg [     TAG_W-1:0] rq_ref;
+  reg [    OPND_W-1:0] rq_operand0;
+  reg [    OPND_W-1:0] rq_operand1;
+  reg [    LINE_W-1:0] rq_wdata;
+  reg [    STRB_W-1:0] rq_wstrb;
+
+  always @(*) begin
+    rq_kind     = KIND_SCRUB;
+    rq_line     = in_scrub;
+    rq_offset   = {OFFSET_W{1'b0}};
+    rq_op       = {OP_W{1'b0}};
+    rq_size     = {SIZE_W{1'b0}};
+    rq_ref      = {TAG_W{1'b0}};
+    rq_operand0 = {OPND_W{1'b0}};
+    rq_operand1 = {OPND_W{1'b0}};
+    rq_wdata    = {LINE_W{1'b0}};
+    rq_wstrb    = {STRB_W{1'b0}};
+    if (ar_grant[SRC_AMO]) begin
+      rq_kind                                                                = KIND_AMO;
+      {rq_line, rq_offset, rq_op, rq_size, rq_ref, rq_operand0, rq_operand1} = in_amo;
+    end else if (ar_grant[SRC_READ]) begin
+      rq_kind = KIND_READ;
+      rq_line = in_rd[ROB_W+:SUB_LINE_W];
+      rq_ref  = {{(TAG_W - ROB_W) {1'b0}}, in_rd[ROB_W-1:0]};
+    end else if (ar_grant[SRC_WRITE]) begin
+      {rq_line, rq_wdata, rq_wstrb} = in_wr;
+      rq_kind                       = (rq_wstrb == {STRB_W{1'b1}}) ? KIND_FWRITE : KIND_PWRITE;
+    end
+  end
+
+  wire rq_valid = (ar_grant != {SOURCES{1'b0}});
+
+  // Accept interface
+  assign acc_valid    = trk_accept;
+  assign acc_kind     = rq_kind;
+  assign acc_line     = rq_line;
+  assign acc_offset   = rq_offset;
+  assign acc_op       = rq_op;
+  assign acc_size     = rq_size;
+  assign acc_ref      = rq_ref;
+  assign acc_operand0 = rq_operand0;
+  assign acc_operand1 = rq_operand1;
+  assign acc_wdata    = rq_wdata;
+  assign acc_wstrb    = rq_wstrb;
+  assign wr_accept    = trk_accept && ar_grant[SRC_WRITE];
+
+  // ==========================================================================
+  // Units
+  // ==========================================================================
+
+  // Pool
+  wire [SLOT_W-1:0] pool_slot;
+  wire [STORE_W-1:0] store_idx;
+  wire pool_enq;
+  wire [TAG_W-1:0] pool_pre_ref;
+  wire pool_link_valid;
+  wire [SLOT_W-1:0] pool_link_slot;
+  wire pool_store_take;
+  wire [ENTRY_W-1:0] pool_mark_entry;
+  wire pool_mark_open;
+  wire pool_mark_cancel;
+  wire pool_mark_close;
+  wire seq_fetch_valid;
+  wire [SLOT_W-1:0] seq_fetch_slot;
+  wire [SLOT_W-1:0] pool_fetch_next;
+  wire [PAY_W-1:0] pool_fetch_payload;
+  wire seq_st_rd_valid;
+  wire [STORE_W-1:0] seq_st_rd_idx;
+  wire [LINE_W-1:0] pool_st_rd_data;
+  wire [STRB_W-1:0] pool_st_rd_strb;
+  wire pool_st_rd_cancel;
+  wire seq_slot_free_valid;
+  wire [SLOT_W-1:0] seq_slot_free;
+  wire seq_store_free_valid;
+  wire [STORE_W-1:0] seq_store_free;
+
+  // Decoder and encoder
+  wire sif_fill_valid;
+  wire [ENTRY_W-1:0] sif_fill_id;
+  wire [CW_W-1:0] sif_fill_codeword;
+  wire sif_done_valid;
+  wire [ENTRY_W-1:0] sif_done_id;
+  wire dec_valid;
+  wire [LINE_W-1:0] dec_line;
+  wire [DEC_W-1:0] dec_status;
+  wire [DEV_W-1:0] dec_device;
+  wire dec_marked;
+  wire [ENTRY_W-1:0] dec_meta;
+  wire enc_out_valid;
+  wire [CW_W-1:0] enc_out_codeword;
+  wire [ENC_META_W-1:0] enc_out_meta;
+  wire sif_rd_ready;
+  // The write-out queue never refuses: slots are counted before an encode
+  // starts, and the interface's checker holds it to that.
+  wire sif_wr_ready_unused;
+
+  // Tracker
+  wire [STRB_W-1:0] trk_fm_mask;
+  wire trk_fm_bank;
+  wire trk_rob_valid;
+  wire [ROB_W-1:0] trk_rob_slot;
+  wire trk_rob_poison;
+  wire trk_rob_error;
+  wire trk_rob_busy;
+  wire [BUFFERS-1:0] trk_lb_alloc_mask;
+  wire trk_lb_fill_valid;
+  wire [BUF_W-1:0] trk_lb_fill_buf;
+  wire trk_lb_fill_all;
+  wire trk_lb_fill_poison;
+  wire trk_lb_fill_dirty;
+  wire trk_lb_fill_corrected;
+  wire trk_lb_merge_valid;
+  wire [BUF_W-1:0] trk_lb_merge_buf;
+  wire trk_lb_merge_full;
+  wire trk_lb_save_valid;
+  wire [BUF_W-1:0] trk_lb_save_buf;
+  wire [CTX_W-1:0] trk_lb_save_ctx;
+  wire trk_lb_rd0_valid;
+  wire [BUF_W-2:0] trk_lb_rd0_row;
+  wire trk_lb_rd1_valid;
+  wire [BUF_W-2:0] trk_lb_rd1_row;
+  wire [BUF_W-1:0] trk_lb_vmask_buf;
+  wire [CONTEXTS-1:0] trk_ld_valid;
+  wire [CONTEXTS*ENTRY_W-1:0] trk_ld_entry;
+  wire [CONTEXTS*SUB_LINE_W-1:0] trk_ld_line;
+  wire [CONTEXTS*SLOT_W-1:0] trk_ld_head;
+  wire [CONTEXTS*QLEN_W-1:0] trk_ld_len;
+  wire [CONTEXTS-1:0] trk_ln_valid;
+  wire [CONTEXTS*LN_SRC_W-1:0] trk_ln_src;
+  wire [CONTEXTS-1:0] trk_ln_poison;
+  wire [CONTEXTS-1:0] trk_ln_dirty;
+  wire [CONTEXTS-1:0] trk_ln_corrected;
+  wire trk_enq_valid;
+  wire [CTX_W-1:0] trk_enq_ctx;
+  wire trk_enq_fwd;
+  wire [CONTEXTS-1:0] trk_end_grant;
+  wire [CONTEXTS*END_W-1:0] trk_end_action;
+  wire [CONTEXTS-1:0] trk_enc_take;
+  wire trk_ready_any;
+  wire trk_enc_valid;
+  wire trk_enc_from_bank;
+  wire trk_wb_cap_valid;
+  wire trk_wb_cap_bank;
+  wire [CTX_W-1:0] trk_enc_ctx;
+  wire trk_enc_poison;
+  wire [ENTRY_W-1:0] trk_enc_entry;
+  wire [SUB_LINE_W-1:0] trk_enc_line;
+  wire trk_rd_valid;
+  wire [SUB_LINE_W-1:0] trk_rd_line;
+  wire [ENTRY_W-1:0] trk_rd_id;
+
+  // Line buffer
+  wire [STRB_W-1:0] lb_vmask;
+  wire [BUFFERS-1:0] lb_poison;
+  wire [BUFFERS-1:0] lb_dirty;
+  wire [BUFFERS-1:0] lb_corrected;
+  wire [BUFFERS-1:0] lb_full;
+  wire [LINE_W-1:0] lb_rd0_data;
+  wire [LINE_W-1:0] lb_rd1_data;
+
+  // Sequencer
+  wire [CONTEXTS*CTX_ST_W-1:0] seq_state;
+  wire [CONTEXTS*ENTRY_W-1:0] seq_entry;
+  wire [CONTEXTS*SUB_LINE_W-1:0] seq_line;
+  wire [CONTEXTS-1:0] seq_more;
+  wire [CONTEXTS-1:0] seq_can_fwd;
+  wire [CONTEXTS-1:0] seq_end_req;
+  wire [CONTEXTS-1:0] seq_strict;
+  wire [CONTEXTS-1:0] seq_dirty;
+  wire [CONTEXTS-1:0] seq_poison;
+  wire [CONTEXTS-1:0] seq_corrected;
+  wire [CONTEXTS*SLOT_W-1:0] seq_head;
+  wire [CONTEXTS*QLEN_W-1:0] seq_len;
+  wire [CONTEXTS*LINE_W-1:0] seq_data;
+  wire seq_rob_valid;
+  wire [ROB_W-1:0] seq_rob_slot;
+  wire [LINE_W-1:0] seq_rob_data;
+  wire seq_rob_poison;
+  wire seq_rob_error;
+
+  // ==========================================================================
+  // Op pool
+  // ==========================================================================
+
+  wire [PAY_W-1:0] rq_payload = {rq_operand1, rq_operand0, store_idx, rq_ref, rq_size, rq_op, rq_offset, rq_kind};
+  wire [PAY_W-1:0] pre_payload = {
+    {(2 * OPND_W + STORE_W) {1'b0}}, pool_pre_ref, {(SIZE_W + OP_W + OFFSET_W) {1'b0}}, KIND_READ
+  };
+  wire [PAY_W-1:0] enq_payload = trk_pre ? pre_payload : rq_payload;
+
+  snd_op_pool u_pool (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pool_slot_valid (pool_slot_valid),
+      .pool_slot       (pool_slot),
+      .enq_valid       (pool_enq),
+      .enq_payload     (enq_payload),
+      .link_valid      (pool_link_valid),
+      .link_slot       (pool_link_slot),
+      .store_valid     (store_valid),
+      .store_idx       (store_idx),
+      .store_take      (pool_store_take),
+      .store_data      (rq_wdata),
+      .store_strb      (rq_wstrb),
+      .mark_entry      (pool_mark_entry),
+      .mark_open       (pool_mark_open),
+      .mark_cancel     (pool_mark_cancel),
+      .mark_close      (pool_mark_close),
+      .fetch_valid     (seq_fetch_valid),
+      .fetch_slot      (seq_fetch_slot),
+      .fetch_next      (pool_fetch_next),
+      .fetch_payload   (pool_fetch_payload),
+      .st_rd_valid     (seq_st_rd_valid),
+      .st_rd_idx       (seq_st_rd_idx),
+      .st_rd_data      (pool_st_rd_data),
+      .st_rd_strb      (pool_st_rd_strb),
+      .st_rd_cancel    (pool_st_rd_cancel),
+      .slot_free_valid (seq_slot_free_valid),
+      .slot_free       (seq_slot_free),
+      .store_free_valid(seq_store_free_valid),
+      .store_free      (seq_store_free)
+  );
+
+  // ==========================================================================
+  // Hazard tracker
+  // ==========================================================================
+
+  snd_hazard_tracker u_tracker (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_strict       (cfg_strict),
+      .cfg_ue_error     (cfg_ue_error),
+      .cfg_demand_scrub (cfg_demand_scrub),
+      .cfg_wb_delay     (cfg_wb_delay),
+      .req_valid        (rq_valid),
+      .req_kind         (rq_kind),
+      .req_line         (rq_line),
+      .req_rob          (rq_ref[ROB_W-1:0]),
+      .trk_accept       (trk_accept),
+      .trk_pre          (trk_pre),
+      .trk_stall_entry  (trk_stall_entry),
+      .trk_stall_buf    (trk_stall_buf),
+      .trk_entry_free   (trk_entry_free),
+      .trk_buf_free     (trk_buf_free),
+      .pool_slot_valid  (pool_slot_valid),
+      .pool_slot        (pool_slot),
+      .store_valid      (store_valid),
+      .pool_enq         (pool_enq),
+      .pool_pre_ref     (pool_pre_ref),
+      .pool_link_valid  (pool_link_valid),
+      .pool_link_slot   (pool_link_slot),
+      .pool_store_take  (pool_store_take),
+      .pool_mark_entry  (pool_mark_entry),
+      .pool_mark_open   (pool_mark_open),
+      .pool_mark_cancel (pool_mark_cancel),
+      .pool_mark_close  (pool_mark_close),
+      .fill_valid       (sif_fill_valid),
+      .fill_id          (sif_fill_id),
+      .dec_valid        (dec_valid),
+      .dec_entry        (dec_meta),
+      .dec_status       (dec_status),
+      .dec_device       (dec_device),
+      .dec_marked       (dec_marked),
+      .done_valid       (sif_done_valid),
+      .done_id          (sif_done_id),
+      .fm_mask          (trk_fm_mask),
+      .fm_bank          (trk_fm_bank),
+      .rob_valid        (trk_rob_valid),
+      .rob_slot         (trk_rob_slot),
+      .rob_poison       (trk_rob_poison),
+      .rob_error        (trk_rob_error),
+      .rob_busy         (trk_rob_busy),
+      .err_valid        (err_valid),
+      .err_line         (err_line),
+      .err_status       (err_status),
+      .err_device       (err_device),
+      .err_patrol       (err_patrol),
+      .lb_vmask         (lb_vmask),
+      .lb_poison        (lb_poison),
+      .lb_dirty         (lb_dirty),
+      .lb_corrected     (lb_corrected),
+      .lb_full          (lb_full),
+      .lb_alloc_mask    (trk_lb_alloc_mask),
+      .lb_fill_valid    (trk_lb_fill_valid),
+      .lb_fill_buf      (trk_lb_fill_buf),
+      .lb_fill_all      (trk_lb_fill_all),
+      .lb_fill_poison   (trk_lb_fill_poison),
+      .lb_fill_dirty    (trk_lb_fill_dirty),
+      .lb_fill_corrected(trk_lb_fill_corrected),
+      .lb_merge_valid   (trk_lb_merge_valid),
+      .lb_merge_buf     (trk_lb_merge_buf),
+      .lb_merge_full    (trk_lb_merge_full),
+      .lb_save_valid    (trk_lb_save_valid),
+      .lb_save_buf      (trk_lb_save_buf),
+      .lb_save_ctx      (trk_lb_save_ctx),
+      .lb_rd0_valid     (trk_lb_rd0_valid),
+      .lb_rd0_row       (trk_lb_rd0_row),
+      .lb_rd1_valid     (trk_lb_rd1_valid),
+      .lb_rd1_row       (trk_lb_rd1_row),
+      .lb_vmask_buf     (trk_lb_vmask_buf),
+      .seq_state        (seq_state),
+      .seq_entry        (seq_entry),
+      .seq_line         (seq_line),
+      .seq_more         (seq_more),
+      .seq_can_fwd      (seq_can_fwd),
+      .seq_end_req      (seq_end_req),
+      .seq_strict       (seq_strict),
+      .seq_dirty        (seq_dirty),
+      .seq_poison       (seq_poison),
+      .seq_head         (seq_head),
+      .seq_len          (seq_len),
+      .ld_valid         (trk_ld_valid),
+      .ld_entry         (trk_ld_entry),
+      .ld_line          (trk_ld_line),
+      .ld_head          (trk_ld_head),
+      .ld_len           (trk_ld_len),
+      .ln_valid         (trk_ln_valid),
+      .ln_src           (trk_ln_src),
+      .ln_poison        (trk_ln_poison),
+      .ln_dirty         (trk_ln_dirty),
+      .ln_corrected     (trk_ln_corrected),
+      .enq_valid        (trk_enq_valid),
+      .enq_ctx          (trk_enq_ctx),
+      .enq_fwd          (trk_enq_fwd),
+      .end_grant        (trk_end_grant),
+      .end_action       (trk_end_action),
+      .enc_take         (trk_enc_take),
+      .ready_any        (trk_ready_any),
+      .wb_cap_valid     (trk_wb_cap_valid),
+      .wb_cap_bank      (trk_wb_cap_bank),
+      .enc_valid        (trk_enc_valid),
+      .enc_from_bank    (trk_enc_from_bank),
+      .enc_ctx          (trk_enc_ctx),
+      .enc_poison       (trk_enc_poison),
+      .enc_entry        (trk_enc_entry),
+      .enc_line         (trk_enc_line),
+      .wr_sent          (sch_wr_cmd_valid),
+      .rd_valid         (trk_rd_valid),
+      .rd_line          (trk_rd_line),
+      .rd_id            (trk_rd_id),
+      .rd_ready         (sif_rd_ready)
+  );
+
+  // ==========================================================================
+  // Line buffer
+  // ==========================================================================
+
+  wire [LINE_W-1:0] save_data = seq_data[trk_lb_save_ctx*LINE_W+:LINE_W];
+
+  snd_line_buffer u_buffer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alloc_mask    (trk_lb_alloc_mask),
+      .fill_valid    (trk_lb_fill_valid),
+      .fill_buf      (trk_lb_fill_buf),
+      .fill_all      (trk_lb_fill_all),
+      .fill_data     (dec_line),
+      .fill_poison   (trk_lb_fill_poison),
+      .fill_dirty    (trk_lb_fill_dirty),
+      .fill_corrected(trk_lb_fill_corrected),
+      .merge_valid   (trk_lb_merge_valid),
+      .merge_buf     (trk_lb_merge_buf),
+      .merge_data    (rq_wdata),
+      .merge_strb    (rq_wstrb),
+      .merge_full    (trk_lb_merge_full),
+      .save_valid    (trk_lb_save_valid),
+      .save_buf      (trk_lb_save_buf),
+      .save_data     (save_data),
+      .save_poison   (seq_poison[trk_lb_save_ctx]),
+      .save_dirty    (seq_dirty[trk_lb_save_ctx]),
+      .save_corrected(seq_corrected[trk_lb_save_ctx]),
+      .rd0_valid     (trk_lb_rd0_valid),
+      .rd0_row       (trk_lb_rd0_row),
+      .rd0_data      (lb_rd0_data),
+      .rd1_valid     (trk_lb_rd1_valid),
+      .rd1_row       (trk_lb_rd1_row),
+      .rd1_data      (lb_rd1_data),
+      .vmask_buf     (trk_lb_vmask_buf),
+      .vmask         (lb_vmask),
+      .poison        (lb_poison),
+      .dirty         (lb_dirty),
+      .corrected     (lb_corrected),
+      .full_write    (lb_full)
+  );
+
+  // ==========================================================================
+  // Fill data
+  // ==========================================================================
+
+  // Bytes already written in the buffer win over the fill
+  wire [LINE_W-1:0] fm_buffer = trk_fm_bank ? lb_rd1_data : lb_rd0_data;
+  wire [LINE_W-1:0] fill_line;
+
+  genvar n;
+  generate
+    for (n = 0; n < STRB_W; n = n + 1) begin : g_fill_byte
+      assign fill_line[8*n+:8] = trk_fm_mask[n] ? fm_buffer[8*n+:8] : dec_line[8*n+:8];
+    end
+  endgenerate
+
+  wire dec_mark_valid = cfg_mark_valid && (cfg_mark_device <= LAST_DEVICE);
+
+  snd_ecc_decoder #(
+      .META_W(ENTRY_W)
+  ) u_decoder (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (sif_fill_valid),
+      .in_codeword(sif_fill_codeword),
+      .in_meta    (sif_fill_id),
+      .mark_valid (dec_mark_valid),
+      .mark_device(cfg_mark_device),
+      .out_valid  (dec_valid),
+      .out_line   (dec_line),
+      .out_status (dec_status),
+      .out_device (dec_device),
+      .out_marked (dec_marked),
+      .out_meta   (dec_meta)
+  );
+
+  // ==========================================================================
+  // Replay sequencer
+  // ==========================================================================
+
+  snd_replay_seq u_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_strict      (cfg_strict),
+      .cfg_ue_error    (cfg_ue_error),
+      .ready_any       (trk_ready_any),
+      .rob_busy        (trk_rob_busy),
+      .ld_valid        (trk_ld_valid),
+      .ld_entry        (trk_ld_entry),
+      .ld_line         (trk_ld_line),
+      .ld_head         (trk_ld_head),
+      .ld_len          (trk_ld_len),
+      .ln_valid        (trk_ln_valid),
+      .ln_src          (trk_ln_src),
+      .ln_poison       (trk_ln_poison),
+      .ln_dirty        (trk_ln_dirty),
+      .ln_corrected    (trk_ln_corrected),
+      .fill_line       (fill_line),
+      .bank0_data      (lb_rd0_data),
+      .bank1_data      (lb_rd1_data),
+      .enq_valid       (trk_enq_valid),
+      .enq_ctx         (trk_enq_ctx),
+      .enq_fwd         (trk_enq_fwd),
+      .enq_slot        (pool_slot),
+      .enq_payload     (rq_payload),
+      .end_grant       (trk_end_grant),
+      .end_action      (trk_end_action),
+      .enc_take        (trk_enc_take),
+      .ctx_state       (seq_state),
+      .ctx_entry       (seq_entry),
+      .ctx_line        (seq_line),
+      .ctx_more        (seq_more),
+      .ctx_can_fwd     (seq_can_fwd),
+      .ctx_end_req     (seq_end_req),
+      .ctx_strict      (seq_strict),
+      .ctx_dirty       (seq_dirty),
+      .ctx_poison      (seq_poison),
+      .ctx_corrected   (seq_corrected),
+      .ctx_head        (seq_head),
+      .ctx_len         (seq_len),
+      .ctx_data        (seq_data),
+      .fetch_valid     (seq_fetch_valid),
+      .fetch_slot      (seq_fetch_slot),
+      .fetch_next      (pool_fetch_next),
+      .fetch_payload   (pool_fetch_payload),
+      .st_rd_valid     (seq_st_rd_valid),
+      .st_rd_idx       (seq_st_rd_idx),
+      .st_rd_data      (pool_st_rd_data),
+      .st_rd_strb      (pool_st_rd_strb),
+      .st_rd_cancel    (pool_st_rd_cancel),
+      .slot_free_valid (seq_slot_free_valid),
+      .slot_free       (seq_slot_free),
+      .store_free_valid(seq_store_free_valid),
+      .store_free      (seq_store_free),
+      .rob_valid       (seq_rob_valid),
+      .rob_slot        (seq_rob_slot),
+      .rob_data        (seq_rob_data),
+      .rob_poison      (seq_rob_poison),
+      .rob_error       (seq_rob_error),
+      .rsp_valid       (rsp_valid),
+      .rsp_ready       (rsp_ready),
+      .rsp_tag         (rsp_tag),
+      .rsp_data        (rsp_data),
+      .rsp_status      (rsp_status)
+  );
+
+  // ==========================================================================
+  // Reorder buffer writes
+  // ==========================================================================
+
+  // A lone read's fill and a replayed read never meet: the sequencer holds
+  // a read back when a lone fill may leave the decoder in its cycle.
+  reg              rob_valid_q;
+  reg [ ROB_W-1:0] rob_slot_q;
+  reg [LINE_W-1:0] rob_data_q;
+  reg              rob_poison_q;
+  reg              rob_error_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_valid_q <= 1'b0;
+    end else begin
+      rob_valid_q <= trk_rob_valid || seq_rob_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trk_rob_valid) begin
+      rob_slot_q   <= trk_rob_slot;
+      rob_data_q   <= dec_line;
+      rob_poison_q <= trk_rob_poison;
+      rob_error_q  <= trk_rob_error;
+    end else begin
+      rob_slot_q   <= seq_rob_slot;
+      rob_data_q   <= seq_rob_data;
+      rob_poison_q <= seq_rob_poison;
+      rob_error_q  <= seq_rob_error;
+    end
+  end
+
+  assign rob_wr_valid  = rob_valid_q;
+  assign rob_wr_slot   = rob_slot_q;
+  assign rob_wr_data   = rob_data_q;
+  assign rob_wr_poison = rob_poison_q;
+  assign rob_wr_error  = rob_error_q;
+
+  // ==========================================================================
+  // Write-back
+  // ==========================================================================
+
+  // A line read from a buffer is captured before the encoder
+  reg [LINE_W-1:0] wb_line_q;
+
+  always @(posedge clk) begin
+    if (trk_wb_cap_valid) begin
+      wb_line_q <= trk_wb_cap_bank ? lb_rd1_data : lb_rd0_data;
+    end
+  end
+
+  wire [LINE_W-1:0] enc_in_line = trk_enc_from_bank ? wb_line_q : seq_data[trk_enc_ctx*LINE_W+:LINE_W];
+
+  snd_ecc_encoder #(
+      .META_W(ENC_META_W)
+  ) u_encoder (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (trk_enc_valid),
+      .in_line     (enc_in_line),
+      .in_poison   (trk_enc_poison),
+      .in_meta     ({trk_enc_line, trk_enc_entry}),
+      .out_valid   (enc_out_valid),
+      .out_codeword(enc_out_codeword),
+      .out_meta    (enc_out_meta)
+  );
+
+  // ==========================================================================
+  // Scheduler interface
+  // ==========================================================================
+
+  snd_sched_if u_sched_if (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_valid         (trk_rd_valid),
+      .rd_ready         (sif_rd_ready),
+      .rd_line          (trk_rd_line),
+      .rd_id            (trk_rd_id),
+      .wr_valid         (enc_out_valid),
+      .wr_ready         (sif_wr_ready_unused),
+      .wr_line          (enc_out_meta[ENTRY_W+:SUB_LINE_W]),
+      .wr_id            (enc_out_meta[ENTRY_W-1:0]),
+      .wr_codeword      (enc_out_codeword),
+      .fill_valid       (sif_fill_valid),
+      .fill_id          (sif_fill_id),
+      .fill_codeword    (sif_fill_codeword),
+      .done_valid       (sif_done_valid),
+      .done_id          (sif_done_id),
+      .sch_rd_cmd_valid (sch_rd_cmd_valid),
+      .sch_rd_cmd_addr  (sch_rd_cmd_addr),
+      .sch_rd_cmd_id    (sch_rd_cmd_id),
+      .sch_rd_credit    (sch_rd_credit),
+      .sch_wr_cmd_valid (sch_wr_cmd_valid),
+      .sch_wr_cmd_addr  (sch_wr_cmd_addr),
+      .sch_wr_cmd_id    (sch_wr_cmd_id),
+      .sch_wr_cmd_data  (sch_wr_cmd_data),
+      .sch_wr_credit    (sch_wr_credit),
+      .sch_rd_data_valid(sch_rd_data_valid),
+      .sch_rd_data_id   (sch_rd_data_id),
+      .sch_rd_data      (sch_rd_data),
+      .sch_wr_done_valid(sch_wr_done_valid),
+      .sch_wr_done_id   (sch_wr_done_id)
+  );
 
 endmodule

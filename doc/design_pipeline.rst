@@ -1,0 +1,478 @@
+.. ============================================================================
+.. design_pipeline.rst : line pipeline microarchitecture
+.. ============================================================================
+
+==========================
+Line pipeline (snd_pipe)
+==========================
+
+1. Structure
+============
+
+Each subchannel has one line pipeline, ``snd_pipe``. It takes requests from
+four sources, orders every request to a line at its hazard tracker, replays
+queued ops in four working-line contexts and talks to the scheduler through
+the credited scheduler interface. One request is accepted per cycle and one op
+is executed per cycle.
+
+The units inside the pipeline are listed below.
+
+========================  ======================================================
+Module                    Function
+========================  ======================================================
+``snd_pipe``              Intake FIFOs, source arbitration, fill data merge,
+                          reorder buffer write register, unit wiring
+``snd_hazard_tracker``    128-entry line CAM, entry states, accept decisions,
+                          fill routing, context and buffer allocation, end
+                          grants, read issue
+``snd_buf_ctrl``          Buffer free list and watermark, idle timers, IDLE
+                          write-back, write-out slots, encoder hand-off
+``snd_line_buffer``       64 line buffers in two banks, byte-valid masks, poison
+                          and line flags
+``snd_op_pool``           512 op slots, next pointers, write data store, free
+                          lists, cancel marks
+``snd_replay_seq``        Four contexts, queue walk, issue, execute, FP shadow,
+                          response queue
+``snd_seq_context``       One context: working line, op queue, turn limits
+``snd_merge``             Lane extract, lane and strobe merge
+``snd_free_list``         Count-up free list with a RAM queue of returned
+                          indices
+``snd_rr_pick``           Round-robin index pick over 64 or 128 requesters
+``snd_rsp_queue``         Atomic response queue with two push ports
+========================  ======================================================
+
+The decoder, encoder, atomic ALU, FP adder and scheduler interface are
+instantiated from their own units.
+
+2. Accept interface
+===================
+
+2.1 Sources and arbitration
+---------------------------
+
+Each source (atomics, AXI reads, AXI writes, scrub) enters a two-deep intake
+FIFO, so every source can present one request per cycle. A round-robin arbiter
+presents one FIFO head per cycle to the tracker. A write beat whose 64 strobes
+are all set is presented as a full write, any other as a partial write.
+
+A source is left out of arbitration while its next request cannot be taken.
+
+* Every source waits while no pool slot is free.
+* The write source alone waits while the write data store is full, so atomics
+  and reads go on.
+* A source whose request stalled for lack of a tracker entry or a buffer sits
+  out until one is freed.
+* The scrub source takes part only when no other source is ready, or after it
+  has waited 15 cycles, so it is never starved.
+
+A presented request that stalls for any other reason (a same-cycle return on
+its entry, a bank port, a pool or store entry) stays at the head of its FIFO
+and the arbiter moves on to the next source.
+
+2.2 Accept outputs
+------------------
+
+The tracker accepts at most one request per cycle. The accepted request is
+shown on the ``acc_*`` outputs in the cycle it is accepted, and that order is
+the engine arrival order for its line. The signals are listed below.
+
+================  ======  ===================================================
+Signal            Width   Meaning
+================  ======  ===================================================
+``acc_valid``     1       A request is accepted in this cycle
+``acc_kind``      3       READ 0, PWRITE 1, FWRITE 2, AMO 3, SCRUB 4
+``acc_line``      33      Subchannel line address
+``acc_offset``    6       Byte offset of an atomic, else 0
+``acc_op``        4       Atomic op code, else 0
+``acc_size``      3       Atomic size (log2 bytes), else 0
+``acc_ref``       10      Atomic tag, or the reorder slot of a read
+``acc_operand0``  128     First atomic operand
+``acc_operand1``  128     Second atomic operand
+``acc_wdata``     512     Write data, byte n in bits 8n+7 to 8n
+``acc_wstrb``     64      Write strobes
+================  ======  ===================================================
+
+``wr_accept`` pulses in the cycle a write beat is accepted, when its data is
+already in the buffer or the write data store. Each source keeps its own
+order, and the order between sources is free.
+
+3. Stage map
+============
+
+3.1 Integer atomic on a buffered line
+-------------------------------------
+
+Cycle numbers below count from the handshake on ``amo_valid`` and
+``amo_ready`` in cycle *a*. The same map holds for a line in a context and for
+a line READY or IDLE in a buffer when a context is free.
+
+=====  =====================================================================
+Cycle  Action
+=====  =====================================================================
+a      Request written into the atomic intake FIFO
+a+1    Arbitration, CAM lookup and accept. The op goes straight into its
+       context's op queue. A buffered line is read from its bank and a free
+       context is loaded in the same cycle
+a+2    Issue (S0): the context is picked, the store is read for a write. The
+       line read from the buffer arrives in the context
+a+3    Execute (S1): lane extract, ALU, merge into the working line, response
+       pushed
+a+4    ``rsp_valid``
+=====  =====================================================================
+
+3.2 Fill and folded ops
+-----------------------
+
+Cycle *d* is the cycle of ``sch_rd_data_valid``. A context is reserved as the
+codeword enters the decoder, so the queue is walked while the codeword is
+decoded.
+
+=====  =====================================================================
+Cycle  Action
+=====  =====================================================================
+d      Codeword into the decoder, context reserved, entry to RUN, first
+       pool read
+d+2    Buffer read of the bytes written ahead of the fill
+d+3    Decoder output, merged with the buffer's valid bytes, arrives in the
+       context, the buffer is released and the first op issues
+d+4    Execute of the first op
+d+5    ``rsp_valid`` of the first op
+=====  =====================================================================
+
+The k-th op of an uncontended line answers at d+k+4, one per cycle.
+
+3.3 FP adds
+-----------
+
+An FP add executes in S1 at cycle *t*, enters the adder at *t* and leaves it
+at *t+3*, when its result is merged into its own context's line and its
+response is pushed. An op of the same context whose bytes overlap an add in S1
+or in the adder's first stage is not issued. An overlapping op may execute at
+*t+3*, when it takes the result by a bypass, so dependent adds retire one every
+3 cycles and independent ones issue every cycle. Responses of integer ops (at
+S1) and FP adds (at *t+3*) can leave in a different order than their ops
+issued, and each carries its tag.
+
+3.4 Reads and the reorder buffer
+--------------------------------
+
+A lone read's fill is written to its reorder slot from the decoder output and
+cannot wait. A read replayed in a context writes its slot from S1. The
+sequencer does not issue a read in the cycle before a fill of a lone read
+leaves the decoder, so the two never meet. ``rob_wr_*`` is registered.
+
+4. Tracker entries
+==================
+
+4.1 States
+----------
+
+Each entry holds a line address, a state, a buffer index, the queue head,
+tail and length, the context of a line in RUN, the reorder slot of a lone
+read, a pending-read flag and a patrol flag. The states are listed below.
+
+===========  ==============================================================
+State        Meaning
+===========  ==============================================================
+FREE         Unused
+FILL         Read pending or in flight. A lone read has no buffer and no
+             queued op, only its reorder slot
+READY        Line in a buffer, ops queued, waiting for a context
+RUN          Line in a context, or on its way into a reserved context
+IDLE         Dirty line in a buffer with an empty queue
+WB_WAIT      Write-back decided, until its completion returns
+REREAD       Needs a buffer and a fresh read
+===========  ==============================================================
+
+The tracker alone writes entry state. Every event touches its own entry. An
+accept on an entry whose fill enters or leaves the decoder in that cycle, or
+whose write completion returns in that cycle, stalls for one cycle. A
+release, write-back, save, load or re-read of a line is not granted in a cycle
+in which a request for that line is presented, whether or not it is accepted.
+
+4.2 Transitions
+---------------
+
+The transitions are listed below.
+
+============  ===========================================  =================
+From          Event                                        To
+============  ===========================================  =================
+FREE          Read miss (no buffer, read issued)           FILL
+FREE          Partial write miss (buffer, merged at once)  FILL
+FREE          Atomic or scrub miss (buffer, op queued)     FILL
+FREE          Full write miss (buffer, no read)            IDLE
+FILL          Request to a lone read: the read is queued   FILL
+              and a buffer taken, then the request joins
+FILL          Write with an empty queue: merged at once    FILL
+FILL          Codeword into the decoder, context free and  RUN
+              no READY line waiting
+FILL          Fill out, no context, ops queued             READY
+FILL          Fill out, no context, empty queue, dirty     IDLE
+FILL          Fill out, no context, empty queue, clean,    FREE
+              or a lone read's fill
+FILL          Lone read corrected with demand scrub        RUN, IDLE or
+                                                           REREAD (5.5)
+READY         Context free (READY picker or a hit)         RUN
+IDLE          Write hit: merged at once                    IDLE
+IDLE          Other hit with a free context                RUN
+IDLE          Other hit, no free context                   READY
+IDLE          Due for write-back                           WB_WAIT
+RUN           Context ends clean with an empty queue       FREE
+RUN           Context ends dirty, written back now         WB_WAIT
+RUN           Context ends dirty, saved                    IDLE
+RUN           Context yields, saved                        READY
+RUN           Context yields or ends strict, no buffer,    REREAD
+              clean
+WB_WAIT       Completion, empty queue                      FREE
+WB_WAIT       Completion, ops queued                       REREAD
+REREAD        Buffer taken ahead of new misses             FILL
+============  ===========================================  =================
+
+Requests to READY, RUN, WB_WAIT and REREAD lines, and non-write requests to
+FILL and IDLE lines, join the queue. Because an entry is freed only when no
+DRAM operation of it is outstanding, and a line has at most one entry, two
+DRAM operations for one line are never in flight.
+
+5. Contexts
+===========
+
+5.1 Context states
+------------------
+
+Each context holds the entry, the line address, the 512-bit working line,
+dirty, poison and corrected flags, the strict flag sampled at load, a queue
+pointer and count, the number of ops taken and an op queue of three fetched or
+forwarded ops.
+
+=======  ====================================================================
+State    Meaning
+=======  ====================================================================
+FREE     Unused
+WAIT     Loaded, the line arrives later (from the decoder or a buffer bank)
+RUN      Issuing
+WB       Line waits for a write-out slot and the encoder
+=======  ====================================================================
+
+5.2 Loads
+---------
+
+Contexts are handed out in this order: a corrected lone read (5.5), the READY
+picker, a fill entering the decoder when no READY line waits, then a hit on a
+buffered line. A line's buffer is released when the line enters its context.
+
+5.3 Queue walk and forwarding
+-----------------------------
+
+One pool read per cycle serves the contexts round-robin. A fetched op lands
+in its context's op queue two cycles after the read. A new op for a context
+that has taken every queued op, with no fetch in flight and room in its op
+queue, is forwarded straight into the op queue in the cycle it is accepted. In
+any other case it is linked behind the queue tail and fetched in order. The
+tail is linked only while the queue still holds an unfetched op, because a
+taken op's slot may already be recycled.
+
+5.4 Issue and ends
+------------------
+
+One op issues per cycle, round-robin among contexts whose head op is ready. An
+atomic issues only when the response queue has room for it and every response
+already in flight. A context ends when its queue is empty, its op queue is
+empty and every op it issued has retired, so an FP result always lands in its
+own line. The end is granted by the tracker.
+
+* A clean line is released.
+* A dirty line is written back at once when ``WB_DELAY`` is zero, when fewer
+  than 8 buffers or fewer than 8 tracker entries are free, or when the context
+  is strict. The working line goes
+  from the context to the encoder.
+* Otherwise the dirty line is saved in a free buffer as IDLE. With no buffer
+  free in a bank whose write port is available, it is written back.
+
+A context that has taken 64 ops while a READY line waits stops taking ops,
+issues what it holds, and yields. Its line is saved as READY with the rest of
+its queue. With no buffer it is written back when dirty, or dropped and read
+again when clean. In strict mode a context takes one op, then ends. A dirty line
+is written back and the rest of the queue waits for a fresh read.
+
+5.5 Demand scrub of a lone read
+-------------------------------
+
+A lone read whose fill is corrected on an unmarked device, with demand scrub
+on, gets its data at once from the decoder output. The corrected line then
+goes to a free context as a line with no ops and the dirty flag set, and is
+written back or saved as IDLE by the usual end rules. With no context free it
+is written into a free buffer as IDLE. With neither, the entry goes to REREAD.
+The next fill is corrected again and written back by the same rule, or is
+clean and released.
+
+6. Op pool
+==========
+
+A pool slot holds the op record listed below. Writes hold a write data store
+index, whose entry holds the 512 data bits and 64 strobes.
+
+================  =====  ====================================================
+Field             Bits   Meaning
+================  =====  ====================================================
+kind              3      Request kind
+offset            6      Byte offset of an atomic
+op                4      Atomic op
+size              3      Atomic size
+ref               10     Tag, or reorder slot of a read
+store             6      Write data store index
+operand0          128    First operand
+operand1          128    Second operand
+================  =====  ====================================================
+
+Slots and store entries come from count-up free lists: indices are handed out
+in order after reset, and returned indices pass through a RAM queue with a
+two-entry prefetch. A slot is returned when its op executes, a store entry
+when its write executes or is skipped.
+
+Each queued partial write records its entry and stays open until a read,
+atomic or scrub joins the same queue. A full write that joins the queue marks
+every open partial write of its entry cancelled. The sequencer skips a
+cancelled merge and frees its store entry. Because a read or atomic closes the
+run, every op that returns data sees every write ahead of it.
+
+7. Memories
+===========
+
+Every RAM sits behind ``snd_ram_1r1w`` with a one-cycle read. The memories of
+one pipeline are listed below.
+
+=====================  ==================  ==================================
+Memory                 Size                Ports
+=====================  ==================  ==================================
+Line buffer, bank 0/1  2 x 32 x 512 bits,  W: fill (first), immediate merge,
+                       byte mask           save. R: fill merge (first),
+                                           context load, IDLE write-back
+Pool payload           512 x 288 bits      W: enqueue. R: queue walk
+Write data store       64 x 576 bits       W: queued write. R: issue
+Slot free queue        512 x 9 bits        W: return. R: prefetch
+Store free queue       64 x 6 bits         W: return. R: prefetch
+=====================  ==================  ==================================
+
+Next pointers (512 x 9 bits) are flops, so that a queue is walked at one slot
+per cycle without a RAM read address coming from a RAM output. The tracker
+entries, byte-valid masks, buffer flags, idle counters, contexts and cancel
+marks are flops as well.
+
+A fill's bank read is scheduled from the fill pipeline one cycle ahead, and a
+fill's bank write from the decoder output, so both always win their bank.
+Saves and immediate merges pick a bank the fill leaves free. A buffer is
+allocated from a bank that has a free buffer, at most one per bank and cycle,
+in the order: corrected lone read, save, re-read, new request.
+
+8. Write-back
+=============
+
+A write-back from a context goes from its working line to the encoder. An IDLE
+line is read from its buffer, and the buffer is released in the cycle of that
+read. The bank output is captured in a register before it enters the encoder,
+because the encoder computes its check symbols ahead of its own register. Each IDLE buffer has an idle counter. A dirty IDLE line is written back
+when the counter reaches ``WB_DELAY``, at once when fewer than 8 buffers or
+fewer than 8 tracker entries are free, when ``WB_DELAY`` is zero, or in strict
+mode. The entry watermark keeps lines that wait out ``WB_DELAY`` from holding
+off new misses, because an entry is held until its write completes.
+
+A write-back takes one of 4 write-out slots before its line enters the
+encoder, and the slot returns when the command leaves for the scheduler, so
+the write-out queue of the scheduler interface never refuses a line and a lack
+of write credits never holds a buffer. The entry enters WB_WAIT in the cycle
+the write-back is decided. Requests arriving from then on queue behind it and
+are replayed on a fresh read after the completion.
+
+9. Errors
+=========
+
+The decoder status at the fill is applied as follows.
+
+* An uncorrectable or poison fill poisons the line, unless a full write was
+  already merged into its buffer. Only a full write clears poison.
+* A fill corrected on an unmarked device sets the line's corrected flag, and
+  its dirty flag when demand scrub is on (sampled as the fill leaves the
+  decoder). A scrub op sets the dirty flag of a corrected line.
+* A fill corrected on an unmarked device, or uncorrectable, pulses ``err_*``
+  once, one cycle after the decoder output. ``err_patrol`` is set when the fill
+  is the first read of an entry that a scrub request created.
+
+Reads and atomics on a poisoned line answer by the UE mode sampled at execute:
+POISON mode sets ``rob_wr_poison`` or status POISON, ERROR mode sets
+``rob_wr_error`` or status SLVERR. A poisoned atomic writes nothing.
+
+10. Timing notes
+================
+
+The paths that set the cycle are the accept decision (intake FIFO head, line
+mux, 128-entry CAM compare, state decision, bank and context choice) and the
+execute stage (context line mux, FP bypass, lane extract, 128-bit ALU, byte
+merge into the working line). RAM outputs are registered before logic, with
+three exceptions that each pass one byte select before a register: the write
+data store output merged by the execute stage, so a partial write is visible
+to the next op in the next cycle, and the buffer bank output merged with the
+decoder output or loaded into a context. No RAM read address comes from a RAM
+output in the same cycle.
+
+11. Reset
+=========
+
+``rst_n`` is asserted asynchronously. Every control register is reset. RAM
+contents, entry fields other than state and flags, byte-valid masks and next
+pointers are not, because they are written before they are read. While
+``rst_n`` is low every ready and valid output is low. All ports accept in the
+first cycle after reset ends, and the engine holds no credits until the
+scheduler grants them.
+
+12. Measured results
+====================
+
+The unit testbench (``dv/unit/pipe``) measures the targets with fixed seeds.
+Each figure below names the test that measured it, run by
+``make test TESTS=<test>``.
+
+==========================================  =========  ===================  ====================
+Target                                      Required   Measured             Test
+==========================================  =========  ===================  ====================
+Integer atomic on a buffered line,          4          4 (IDLE line and     ``pipe_hit_latency``
+cycles from pipeline input to rsp_valid                line in a context)
+k-th folded op, rsp_valid after the fill    d+k+7      d+k+4 (k = 1..64,    ``pipe_fold``
+(120-cycle read)                                       one per cycle)
+Dependent FP adds to one word               1 per 3    1 per 3              ``pipe_fadd_chain``
+Independent FP adds                         1 per 1    1 per 1              ``pipe_fadd_chain``
+RMW lines per cycle, 120-cycle read,        0.5        0.500 (2,000 lines)  ``pipe_rmw_amo``
+atomics
+RMW lines per cycle, 120-cycle read,        0.5        0.500 (2,000 lines)  ``pipe_rmw_pwrite``
+partial writes
+RMW lines per cycle with a read miss        0.5        0.427, not met       ``pipe_rmw_mixed``
+between lines (one miss per cycle)
+Buffer hold, allocation to release,         about 125  126, every line      ``pipe_rmw_amo``
+120-cycle read
+Decoder latency                             3          3 (bound check)      every pipe test
+==========================================  =========  ===================  ====================
+
+The RMW tests offer exactly 0.5 lines per cycle, so they show that the
+pipeline keeps up, not its ceiling. With a read miss between RMW lines every
+request is a miss, and each miss holds its tracker entry from acceptance to
+its fill (about 125 cycles) or to its write completion, so one miss per cycle
+needs more than the 128 entries. The rate measured with a 40-cycle write
+completion is 0.427 RMW lines per cycle. This is a limit of the entry count,
+and it is listed as a known issue. For the same reason a 120-cycle write
+completion holds an RMW line's entry for about 255 cycles, which 128 entries
+cover at 0.5 lines per cycle only without any other wait. READY lines are loaded by the same path as
+IDLE lines, but the hit latency of a READY line was not measured on its own.
+
+13. Unit verification
+=====================
+
+The testbench drives the four sources, a scheduler and DRAM model with
+variable latency, credits and error injection, and an independent reference
+model that applies accepted requests in ``acc_*`` order and predicts every
+response, reorder buffer line, error event and, after the engine drains, every
+codeword in memory. Bound checkers (``snd_pipe_chk``,
+``snd_hazard_tracker_chk``) check handshakes, reset quiet, decoder timing,
+that every accepted read and atomic leaves exactly once, that no line has two
+DRAM operations outstanding, that an FP result lands in its own context,
+buffer ownership, context hand-over and the write-out slot count. The tests
+are listed in ``dv/lists/pipe.list``.

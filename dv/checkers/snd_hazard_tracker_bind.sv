@@ -1,0 +1,24 @@
+// ============================================================================
+// snd_hazard_tracker_bind.sv : binds the tracker checker
+// ============================================================================
+
+bind snd_hazard_tracker snd_hazard_tracker_chk u_snd_hazard_tracker_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .req_valid   (req_valid),
+    .hit_v       (tk_hit_v),
+    .ent_state   (ent_state_q),
+    .ent_ctx     (ent_ctx_q),
+    .ent_has_buf (ent_has_buf_q),
+    .ent_buf     (ent_buf_q),
+    .buf_free    (u_buf_ctrl.bc_free_q),
+    .buf_free_cnt(u_buf_ctrl.bc_free_cnt_q),
+    .alloc_mask  (al_mask),
+    .rel_mask    (u_buf_ctrl.bc_rel_all),
+    .seq_state   (seq_state),
+    .seq_entry   (seq_entry),
+    .ld_valid    (ld_valid),
+    .ln_valid    (ln_valid),
+    .end_grant   (end_grant),
+    .enc_take    (enc_take)
+);

@@ -1,0 +1,254 @@
+// ============================================================================
+// snd_pipe_chk.sv : bound checks of the line pipeline
+// ============================================================================
+
+module snd_pipe_chk (
+    input logic         clk,
+    input logic         rst_n,
+
+    // Ports
+    input logic         amo_ready,
+    input logic         rd_ready,
+    input logic         wr_ready,
+    input logic         scrub_ready,
+    input logic         wr_accept,
+    input logic         rob_wr_valid,
+    input logic [  6:0] rob_wr_slot,
+    input logic         rsp_valid,
+    input logic         rsp_ready,
+    input logic [  9:0] rsp_tag,
+    input logic [127:0] rsp_data,
+    input logic [  1:0] rsp_status,
+    input logic         err_valid,
+    input logic         acc_valid,
+    input logic [  2:0] acc_kind,
+    input logic [  9:0] acc_ref,
+    input logic         sch_rd_cmd_valid,
+    input logic [ 32:0] sch_rd_cmd_addr,
+    input logic [  6:0] sch_rd_cmd_id,
+    input logic         sch_wr_cmd_valid,
+    input logic [ 32:0] sch_wr_cmd_addr,
+    input logic [  6:0] sch_wr_cmd_id,
+    input logic         sch_rd_data_valid,
+    input logic [  6:0] sch_rd_data_id,
+    input logic         sch_wr_done_valid,
+    input logic [  6:0] sch_wr_done_id,
+
+    // Internals
+    input logic         trk_rob_valid,
+    input logic         seq_rob_valid,
+    input logic         enc_out_valid,
+    input logic         sif_wr_ready,
+    input logic         fill_valid,
+    input logic [  6:0] fill_id,
+    input logic         dec_valid,
+    input logic [  6:0] dec_entry,
+    input logic         lb_fill_valid,
+    input logic [  5:0] lb_fill_buf,
+    input logic         lb_merge_valid,
+    input logic [  5:0] lb_merge_buf,
+    input logic         lb_save_valid,
+    input logic [  5:0] lb_save_buf,
+    input logic         fadd_in,
+    input logic [  1:0] fadd_in_ctx,
+    input logic [  6:0] fadd_in_entry,
+    input logic         fadd_out,
+    input logic [  1:0] fadd_out_ctx,
+    input logic [  7:0] ctx_state,
+    input logic [ 27:0] ctx_entry,
+    input logic [  3:0] rspq_count,
+    input logic [  2:0] ws_free
+);
+
+  localparam int KIND_READ = 0;
+  localparam int KIND_PWRITE = 1;
+  localparam int KIND_FWRITE = 2;
+  localparam int KIND_AMO = 3;
+  localparam int CTX_RUN = 2;
+  localparam int RSPQ_DEPTH = 8;
+  localparam int WRQ_DEPTH = 4;
+  localparam int DECODER_LATENCY = 3;
+
+  // --------------------------------------------------------------------------
+  // Reset and handshakes
+  // --------------------------------------------------------------------------
+
+  a_reset_quiet : assert property (@(posedge clk) !rst_n |-> !amo_ready && !rd_ready && !wr_ready && !scrub_ready &&
+      !rsp_valid && !rob_wr_valid && !err_valid && !acc_valid && !wr_accept && !sch_rd_cmd_valid && !sch_wr_cmd_valid)
+  else $error("snd_pipe_chk %m: ready or valid high in reset");
+
+  a_rsp_hold : assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && !rsp_ready |=> rsp_valid && $stable(rsp_tag) && $stable(rsp_data) && $stable(rsp_status))
+  else $error("snd_pipe_chk %m: response changed before it was taken");
+
+  a_known : assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({amo_ready, rd_ready, wr_ready, scrub_ready, rsp_valid, rob_wr_valid, err_valid, acc_valid, wr_accept}))
+  else $error("snd_pipe_chk %m: unknown ready or valid");
+
+  a_wr_accept : assert property (@(posedge clk) disable iff (!rst_n)
+      wr_accept == (acc_valid && (acc_kind == KIND_PWRITE || acc_kind == KIND_FWRITE)))
+  else $error("snd_pipe_chk %m: wr_accept without an accepted write, or missing");
+
+  // --------------------------------------------------------------------------
+  // Shared ports inside
+  // --------------------------------------------------------------------------
+
+  a_rob_one : assert property (@(posedge clk) disable iff (!rst_n) !(trk_rob_valid && seq_rob_valid))
+  else $error("snd_pipe_chk %m: lone fill and replayed read write the reorder buffer in one cycle");
+
+  a_fill_merge_bank : assert property (@(posedge clk) disable iff (!rst_n)
+      !(lb_fill_valid && lb_merge_valid && (lb_fill_buf[0] == lb_merge_buf[0])))
+  else $error("snd_pipe_chk %m: merge in the bank the fill writes");
+
+  a_fill_save_bank : assert property (@(posedge clk) disable iff (!rst_n)
+      !(lb_fill_valid && lb_save_valid && (lb_fill_buf[0] == lb_save_buf[0])))
+  else $error("snd_pipe_chk %m: save in the bank the fill writes");
+
+  a_merge_save_bank : assert property (@(posedge clk) disable iff (!rst_n)
+      !(lb_merge_valid && lb_save_valid && (lb_merge_buf[0] == lb_save_buf[0])))
+  else $error("snd_pipe_chk %m: merge and save in one bank");
+
+  a_rspq_room : assert property (@(posedge clk) disable iff (!rst_n) rspq_count <= RSPQ_DEPTH)
+  else $error("snd_pipe_chk %m: response queue overflow, %0d entries", rspq_count);
+
+  a_write_slots : assert property (@(posedge clk) disable iff (!rst_n) ws_free <= WRQ_DEPTH)
+  else $error("snd_pipe_chk %m: write-out slot count %0d above the queue depth", ws_free);
+
+  a_write_ready : assert property (@(posedge clk) disable iff (!rst_n) enc_out_valid |-> sif_wr_ready)
+  else $error("snd_pipe_chk %m: encoded line offered to a full write-out queue");
+
+  // --------------------------------------------------------------------------
+  // Decoder timing and the entry it carries
+  // --------------------------------------------------------------------------
+
+  logic [6:0] dec_id_q[$];
+  int         dec_cycle_q[$];
+  int         cycle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_id_q.delete();
+      dec_cycle_q.delete();
+      cycle = 0;
+    end else begin
+      cycle++;
+      if (dec_valid) begin
+        if (dec_id_q.size() == 0 || dec_entry != dec_id_q[0] || cycle - dec_cycle_q[0] != DECODER_LATENCY) begin
+          $error("snd_pipe_chk %m: decoder output for entry %0d out of step with its input", dec_entry);
+        end
+        if (dec_id_q.size() != 0) begin
+          void'(dec_id_q.pop_front());
+          void'(dec_cycle_q.pop_front());
+        end
+      end
+      if (fill_valid) begin
+        dec_id_q.push_back(fill_id);
+        dec_cycle_q.push_back(cycle);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Every accepted read and atomic leaves exactly once
+  // --------------------------------------------------------------------------
+
+  bit rob_open[int];
+  bit tag_open[int];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_open.delete();
+      tag_open.delete();
+    end else begin
+      if (rob_wr_valid) begin
+        if (!rob_open.exists(rob_wr_slot)) $error("snd_pipe_chk %m: read data for slot %0d not outstanding", rob_wr_slot);
+        rob_open.delete(rob_wr_slot);
+      end
+      if (rsp_valid && rsp_ready) begin
+        if (!tag_open.exists(rsp_tag)) $error("snd_pipe_chk %m: response for tag %0d not outstanding", rsp_tag);
+        tag_open.delete(rsp_tag);
+      end
+      if (acc_valid && acc_kind == KIND_READ) begin
+        if (rob_open.exists(acc_ref)) $error("snd_pipe_chk %m: slot %0d accepted while outstanding", acc_ref);
+        rob_open[acc_ref] = 1;
+      end
+      if (acc_valid && acc_kind == KIND_AMO) begin
+        if (tag_open.exists(acc_ref)) $error("snd_pipe_chk %m: tag %0d accepted while outstanding", acc_ref);
+        tag_open[acc_ref] = 1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Never two DRAM operations for one line
+  // --------------------------------------------------------------------------
+
+  logic [32:0] line_of_id[int];
+  bit          line_busy[logic [32:0]];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_of_id.delete();
+      line_busy.delete();
+    end else begin
+      if (sch_rd_data_valid) begin
+        if (!line_of_id.exists(sch_rd_data_id)) $error("snd_pipe_chk %m: read data for idle id %0d", sch_rd_data_id);
+        else begin
+          line_busy.delete(line_of_id[sch_rd_data_id]);
+          line_of_id.delete(sch_rd_data_id);
+        end
+      end
+      if (sch_wr_done_valid) begin
+        if (!line_of_id.exists(sch_wr_done_id)) $error("snd_pipe_chk %m: completion for idle id %0d", sch_wr_done_id);
+        else begin
+          line_busy.delete(line_of_id[sch_wr_done_id]);
+          line_of_id.delete(sch_wr_done_id);
+        end
+      end
+      if (sch_rd_cmd_valid) begin
+        if (line_busy.exists(sch_rd_cmd_addr) || line_of_id.exists(sch_rd_cmd_id)) begin
+          $error("snd_pipe_chk %m: read of line %h or id %0d with an operation outstanding", sch_rd_cmd_addr,
+                 sch_rd_cmd_id);
+        end
+        line_busy[sch_rd_cmd_addr] = 1;
+        line_of_id[sch_rd_cmd_id]  = sch_rd_cmd_addr;
+      end
+      if (sch_wr_cmd_valid) begin
+        if (line_busy.exists(sch_wr_cmd_addr) || line_of_id.exists(sch_wr_cmd_id)) begin
+          $error("snd_pipe_chk %m: write of line %h or id %0d with an operation outstanding", sch_wr_cmd_addr,
+                 sch_wr_cmd_id);
+        end
+        line_busy[sch_wr_cmd_addr] = 1;
+        line_of_id[sch_wr_cmd_id]  = sch_wr_cmd_addr;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // An FP result lands in the context and line that issued it
+  // --------------------------------------------------------------------------
+
+  logic [8:0] fadd_q[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fadd_q.delete();
+    end else begin
+      if (fadd_out) begin
+        if (fadd_q.size() == 0) begin
+          $error("snd_pipe_chk %m: FP result with no add in flight");
+        end else begin
+          logic [8:0] issued;
+          issued = fadd_q.pop_front();
+          if (fadd_out_ctx != issued[1:0]) $error("snd_pipe_chk %m: FP result for context %0d lands in context %0d",
+                                                  issued[1:0], fadd_out_ctx);
+          if (ctx_state[2*issued[1:0]+:2] != CTX_RUN || ctx_entry[7*issued[1:0]+:7] != issued[8:2]) begin
+            $error("snd_pipe_chk %m: context %0d left entry %0d before its FP result", issued[1:0], issued[8:2]);
+          end
+        end
+      end
+      if (fadd_in) fadd_q.push_back({fadd_in_entry, fadd_in_ctx});
+    end
+  end
+
+endmodule

@@ -1,0 +1,34 @@
++incdir+rtl/include
+rtl/common/snd_fifo.v
+rtl/common/snd_rr_arbiter.v
+rtl/common/snd_ram_1r1w.v
+rtl/ecc/snd_gf_mul_const.v
+rtl/ecc/snd_ecc_encoder.v
+rtl/ecc/snd_ecc_decoder.v
+rtl/amo/snd_amo_alu.v
+rtl/amo/snd_fp_add.v
+rtl/pipe/snd_sched_if.v
+rtl/pipe/snd_free_list.v
+rtl/pipe/snd_rr_pick.v
+rtl/pipe/snd_rsp_queue.v
+rtl/pipe/snd_merge.v
+rtl/pipe/snd_op_pool.v
+rtl/pipe/snd_line_buffer.v
+rtl/pipe/snd_seq_context.v
+rtl/pipe/snd_replay_seq.v
+rtl/pipe/snd_buf_ctrl.v
+rtl/pipe/snd_hazard_tracker.v
+rtl/pipe/snd_pipe.v
+dv/checkers/snd_fifo_chk.sv
+dv/checkers/snd_fifo_bind.sv
+dv/checkers/snd_sched_if_chk.sv
+dv/checkers/snd_sched_if_bind.sv
+dv/checkers/snd_pipe_chk.sv
+dv/checkers/snd_pipe_bind.sv
+dv/checkers/snd_hazard_tracker_chk.sv
+dv/checkers/snd_hazard_tracker_bind.sv
+dv/model/snd_fp_ref.c
+dv/model/snd_ecc_model_pkg.sv
+dv/unit/pipe/snd_pipe_tb_pkg.sv
+dv/unit/pipe/snd_pipe_dram.sv
+dv/unit/pipe/snd_pipe_tb.sv

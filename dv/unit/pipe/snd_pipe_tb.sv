@@ -1,0 +1,1173 @@
+// ============================================================================
+// snd_pipe_tb.sv : line pipeline against a scheduler model and a reference
+// ============================================================================
+
+module snd_pipe_tb;
+
+  import snd_pipe_tb_pkg::*;
+  import snd_ecc_model_pkg::*;
+
+  import "DPI-C" function int unsigned snd_fp_add32(input int unsigned a, input int unsigned b);
+  import "DPI-C" function longint unsigned snd_fp_add64(input longint unsigned a, input longint unsigned b);
+
+  localparam int ROB_SLOTS = 80;
+  localparam int TAGS = 1024;
+
+  // ==========================================================================
+  // Clock, reset and watchdog
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+  initial #1 rst_n = 1'b0;
+
+  int cyc = 0;
+  int watchdog = 200000;
+  int errors = 0;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc >= watchdog) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cyc);
+      $finish;
+    end
+  end
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cyc, msg);
+    if (errors > 20) begin
+      $display("TEST FAILED: too many errors");
+      $finish;
+    end
+  endtask
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic         cfg_strict = 1'b0;
+  logic         cfg_ue_error = 1'b0;
+  logic         cfg_demand_scrub = 1'b1;
+  logic [ 15:0] cfg_wb_delay = 16'd64;
+  logic         cfg_mark_valid = 1'b0;
+  logic [  3:0] cfg_mark_device = 4'd0;
+
+  logic         amo_valid = 1'b0;
+  logic         amo_ready;
+  logic [ 32:0] amo_line;
+  logic [  5:0] amo_offset;
+  logic [  3:0] amo_op;
+  logic [  2:0] amo_size;
+  logic [  9:0] amo_tag;
+  logic [127:0] amo_operand0;
+  logic [127:0] amo_operand1;
+  logic         rd_valid = 1'b0;
+  logic         rd_ready;
+  logic [ 32:0] rd_line;
+  logic [  6:0] rd_rob;
+  logic         wr_valid = 1'b0;
+  logic         wr_ready;
+  logic [ 32:0] wr_line;
+  logic [511:0] wr_data;
+  logic [ 63:0] wr_strb;
+  logic         wr_accept;
+  logic         scrub_valid = 1'b0;
+  logic         scrub_ready;
+  logic [ 32:0] scrub_line;
+  logic         rob_wr_valid;
+  logic [  6:0] rob_wr_slot;
+  logic [511:0] rob_wr_data;
+  logic         rob_wr_poison;
+  logic         rob_wr_error;
+  logic         rsp_valid;
+  logic         rsp_ready = 1'b1;
+  logic [  9:0] rsp_tag;
+  logic [127:0] rsp_data;
+  logic [  1:0] rsp_status;
+  logic         err_valid;
+  logic [ 32:0] err_line;
+  logic [  1:0] err_status;
+  logic [  3:0] err_device;
+  logic         err_patrol;
+  logic         acc_valid;
+  logic [  2:0] acc_kind;
+  logic [ 32:0] acc_line;
+  logic [  5:0] acc_offset;
+  logic [  3:0] acc_op;
+  logic [  2:0] acc_size;
+  logic [  9:0] acc_ref;
+  logic [127:0] acc_operand0;
+  logic [127:0] acc_operand1;
+  logic [511:0] acc_wdata;
+  logic [ 63:0] acc_wstrb;
+  logic         sch_rd_cmd_valid;
+  logic [ 32:0] sch_rd_cmd_addr;
+  logic [  6:0] sch_rd_cmd_id;
+  logic         sch_rd_credit;
+  logic         sch_wr_cmd_valid;
+  logic [ 32:0] sch_wr_cmd_addr;
+  logic [  6:0] sch_wr_cmd_id;
+  logic [639:0] sch_wr_cmd_data;
+  logic         sch_wr_credit;
+  logic         sch_rd_data_valid;
+  logic [  6:0] sch_rd_data_id;
+  logic [639:0] sch_rd_data;
+  logic         sch_wr_done_valid;
+  logic [  6:0] sch_wr_done_id;
+
+  snd_pipe #(
+      .SUB(0)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_strict       (cfg_strict),
+      .cfg_ue_error     (cfg_ue_error),
+      .cfg_demand_scrub (cfg_demand_scrub),
+      .cfg_wb_delay     (cfg_wb_delay),
+      .cfg_mark_valid   (cfg_mark_valid),
+      .cfg_mark_device  (cfg_mark_device),
+      .amo_valid        (amo_valid),
+      .amo_ready        (amo_ready),
+      .amo_line         (amo_line),
+      .amo_offset       (amo_offset),
+      .amo_op           (amo_op),
+      .amo_size         (amo_size),
+      .amo_tag          (amo_tag),
+      .amo_operand0     (amo_operand0),
+      .amo_operand1     (amo_operand1),
+      .rd_valid         (rd_valid),
+      .rd_ready         (rd_ready),
+      .rd_line          (rd_line),
+      .rd_rob           (rd_rob),
+      .wr_valid         (wr_valid),
+      .wr_ready         (wr_ready),
+      .wr_line          (wr_line),
+      .wr_data          (wr_data),
+      .wr_strb          (wr_strb),
+      .wr_accept        (wr_accept),
+      .scrub_valid      (scrub_valid),
+      .scrub_ready      (scrub_ready),
+      .scrub_line       (scrub_line),
+      .rob_wr_valid     (rob_wr_valid),
+      .rob_wr_slot      (rob_wr_slot),
+      .rob_wr_data      (rob_wr_data),
+      .rob_wr_poison    (rob_wr_poison),
+      .rob_wr_error     (rob_wr_error),
+      .rsp_valid        (rsp_valid),
+      .rsp_ready        (rsp_ready),
+      .rsp_tag          (rsp_tag),
+      .rsp_data         (rsp_data),
+      .rsp_status       (rsp_status),
+      .err_valid        (err_valid),
+      .err_line         (err_line),
+      .err_status       (err_status),
+      .err_device       (err_device),
+      .err_patrol       (err_patrol),
+      .acc_valid        (acc_valid),
+      .acc_kind         (acc_kind),
+      .acc_line         (acc_line),
+      .acc_offset       (acc_offset),
+      .acc_op           (acc_op),
+      .acc_size         (acc_size),
+      .acc_ref          (acc_ref),
+      .acc_operand0     (acc_operand0),
+      .acc_operand1     (acc_operand1),
+      .acc_wdata        (acc_wdata),
+      .acc_wstrb        (acc_wstrb),
+      .sch_rd_cmd_valid (sch_rd_cmd_valid),
+      .sch_rd_cmd_addr  (sch_rd_cmd_addr),
+      .sch_rd_cmd_id    (sch_rd_cmd_id),
+      .sch_rd_credit    (sch_rd_credit),
+      .sch_wr_cmd_valid (sch_wr_cmd_valid),
+      .sch_wr_cmd_addr  (sch_wr_cmd_addr),
+      .sch_wr_cmd_id    (sch_wr_cmd_id),
+      .sch_wr_cmd_data  (sch_wr_cmd_data),
+      .sch_wr_credit    (sch_wr_credit),
+      .sch_rd_data_valid(sch_rd_data_valid),
+      .sch_rd_data_id   (sch_rd_data_id),
+      .sch_rd_data      (sch_rd_data),
+      .sch_wr_done_valid(sch_wr_done_valid),
+      .sch_wr_done_id   (sch_wr_done_id)
+  );
+
+  snd_pipe_dram u_dram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_cmd_valid (sch_rd_cmd_valid),
+      .rd_cmd_addr  (sch_rd_cmd_addr),
+      .rd_cmd_id    (sch_rd_cmd_id),
+      .rd_credit    (sch_rd_credit),
+      .wr_cmd_valid (sch_wr_cmd_valid),
+      .wr_cmd_addr  (sch_wr_cmd_addr),
+      .wr_cmd_id    (sch_wr_cmd_id),
+      .wr_cmd_data  (sch_wr_cmd_data),
+      .wr_credit    (sch_wr_credit),
+      .rd_data_valid(sch_rd_data_valid),
+      .rd_data_id   (sch_rd_data_id),
+      .rd_data      (sch_rd_data),
+      .wr_done_valid(sch_wr_done_valid),
+      .wr_done_id   (sch_wr_done_id),
+      .mark_valid   (cfg_mark_valid),
+      .mark_device  (cfg_mark_device)
+  );
+
+  // ==========================================================================
+  // Request sources
+  // ==========================================================================
+
+  amo_req_t amo_q[$];
+  rd_req_t  rd_q[$];
+  wr_req_t  wr_q[$];
+  line_addr_t scrub_q[$];
+
+  // Sent requests in source order, matched at the accept interface
+  amo_req_t amo_sent[$];
+  rd_req_t  rd_sent[$];
+  wr_req_t  wr_sent[$];
+  line_addr_t scrub_sent[$];
+
+  int  gap_pct = 0;
+  int  amo_sent_cycle[int];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      amo_valid   <= 1'b0;
+      rd_valid    <= 1'b0;
+      wr_valid    <= 1'b0;
+      scrub_valid <= 1'b0;
+    end else begin
+      if (amo_valid && amo_ready) begin
+        amo_sent.push_back(amo_q.pop_front());
+        amo_sent_cycle[amo_tag] = cyc;
+      end
+      if (rd_valid && rd_ready) rd_sent.push_back(rd_q.pop_front());
+      if (wr_valid && wr_ready) wr_sent.push_back(wr_q.pop_front());
+      if (scrub_valid && scrub_ready) scrub_sent.push_back(scrub_q.pop_front());
+
+      amo_valid <= (amo_q.size() != 0) && ($urandom_range(99) >= gap_pct);
+      if (amo_q.size() != 0) begin
+        amo_line     <= amo_q[0].line;
+        amo_offset   <= amo_q[0].offset;
+        amo_op       <= amo_q[0].op;
+        amo_size     <= amo_q[0].size;
+        amo_tag      <= amo_q[0].tag;
+        amo_operand0 <= amo_q[0].operand0;
+        amo_operand1 <= amo_q[0].operand1;
+      end
+      rd_valid <= (rd_q.size() != 0) && ($urandom_range(99) >= gap_pct);
+      if (rd_q.size() != 0) begin
+        rd_line <= rd_q[0].line;
+        rd_rob  <= rd_q[0].rob;
+      end
+      wr_valid <= (wr_q.size() != 0) && ($urandom_range(99) >= gap_pct);
+      if (wr_q.size() != 0) begin
+        wr_line <= wr_q[0].line;
+        wr_data <= wr_q[0].data;
+        wr_strb <= wr_q[0].strb;
+      end
+      scrub_valid <= (scrub_q.size() != 0) && ($urandom_range(99) >= gap_pct);
+      if (scrub_q.size() != 0) scrub_line <= scrub_q[0];
+    end
+  end
+
+  // Tags and reorder slots in use
+  bit tag_busy[TAGS];
+  bit rob_busy[ROB_SLOTS];
+  int tags_out = 0;
+  int robs_out = 0;
+
+  task automatic get_tag(output bit [9:0] tag);
+    int t;
+    while (tags_out >= TAGS - 8) @(posedge clk);
+    t = $urandom_range(TAGS - 1);
+    while (tag_busy[t]) t = (t + 1) % TAGS;
+    tag_busy[t] = 1;
+    tags_out++;
+    tag = t[9:0];
+  endtask
+
+  task automatic get_rob(output bit [6:0] rob);
+    int r;
+    while (robs_out >= ROB_SLOTS) @(posedge clk);
+    r = $urandom_range(ROB_SLOTS - 1);
+    while (rob_busy[r]) r = (r + 1) % ROB_SLOTS;
+    rob_busy[r] = 1;
+    robs_out++;
+    rob = r[6:0];
+  endtask
+
+  task automatic send_amo(line_addr_t line, int offset, int op, int size, opnd_t o0, opnd_t o1,
+                          output bit [9:0] tag);
+    amo_req_t r;
+    get_tag(tag);
+    r.line     = line;
+    r.offset   = offset[5:0];
+    r.op       = op[3:0];
+    r.size     = size[2:0];
+    r.tag      = tag;
+    r.operand0 = o0;
+    r.operand1 = o1;
+    amo_q.push_back(r);
+  endtask
+
+  task automatic send_read(line_addr_t line);
+    rd_req_t r;
+    get_rob(r.rob);
+    r.line = line;
+    rd_q.push_back(r);
+  endtask
+
+  task automatic send_write(line_addr_t line, line_t data, bit [63:0] strb);
+    wr_req_t r;
+    r.line = line;
+    r.data = data;
+    r.strb = strb;
+    wr_q.push_back(r);
+  endtask
+
+  task automatic send_scrub(line_addr_t line);
+    scrub_q.push_back(line);
+  endtask
+
+  // ==========================================================================
+  // Reference model, applied in engine arrival order
+  // ==========================================================================
+
+  line_t ref_data[line_addr_t];
+  bit    ref_poison[line_addr_t];
+
+  typedef struct {
+    opnd_t    data;
+    int       status;
+    int       accept_cycle;
+  } exp_rsp_t;
+
+  typedef struct {
+    line_t data;
+    bit    poison;
+    bit    error;
+  } exp_rob_t;
+
+  exp_rsp_t exp_rsp[int];
+  exp_rob_t exp_rob[int];
+  int rsp_cycle[int];
+
+  // Statistics
+  int n_acc = 0;
+  int n_rsp = 0;
+  int n_rob = 0;
+  int n_wr_accept = 0;
+
+  function automatic void touch(line_addr_t line);
+    int status;
+    line_t data;
+    int device;
+    bit marked;
+    if (ref_data.exists(line)) return;
+    decode(u_dram.stored(line), 1'b0, 0, status, data, device, marked);
+    ref_data[line]   = data;
+    ref_poison[line] = (status == DEC_UE) || (status == DEC_POISON);
+  endfunction
+
+  function automatic opnd_t size_mask(int size);
+    return (size == 4) ? '1 : ((opnd_t'(1) << (8 << size)) - 1);
+  endfunction
+
+  function automatic opnd_t sext(opnd_t v, int size);
+    int sh = 128 - (8 << size);
+    return opnd_t'($signed(v << sh) >>> sh);
+  endfunction
+
+  // New value of an atomic on its old value, and whether it writes
+  function automatic void amo_result(int op, int size, opnd_t old, opnd_t o0, opnd_t o1, output opnd_t nv,
+                                     output bit wr);
+    opnd_t m = size_mask(size);
+    opnd_t a = old & m;
+    opnd_t b = o0 & m;
+    wr = 1;
+    case (op)
+      OP_SWAP: nv = b;
+      OP_ADD:  nv = (a + b) & m;
+      OP_AND:  nv = a & b;
+      OP_OR:   nv = a | b;
+      OP_XOR:  nv = a ^ b;
+      OP_MIN:  nv = ($signed(sext(a, size)) < $signed(sext(b, size))) ? a : b;
+      OP_MAX:  nv = ($signed(sext(a, size)) > $signed(sext(b, size))) ? a : b;
+      OP_MINU: nv = (a < b) ? a : b;
+      OP_MAXU: nv = (a > b) ? a : b;
+      OP_CAS: begin
+        nv = o1 & m;
+        wr = (a == b);
+      end
+      OP_FADD: begin
+        if (size == 2) nv = opnd_t'(snd_fp_add32(a[31:0], b[31:0]));
+        else nv = opnd_t'(snd_fp_add64(a[63:0], b[63:0]));
+      end
+      default: begin
+        nv = a;
+        wr = 0;
+      end
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && acc_valid) begin
+      line_addr_t line;
+      line = acc_line;
+      n_acc++;
+      touch(line);
+      case (int'(acc_kind))
+        KIND_AMO: begin
+          amo_req_t r;
+          opnd_t old;
+          opnd_t nv;
+          bit wr;
+          exp_rsp_t e;
+          int n;
+          n = 1 << acc_size;
+          if (amo_sent.size() == 0) fail("atomic accepted that was never sent");
+          else begin
+            r = amo_sent.pop_front();
+            if (r.line != acc_line || r.offset != acc_offset || r.op != acc_op || r.size != acc_size ||
+                r.tag != acc_ref || r.operand0 != acc_operand0 || r.operand1 != acc_operand1) begin
+              fail($sformatf("atomic accepted out of order: tag %0d, expected tag %0d", acc_ref, r.tag));
+            end
+          end
+          old = opnd_t'(ref_data[line] >> (8 * acc_offset)) & size_mask(acc_size);
+          e.data = old;
+          e.accept_cycle = cyc;
+          if (ref_poison[line]) begin
+            e.status = cfg_ue_error ? ST_SLVERR : ST_POISON;
+          end else begin
+            e.status = ST_OKAY;
+            amo_result(acc_op, acc_size, old, acc_operand0, acc_operand1, nv, wr);
+            if (wr) begin
+              for (int i = 0; i < n; i++) ref_data[line][8*(acc_offset+i)+:8] = nv[8*i+:8];
+            end
+          end
+          if (exp_rsp.exists(acc_ref)) fail($sformatf("tag %0d accepted twice", acc_ref));
+          exp_rsp[acc_ref] = e;
+        end
+        KIND_READ: begin
+          exp_rob_t e;
+          rd_req_t r;
+          if (rd_sent.size() == 0) fail("read accepted that was never sent");
+          else begin
+            r = rd_sent.pop_front();
+            if (r.line != acc_line || r.rob != acc_ref[6:0]) fail("read accepted out of order");
+          end
+          e.data   = ref_data[line];
+          e.poison = ref_poison[line] && !cfg_ue_error;
+          e.error  = ref_poison[line] && cfg_ue_error;
+          if (exp_rob.exists(acc_ref)) fail($sformatf("reorder slot %0d accepted twice", acc_ref));
+          exp_rob[acc_ref] = e;
+        end
+        KIND_PWRITE, KIND_FWRITE: begin
+          wr_req_t r;
+          if (wr_sent.size() == 0) fail("write accepted that was never sent");
+          else begin
+            r = wr_sent.pop_front();
+            if (r.line != acc_line || r.data != acc_wdata || r.strb != acc_wstrb) fail("write accepted out of order");
+            if ((acc_kind == KIND_FWRITE) != (acc_wstrb == '1)) fail("write kind does not match its strobes");
+          end
+          for (int i = 0; i < 64; i++) begin
+            if (acc_wstrb[i]) ref_data[line][8*i+:8] = acc_wdata[8*i+:8];
+          end
+          if (acc_kind == KIND_FWRITE) ref_poison[line] = 0;
+        end
+        KIND_SCRUB: begin
+          if (scrub_sent.size() == 0) fail("scrub accepted that was never sent");
+          else if (scrub_sent.pop_front() != acc_line) fail("scrub accepted out of order");
+        end
+        default: fail($sformatf("unknown request kind %0d accepted", acc_kind));
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Checks at the outputs
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (wr_accept != (acc_valid && (acc_kind == KIND_PWRITE || acc_kind == KIND_FWRITE))) begin
+        fail("wr_accept does not match the accepted writes");
+      end
+      if (wr_accept) n_wr_accept++;
+
+      if (rsp_valid && rsp_ready) begin
+        n_rsp++;
+        if (!exp_rsp.exists(rsp_tag)) begin
+          fail($sformatf("response for tag %0d with no request outstanding", rsp_tag));
+        end else begin
+          exp_rsp_t e;
+          e = exp_rsp[rsp_tag];
+          if (rsp_status != e.status[1:0] || (e.status != ST_SLVERR && rsp_data != e.data) ||
+              (e.status == ST_SLVERR && rsp_data != e.data)) begin
+            fail($sformatf("tag %0d: response %h status %0d, expected %h status %0d", rsp_tag, rsp_data,
+                           rsp_status, e.data, e.status));
+          end
+          exp_rsp.delete(rsp_tag);
+          rsp_cycle[rsp_tag] = cyc;
+          tag_busy[rsp_tag] = 0;
+          tags_out--;
+        end
+      end
+
+      if (rob_wr_valid) begin
+        n_rob++;
+        if (!exp_rob.exists(rob_wr_slot)) begin
+          fail($sformatf("reorder slot %0d written with no read outstanding", rob_wr_slot));
+        end else begin
+          exp_rob_t e;
+          e = exp_rob[rob_wr_slot];
+          if (rob_wr_poison != e.poison || rob_wr_error != e.error || (!e.error && rob_wr_data != e.data)) begin
+            fail($sformatf("slot %0d: read data/poison/error differ (poison %0d/%0d, error %0d/%0d)", rob_wr_slot,
+                           rob_wr_poison, e.poison, rob_wr_error, e.error));
+          end
+          exp_rob.delete(rob_wr_slot);
+          rob_busy[rob_wr_slot] = 0;
+          robs_out--;
+        end
+      end
+
+      if (err_valid) begin
+        if (u_dram.events.size() == 0) begin
+          fail($sformatf("error event for line %h with no error injected", err_line));
+        end else begin
+          event_t ev;
+          ev = u_dram.events.pop_front();
+          if (err_line != ev.line || err_status != ev.status[1:0] ||
+              (ev.status == DEC_CORRECTED && err_device != ev.device[3:0])) begin
+            fail($sformatf("error event %h/%0d/%0d, expected %h/%0d/%0d", err_line, err_status, err_device, ev.line,
+                           ev.status, ev.device));
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Quiescence and the final memory check
+  // ==========================================================================
+
+  function automatic bit engine_idle();
+    for (int e = 0; e < 128; e++) begin
+      if (u_dut.u_tracker.ent_state_q[e] != 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic drain(int limit = 50000);
+    int start = cyc;
+    while ((amo_q.size() || rd_q.size() || wr_q.size() || scrub_q.size() || amo_sent.size() || rd_sent.size() ||
+            wr_sent.size() || scrub_sent.size() || exp_rsp.size() || exp_rob.size() ||
+            !engine_idle() || u_dram.outstanding()) && (cyc - start < limit)) begin
+      @(posedge clk);
+    end
+    repeat (8) @(posedge clk);
+    if (cyc - start >= limit) begin
+      fail($sformatf("no quiescence after %0d cycles: %0d responses, %0d reads outstanding", limit, exp_rsp.size(),
+                     exp_rob.size()));
+    end
+  endtask
+
+  task automatic check_memory();
+    foreach (ref_data[line]) begin
+      int status;
+      line_t data;
+      int device;
+      bit marked;
+      decode(u_dram.stored(line), 1'b0, 0, status, data, device, marked);
+      if (ref_poison[line]) begin
+        if (status != DEC_POISON && status != DEC_UE) fail($sformatf("line %h should be poisoned in memory", line));
+        if (data != ref_data[line]) fail($sformatf("line %h: poisoned data in memory differs", line));
+      end else begin
+        if (status != DEC_CLEAN) fail($sformatf("line %h decodes with status %0d in memory", line, status));
+        if (data != ref_data[line]) fail($sformatf("line %h: data in memory differs from the reference", line));
+      end
+    end
+  endtask
+
+  task automatic reset_engine(int cycles = 4);
+    #1 rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Stimulus helpers
+  // ==========================================================================
+
+  function automatic int rand_size();
+    return 2 + $urandom_range(2);
+  endfunction
+
+  function automatic opnd_t rand_opnd();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  function automatic line_t rand_line();
+    line_t d;
+    for (int i = 0; i < 16; i++) d[32*i+:32] = $urandom();
+    return d;
+  endfunction
+
+  function automatic bit [63:0] rand_strb();
+    case ($urandom_range(3))
+      0: return {$urandom(), $urandom()};
+      1: return 64'hff << (8 * $urandom_range(7));
+      2: return 64'h0;
+      default: return {$urandom(), $urandom()} & {$urandom(), $urandom()};
+    endcase
+  endfunction
+
+  // A legal random atomic on a line, with the word picked from a few
+  task automatic rand_amo(line_addr_t line, int words = 4);
+    int size = rand_size();
+    int op = $urandom_range(10);
+    int offset;
+    bit [9:0] tag;
+    opnd_t o0 = rand_opnd();
+    if (op == OP_FADD && size == 4) size = 3;
+    offset = ((($urandom_range(words - 1)) * 16) + ($urandom_range(15) & ~((1 << size) - 1))) % 64;
+    if ((op == OP_CAS) && $urandom_range(1)) begin
+      touch(line);
+      o0 = opnd_t'(ref_data[line] >> (8 * offset));
+    end
+    send_amo(line, offset, op, size, o0, rand_opnd(), tag);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  string test_name;
+  int n_ops = 400;
+
+  // Random mix over a hot and a cold set of lines
+  task automatic test_random(int lines_hot, int lines_cold, int amo_w, int rd_w, int wr_w, int scrub_w);
+    line_addr_t base = 33'h1_0000_0000 + $urandom_range(1000) * 1024;
+    for (int i = 0; i < n_ops; i++) begin
+      line_addr_t line = base + (($urandom_range(3) != 0) ? $urandom_range(lines_hot - 1) :
+          lines_hot + $urandom_range(lines_cold - 1));
+      int pick = $urandom_range(amo_w + rd_w + wr_w + scrub_w - 1);
+      if (pick < amo_w) rand_amo(line);
+      else if (pick < amo_w + rd_w) send_read(line);
+      else if (pick < amo_w + rd_w + wr_w) begin
+        if ($urandom_range(4) == 0) send_write(line, rand_line(), '1);
+        else send_write(line, rand_line(), rand_strb());
+      end else send_scrub(line);
+      if ($urandom_range(3) == 0) @(posedge clk);
+      while (amo_q.size() > 8 || rd_q.size() > 8 || wr_q.size() > 8) @(posedge clk);
+      if (test_name == "mode_switch" && $urandom_range(60) == 0) cfg_strict <= !cfg_strict;
+      if ($urandom_range(200) == 0) cfg_wb_delay <= 16'($urandom_range(100));
+    end
+  endtask
+
+  // An integer atomic hitting a buffered line, measured from its handshake
+  task automatic test_hit_latency();
+    line_addr_t line = 33'h0_0000_4000;
+    bit [9:0] tag;
+    int worst = 0;
+    cfg_wb_delay <= 16'd2000;
+    // Line saved IDLE in a buffer
+    for (int round = 0; round < 8; round++) begin
+      send_amo(line + round, 0, OP_ADD, 3, 5, 0, tag);
+      drain_responses();
+      repeat (20) @(posedge clk);
+      send_amo(line + round, 8 * (round % 8), OP_ADD, 3, 7, 0, tag);
+      drain_responses();
+      report_latency(tag, "IDLE line", worst);
+      repeat (10) @(posedge clk);
+      // Line in a context: an FP add keeps it there
+      send_amo(line + round, 0, OP_FADD, 3, 64'h3ff0_0000_0000_0000, 0, tag);
+      send_amo(line + round, 16, OP_ADD, 2, 1, 0, tag);
+      drain_responses();
+      report_latency(tag, "line in a context", worst);
+      repeat (10) @(posedge clk);
+    end
+    $display("MEASURE hit_latency worst %0d cycles (target 4)", worst);
+    if (worst > 4) fail($sformatf("hit latency %0d cycles exceeds 4", worst));
+  endtask
+
+  task automatic drain_responses();
+    int start = cyc;
+    while ((amo_q.size() || amo_sent.size() || exp_rsp.size()) && cyc - start < 5000) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic report_latency(bit [9:0] tag, string what, inout int worst);
+    int l = rsp_cycle[tag] - amo_sent_cycle[tag];
+    $display("hit latency, %s: %0d cycles", what, l);
+    if (l > worst) worst = l;
+  endtask
+
+  // 64 requesters add to one word; the k-th response against the fill
+  int fold_fill_cycle = -1;
+  line_addr_t fold_line;
+  task automatic test_fold();
+    bit [9:0] tags[64];
+    int worst = -100;
+    fold_line = 33'h0_0002_0000;
+    u_dram.rd_lat_min = 120;
+    u_dram.rd_lat_max = 120;
+    for (int k = 0; k < 64; k++) send_amo(fold_line, 8, OP_ADD, 3, k + 1, 0, tags[k]);
+    drain_responses();
+    for (int k = 0; k < 64; k++) begin
+      int slack = rsp_cycle[tags[k]] - (fold_fill_cycle + (k + 1) + 7);
+      if (slack > worst) worst = slack;
+    end
+    $display("MEASURE fold: fill at %0d, first response at %0d, last at %0d, worst k-th response %0d cycles %s d+k+7",
+             fold_fill_cycle, rsp_cycle[tags[0]], rsp_cycle[tags[63]], (worst < 0) ? -worst : worst,
+             (worst <= 0) ? "within" : "past");
+    if (worst > 0) fail("folded responses miss d+k+7");
+  endtask
+
+  always @(posedge clk) begin
+    if (sch_rd_data_valid && u_dut.u_tracker.ent_line_q[sch_rd_data_id] == fold_line) fold_fill_cycle = cyc;
+  end
+
+  // Dependent FP adds to one word, then independent ones
+  task automatic test_fadd_chain();
+    line_addr_t line = 33'h0_0003_0000;
+    bit [9:0] tags[16];
+    int gap_worst = 0;
+    int first;
+    send_amo(line, 0, OP_SWAP, 3, 0, 0, tags[0]);
+    drain_responses();
+    cfg_wb_delay <= 16'd2000;
+    for (int k = 0; k < 16; k++) send_amo(line, 0, OP_FADD, 3, 64'h3ff0_0000_0000_0000 + k, 0, tags[k]);
+    drain_responses();
+    for (int k = 1; k < 16; k++) begin
+      int g = rsp_cycle[tags[k]] - rsp_cycle[tags[k-1]];
+      if (g > gap_worst) gap_worst = g;
+    end
+    $display("MEASURE fadd_chain dependent: one every %0d cycles at worst (target 3)", gap_worst);
+    if (gap_worst > 3) fail("dependent FP adds slower than one every 3 cycles");
+    // Independent words, from known values
+    for (int k = 0; k < 8; k++) send_amo(line, 8 * k, OP_SWAP, 3, 0, 0, tags[k]);
+    drain_responses();
+    for (int k = 0; k < 16; k++) send_amo(line, 8 * (k % 8), OP_FADD, 2 + (k % 2), 32'h3f80_0000, 0, tags[k]);
+    drain_responses();
+    gap_worst = 0;
+    for (int k = 1; k < 8; k++) begin
+      int g = rsp_cycle[tags[k]] - rsp_cycle[tags[k-1]];
+      if (g > gap_worst) gap_worst = g;
+    end
+    $display("MEASURE fadd_chain independent: %0d cycles between responses at worst", gap_worst);
+    if (gap_worst > 1) fail("independent FP adds do not issue every cycle");
+  endtask
+
+  // Buffer hold, allocation to release
+  int hold_from[64];
+  int hold_sum = 0;
+  int hold_max = 0;
+  int hold_n = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < 64; b++) begin
+        if (u_dut.u_tracker.u_buf_ctrl.bc_rel_all[b]) begin
+          int h;
+          h = cyc - hold_from[b];
+          hold_sum += h;
+          hold_n++;
+          if (h > hold_max) hold_max = h;
+        end
+        if (u_dut.u_tracker.al_mask[b]) hold_from[b] = cyc;
+      end
+    end
+  end
+
+  // Read-modify-write lines at 0.5 per cycle with a 120-cycle read
+  task automatic test_rmw_rate(bit use_writes, bit with_reads = 0);
+    int lines = n_ops;
+    int start;
+    int stop;
+    int accepted_at_start;
+    int wlat;
+    bit [9:0] tag;
+    u_dram.rd_lat_min = 120;
+    u_dram.rd_lat_max = 120;
+    u_dram.wr_lat_min = 40;
+    u_dram.wr_lat_max = 40;
+    if ($value$plusargs("wlat=%d", wlat)) begin
+      u_dram.wr_lat_min = wlat;
+      u_dram.wr_lat_max = wlat;
+    end
+    u_dram.rd_credits = 200;
+    u_dram.wr_credits = 32;
+    reset_engine();
+    repeat (220) @(posedge clk);
+    start = cyc;
+    accepted_at_start = n_acc;
+    hold_sum = 0;
+    hold_max = 0;
+    hold_n = 0;
+    fork
+      begin
+        for (int i = 0; i < lines; i++) begin
+          line_addr_t line = 33'h0_0100_0000 + i;
+          if (use_writes) send_write(line, rand_line(), 64'h0000_0000_ffff_0000);
+          else send_amo(line, 0, OP_ADD, 3, i, 0, tag);
+          @(posedge clk);
+          if (with_reads) send_read(33'h0_0200_0000 + i);
+          @(posedge clk);
+        end
+      end
+    join
+    while ((amo_q.size() || wr_q.size() || rd_q.size()) && cyc - start < 40 * lines) @(posedge clk);
+    stop = cyc;
+    if (with_reads) accepted_at_start += lines;
+    $display("MEASURE rmw_rate %s%s: %0d lines accepted in %0d cycles, %0.3f lines per cycle (target 0.5)",
+             use_writes ? "partial writes" : "atomics", with_reads ? " with a read per line" : "",
+             n_acc - accepted_at_start, stop - start, real'(n_acc - accepted_at_start) / real'(stop - start));
+    $display("MEASURE rmw_rate buffer hold: mean %0.1f cycles, longest %0d, over %0d buffers", real'(hold_sum) /
+             real'((hold_n == 0) ? 1 : hold_n), hold_max, hold_n);
+    if (real'(n_acc - accepted_at_start) / real'(stop - start) < 0.49) fail("RMW rate below 0.5 lines per cycle");
+  endtask
+
+  // A dirty IDLE line's write-back, with ops at every offset around it
+  task automatic test_wb_race();
+    bit [9:0] tag;
+    cfg_wb_delay <= 16'd6;
+    for (int off = 0; off < 24; off++) begin
+      line_addr_t line = 33'h0_0004_0000 + off;
+      send_amo(line, 0, OP_ADD, 3, 1, 0, tag);
+      drain_responses();
+      u_dram.hold_wr_credits = 1;
+      repeat (off) @(posedge clk);
+      send_amo(line, 0, OP_ADD, 3, 100, 0, tag);
+      send_read(line);
+      repeat (30) @(posedge clk);
+      u_dram.hold_wr_credits = 0;
+      drain();
+    end
+  endtask
+
+  // The last op of a clean line races an atomic at every offset around its
+  // release
+  task automatic test_release_race();
+    bit [9:0] tag;
+    u_dram.rd_lat_min = 40;
+    u_dram.rd_lat_max = 40;
+    for (int off = 30; off < 60; off++) begin
+      line_addr_t line = 33'h0_0005_0000 + off;
+      touch(line);
+      // A failing CAS leaves the line clean
+      send_amo(line, 0, OP_CAS, 3, ~ref_data[line][63:0], 0, tag);
+      repeat (off) @(posedge clk);
+      send_amo(line, 8, OP_ADD, 3, 3, 0, tag);
+      drain();
+    end
+    // A failing CAS alone is never written back
+    for (int i = 0; i < 4; i++) begin
+      line_addr_t line = 33'h0_0005_1000 + i;
+      touch(line);
+      send_amo(line, 16 * i, OP_CAS, 2 + (i % 3), ~ref_data[line][127:0], 0, tag);
+    end
+    drain();
+    for (int i = 0; i < 4; i++) begin
+      if (u_dram.wr_seen.exists(33'h0_0005_1000 + i)) fail("failed CAS wrote its line back");
+    end
+  endtask
+
+  // Two partial writes that cover a poisoned line, the fill before, between
+  // and after them; then a full write merged ahead of an uncorrectable fill
+  task automatic test_poison_timing();
+    bit [9:0] tag;
+    u_dram.rd_lat_min = 60;
+    u_dram.rd_lat_max = 60;
+    for (int t = 0; t < 3; t++) begin
+      line_addr_t line = 33'h0_0006_0000 + t;
+      u_dram.make_bad(line, 1, 6);
+      send_write(line, rand_line(), 64'h0000_0000_ffff_ffff);
+      if (t == 1) repeat (80) @(posedge clk);
+      send_write(line, rand_line(), 64'hffff_ffff_0000_0000);
+      if (t == 2) repeat (80) @(posedge clk);
+      send_read(line);
+      drain();
+    end
+    // The third time every context is busy with an FP chain when the fill
+    // lands, so the fill goes to the buffer
+    cfg_wb_delay <= 16'd3000;
+    for (int h = 0; h < 4; h++) send_amo(33'h0_0006_0100 + h, 0, OP_SWAP, 3, 0, 0, tag);
+    drain_responses();
+    for (int t = 0; t < 3; t++) begin
+      line_addr_t line = 33'h0_0006_0010 + t;
+      u_dram.make_bad(line, 2, 9);
+      send_write(line, rand_line(), 64'h0000_0000_0000_00ff);
+      send_write(line, rand_line(), '1);
+      if (t == 1) send_write(line, rand_line(), 64'hff00);
+      if (t == 2) begin
+        repeat (20) @(posedge clk);
+        for (int k = 0; k < 40; k++) begin
+          for (int h = 0; h < 4; h++) send_amo(33'h0_0006_0100 + h, 0, OP_FADD, 3, 64'h3ff0_0000_0000_0000, 0, tag);
+        end
+      end
+      send_read(line);
+      drain_responses();
+    end
+    cfg_wb_delay <= 16'd64;
+    drain();
+  endtask
+
+  // Strict mode after a dirty IDLE line, and with corrected fills
+  task automatic test_strict_dirty();
+    bit [9:0] tag;
+    line_addr_t line = 33'h0_0007_0000;
+    cfg_wb_delay <= 16'd3000;
+    send_amo(line, 0, OP_ADD, 3, 9, 0, tag);
+    drain_responses();
+    repeat (20) @(posedge clk);
+    cfg_strict <= 1;
+    send_read(line);
+    send_amo(line, 8, OP_OR, 3, 6, 0, tag);
+    send_read(line);
+    drain();
+    // Strict partial write then read, and a corrected fill then read
+    send_write(line + 1, rand_line(), 64'h00ff);
+    send_read(line + 1);
+    u_dram.ce_pct = 100;
+    send_read(line + 2);
+    send_read(line + 2);
+    drain();
+    u_dram.ce_pct = 0;
+    if (!u_dram.wr_seen.exists(line + 2)) fail("corrected fill in strict mode was not written back");
+  endtask
+
+  // Queued writes fill the store while atomics to resident lines go on
+  task automatic test_store_full();
+    bit [9:0] tag;
+    int rsp_before;
+    cfg_wb_delay <= 16'd5000;
+    for (int i = 0; i < 4; i++) send_amo(33'h0_0009_0000 + i, 0, OP_ADD, 3, 1, 0, tag);
+    drain_responses();
+    u_dram.rd_lat_min = 400;
+    u_dram.rd_lat_max = 400;
+    for (int i = 0; i < 100; i++) begin
+      line_addr_t line = 33'h0_0008_0000 + (i % 20);
+      if (i < 20) send_read(line);
+      send_write(line, rand_line(), 64'h0f << (i % 8));
+    end
+    repeat (150) @(posedge clk);
+    if (u_dut.u_pool.store_valid) fail("write store not full as the test intends");
+    rsp_before = n_rsp;
+    for (int i = 0; i < 40; i++) begin
+      send_amo(33'h0_0009_0000 + i % 4, 0, OP_ADD, 3, 1, 0, tag);
+    end
+    repeat (100) @(posedge clk);
+    $display("MEASURE store_full: %0d of 40 atomics answered within 100 cycles with the store full", n_rsp - rsp_before);
+    if (n_rsp - rsp_before < 40) fail("atomics stalled behind a full write store");
+    cfg_wb_delay <= 16'd64;
+    drain();
+  endtask
+
+  // Entries, buffers and pool slots run out
+  task automatic test_full_resources();
+    bit [9:0] tag;
+    u_dram.rd_lat_min = 300;
+    u_dram.rd_lat_max = 500;
+    for (int i = 0; i < 600; i++) begin
+      line_addr_t line = 33'h0_000a_0000 + (i % 150);
+      case (i % 4)
+        0: send_amo(line, 16 * (i % 4), OP_ADD, 3, i, 0, tag);
+        1: send_read(line);
+        2: send_write(line, rand_line(), rand_strb());
+        default: send_amo(line, 8, OP_XOR, 2, i, 0, tag);
+      endcase
+    end
+    drain(100000);
+  endtask
+
+  // Scrubs, corrected fills, demand scrub of lone reads, queued atomics
+  task automatic test_scrub();
+    bit [9:0] tag;
+    line_addr_t line = 33'h0_000b_0000;
+    u_dram.rd_lat_min = 100;
+    u_dram.rd_lat_max = 100;
+    for (int k = 0; k < 40; k++) send_amo(line, 0, OP_ADD, 3, 1, 0, tag);
+    send_scrub(line);
+    for (int k = 0; k < 40; k++) send_amo(line, 8, OP_ADD, 3, 1, 0, tag);
+    drain();
+    // Lone read with a corrected fill, demand scrub on
+    u_dram.ce_pct = 100;
+    u_dram.rd_lat_min = 20;
+    u_dram.rd_lat_max = 40;
+    for (int i = 1; i < 12; i++) send_read(line + i);
+    for (int i = 12; i < 20; i++) send_scrub(line + i);
+    drain();
+    u_dram.ce_pct = 0;
+    for (int i = 1; i < 20; i++) begin
+      if (!u_dram.wr_seen.exists(line + i)) fail($sformatf("corrected line %h not written back", line + i));
+    end
+    // Patrol scrub with demand scrub off, and a clean line
+    cfg_demand_scrub <= 0;
+    u_dram.ce_pct = 100;
+    send_read(line + 30);
+    send_scrub(line + 31);
+    drain();
+    u_dram.ce_pct = 0;
+    send_scrub(line + 32);
+    drain();
+    if (u_dram.wr_seen.exists(line + 30)) fail("corrected lone read written back with demand scrub off");
+    if (!u_dram.wr_seen.exists(line + 31)) fail("patrol scrub of a corrected line did not write it back");
+    if (u_dram.wr_seen.exists(line + 32)) fail("patrol scrub of a clean line wrote it back");
+    cfg_demand_scrub <= 1;
+  endtask
+
+  // Poisoned and uncorrectable lines in both UE modes, with a marked device
+  task automatic test_errors();
+    for (int i = 0; i < 24; i++) begin
+      line_addr_t line = 33'h0_000c_0000 + i;
+      if (i % 3 == 0) u_dram.make_bad(line, i % 10, (i + 3) % 10);
+      if (i % 3 == 1) u_dram.make_poisoned(line);
+    end
+    u_dram.ce_pct = 20;
+    n_ops = 600;
+    test_random(8, 16, 5, 3, 3, 1);
+    drain();
+    cfg_ue_error <= 1;
+    test_random(8, 16, 5, 3, 3, 1);
+    drain();
+    cfg_ue_error <= 0;
+    cfg_mark_valid <= 1;
+    cfg_mark_device <= 4'd3;
+    u_dram.mark_pct = 30;
+    u_dram.ce_pct = 0;
+    test_random(8, 16, 5, 3, 3, 1);
+    drain();
+  endtask
+
+  // Entries, the pool and contexts run out; a hot context yields
+  task automatic test_exhaust();
+    bit [9:0] tag;
+    // Lone reads to more lines than there are entries
+    u_dram.rd_lat_min = 300;
+    u_dram.rd_lat_max = 300;
+    for (int i = 0; i < 200; i++) begin
+      send_read(33'h0_000e_0000 + i);
+      send_amo(33'h0_000e_1000 + i, 0, OP_ADD, 3, i, 0, tag);
+    end
+    drain();
+    // More queued atomics than pool slots
+    u_dram.rd_lat_min = 1500;
+    u_dram.rd_lat_max = 1500;
+    for (int i = 0; i < 700; i++) send_amo(33'h0_000f_0000 + (i % 6), 8 * (i % 8), OP_ADD, 3, i, 0, tag);
+    drain();
+    // Five lines with long queues and four contexts
+    u_dram.rd_lat_min = 200;
+    u_dram.rd_lat_max = 200;
+    for (int i = 0; i < 500; i++) send_amo(33'h0_0010_0000 + (i % 5), 8 * (i % 8), OP_XOR, 3, i, 0, tag);
+    drain();
+  endtask
+
+  // Reset in the middle of traffic, then an access in the first cycle after
+  task automatic test_reset_mid();
+    for (int round = 0; round < 3; round++) begin
+      fork
+        test_random(6, 30, 5, 3, 3, 1);
+      join_none
+      repeat (300 + $urandom_range(300)) @(posedge clk);
+      disable fork;
+      #1 rst_n = 1'b0;
+      @(posedge clk);
+      amo_q.delete();
+      rd_q.delete();
+      wr_q.delete();
+      scrub_q.delete();
+      amo_sent.delete();
+      rd_sent.delete();
+      wr_sent.delete();
+      scrub_sent.delete();
+      exp_rsp.delete();
+      exp_rob.delete();
+      ref_data.delete();
+      ref_poison.delete();
+      foreach (tag_busy[i]) tag_busy[i] = 0;
+      foreach (rob_busy[i]) rob_busy[i] = 0;
+      tags_out = 0;
+      robs_out = 0;
+      repeat (3) @(posedge clk);
+      #1 rst_n = 1'b1;
+      begin
+        bit [9:0] tag;
+        send_amo(33'h0_000d_0000, 0, OP_ADD, 3, 1, 0, tag);
+        send_read(33'h0_000d_0001);
+      end
+      @(posedge clk);
+      @(posedge clk);
+      if (!(acc_valid || n_acc > 0)) fail("nothing accepted after reset");
+      drain();
+    end
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($value$plusargs("n=%d", n_ops));
+    void'($value$plusargs("gap=%d", gap_pct));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    if ($test$plusargs("strict")) cfg_strict <= 1;
+    if ($value$plusargs("wb_delay=%d", seed)) cfg_wb_delay <= 16'(seed);
+    if ($value$plusargs("ce=%d", seed)) u_dram.ce_pct = seed;
+    if ($value$plusargs("lat=%d", seed)) begin
+      u_dram.rd_lat_min = seed;
+      u_dram.rd_lat_max = seed;
+    end
+
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (100) @(posedge clk);
+
+    if ($test$plusargs("rsp_stall")) begin
+      fork
+        forever begin
+          @(posedge clk);
+          rsp_ready <= ($urandom_range(99) < 60);
+        end
+      join_none
+    end
+
+    case (test_name)
+      "random":         test_random(16, 200, 5, 3, 3, 1);
+      "hot":            test_random(4, 8, 6, 2, 2, 1);
+      "mode_switch":    test_random(8, 40, 5, 3, 3, 1);
+      "hit_latency":    test_hit_latency();
+      "fold":           test_fold();
+      "fadd_chain":     test_fadd_chain();
+      "rmw_amo":        test_rmw_rate(0);
+      "rmw_pwrite":     test_rmw_rate(1);
+      "rmw_mixed":      test_rmw_rate(0, 1);
+      "wb_race":        test_wb_race();
+      "release_race":   test_release_race();
+      "poison_timing":  test_poison_timing();
+      "strict_dirty":   test_strict_dirty();
+      "store_full":     test_store_full();
+      "full_resources": test_full_resources();
+      "scrub":          test_scrub();
+      "errors":         test_errors();
+      "reset_mid":      test_reset_mid();
+      "exhaust":        test_exhaust();
+      default:          fail({"unknown test ", test_name});
+    endcase
+
+    drain();
+    cfg_wb_delay <= 16'd0;
+    drain();
+    check_memory();
+    if (u_dram.errors != 0) errors += u_dram.errors;
+    $display("%0d accepted, %0d responses, %0d reads returned, %0d writes accepted, %0d DRAM reads, %0d DRAM writes",
+             n_acc, n_rsp, n_rob, n_wr_accept, u_dram.reads, u_dram.writes);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,279 @@
+// ============================================================================
+// snd_buf_ctrl.v : buffer allocation, idle timers and write-back hand-off
+// ============================================================================
+
+module snd_buf_ctrl (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        cfg_strict,
+    input wire [15:0] cfg_wb_delay,
+    input wire        low_entries,
+
+    // Allocation, at most one buffer per bank and cycle
+    input  wire [63:0] alloc_mask,
+    input  wire [ 6:0] alloc_owner0,
+    input  wire [ 6:0] alloc_owner1,
+    input  wire [63:0] rel_mask,
+    input  wire [63:0] idle_set,
+    input  wire [63:0] idle_clr,
+    input  wire [63:0] idle_restart,
+    output wire [ 1:0] bank_has,
+    output wire [ 5:0] pick0,
+    output wire [ 5:0] pick1,
+    output wire        wb_now,
+
+    // IDLE write-back
+    input  wire        req_valid,
+    input  wire [32:0] req_line,
+    output wire [ 6:0] wb_cand_entry,
+    input  wire [32:0] wb_cand_line,
+    input  wire [ 1:0] rd_busy,
+    output wire        wb_go,
+    output wire        wb_rd_go,
+    output wire [ 5:0] wb_rd_buf,
+
+    // Encoder
+    input  wire [  7:0] seq_state,
+    input  wire [ 27:0] seq_entry,
+    input  wire [131:0] seq_line,
+    input  wire [  3:0] seq_poison,
+    input  wire [ 63:0] lb_poison,
+    output wire         wb_cap_valid,
+    output wire         wb_cap_bank,
+    output wire         enc_valid,
+    output wire         enc_from_bank,
+    output wire [  1:0] enc_ctx,
+    output wire         enc_poison,
+    output wire [  6:0] enc_entry,
+    output wire [ 32:0] enc_line,
+    output reg  [  3:0] enc_take,
+    input  wire         wr_sent
+);
+
+  `include "snd_params.vh"
+  `include "snd_ops.vh"
+  `include "snd_pipe.vh"
+
+  localparam ROW_W = BUF_W - 1;
+  localparam ROWS = BUFFERS / 2;
+  localparam [FREE_CNT_W-1:0] LOW_MARK = BUF_LOW_MARK;
+  localparam [FREE_CNT_W-1:0] ALL_BUFFERS = BUFFERS;
+  localparam [WSLOT_W-1:0] WSLOTS = WRQ_DEPTH;
+  localparam [IDLE_CNT_W-1:0] IDLE_MAX = {IDLE_CNT_W{1'b1}};
+
+  function [ROW_W-1:0] first_row;
+    input [ROWS-1:0] vec;
+    integer i;
+    begin
+      first_row = {ROW_W{1'b0}};
+      for (i = ROWS - 1; i >= 0; i = i - 1) begin
+        if (vec[i]) begin
+          first_row = i[ROW_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  function [CTX_W-1:0] first_ctx;
+    input [CONTEXTS-1:0] vec;
+    integer i;
+    begin
+      first_ctx = {CTX_W{1'b0}};
+      for (i = CONTEXTS - 1; i >= 0; i = i - 1) begin
+        if (vec[i]) begin
+          first_ctx = i[CTX_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Free buffers
+  // ==========================================================================
+
+  reg     [   BUFFERS-1:0] bc_free_q;
+  reg     [FREE_CNT_W-1:0] bc_free_cnt_q;
+  reg     [   BUFFERS-1:0] bc_idle_q;
+  reg     [IDLE_CNT_W-1:0] bc_idle_cnt_q [0:BUFFERS-1];
+  reg     [   ENTRY_W-1:0] bc_owner_q    [0:BUFFERS-1];
+  reg     [      ROWS-1:0] bc_free_even;
+  reg     [      ROWS-1:0] bc_free_odd;
+
+  integer                  r;
+  always @(*) begin
+    for (r = 0; r < ROWS; r = r + 1) begin
+      bc_free_even[r] = bc_free_q[2*r];
+      bc_free_odd[r]  = bc_free_q[2*r+1];
+    end
+  end
+
+  assign bank_has = {bc_free_odd != {ROWS{1'b0}}, bc_free_even != {ROWS{1'b0}}};
+  assign pick0    = {first_row(bc_free_even), 1'b0};
+  assign pick1    = {first_row(bc_free_odd), 1'b1};
+  assign wb_now   = cfg_strict || (cfg_wb_delay == {WB_DELAY_W{1'b0}}) || (bc_free_cnt_q < LOW_MARK) || low_entries;
+
+  // ==========================================================================
+  // IDLE lines due for write-back
+  // ==========================================================================
+
+  reg [BUFFERS-1:0] bc_due_v;
+  integer b;
+  always @(*) begin
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      bc_due_v[b] = bc_idle_q[b] && (wb_now || (bc_idle_cnt_q[b] >= cfg_wb_delay));
+    end
+  end
+
+  wire             bc_pick_valid;
+  wire [BUF_W-1:0] bc_pick;
+  reg              bc_cand_valid_q;
+  reg  [BUF_W-1:0] bc_cand_q;
+
+  snd_rr_pick #(
+      .N(BUFFERS),
+      .W(BUF_W)
+  ) u_wb_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (bc_due_v),
+      .advance(1'b1),
+      .valid  (bc_pick_valid),
+      .index  (bc_pick)
+  );
+
+  // Write-out slots: the scheduler interface queue never refuses a line,
+  // because one is reserved before the line goes to the encoder.
+  reg     [   WSLOT_W-1:0] bc_wslots_q;
+  reg                      bc_wbp_valid_q;
+  reg     [     BUF_W-1:0] bc_wbp_buf_q;
+  reg     [   ENTRY_W-1:0] bc_wbp_entry_q;
+  reg     [SUB_LINE_W-1:0] bc_wbp_line_q;
+  reg                      bc_wbr_valid_q;
+  reg                      bc_wbr_bank_q;
+  reg                      bc_wbr_poison_q;
+  reg     [   ENTRY_W-1:0] bc_wbr_entry_q;
+  reg     [SUB_LINE_W-1:0] bc_wbr_line_q;
+  reg                      bc_wbe_valid_q;
+  reg                      bc_wbe_poison_q;
+  reg     [   ENTRY_W-1:0] bc_wbe_entry_q;
+  reg     [SUB_LINE_W-1:0] bc_wbe_line_q;
+
+  // Encoder: a line captured from a buffer goes first. The bank output is
+  // registered before the encoder, whose check symbols are combinational.
+  reg     [  CONTEXTS-1:0] bc_ctx_wb;
+  integer                  c;
+  always @(*) begin
+    for (c = 0; c < CONTEXTS; c = c + 1) begin
+      bc_ctx_wb[c] = (seq_state[c*CTX_ST_W+:CTX_ST_W] == CTX_WB);
+    end
+  end
+
+  wire               bc_ctx_go = !bc_wbe_valid_q && (bc_ctx_wb != {CONTEXTS{1'b0}}) && (bc_wslots_q != {WSLOT_W{1'b0}});
+  wire [  CTX_W-1:0] bc_ctx = first_ctx(bc_ctx_wb);
+  wire [WSLOT_W-1:0] bc_slots_left = bc_wslots_q - {{(WSLOT_W - 1) {1'b0}}, bc_ctx_go};
+
+  // The same-line check keeps a request accepted this cycle from landing on
+  // a line whose write-back is being decided.
+  assign wb_cand_entry = bc_owner_q[bc_cand_q];
+  assign wb_go = bc_cand_valid_q && bc_due_v[bc_cand_q] && !bc_wbp_valid_q &&
+      !(req_valid && (req_line == wb_cand_line)) && (bc_slots_left != {WSLOT_W{1'b0}});
+
+  // The read waits for a bank port the fills and loads leave free
+  wire [1:0] bc_wbp_bank = {bc_wbp_buf_q[0], !bc_wbp_buf_q[0]};
+  assign wb_rd_go      = bc_wbp_valid_q && ((rd_busy & bc_wbp_bank) == 2'b00);
+  assign wb_rd_buf     = bc_wbp_buf_q;
+
+  assign wb_cap_valid  = bc_wbr_valid_q;
+  assign wb_cap_bank   = bc_wbr_bank_q;
+  assign enc_valid     = bc_wbe_valid_q || bc_ctx_go;
+  assign enc_from_bank = bc_wbe_valid_q;
+  assign enc_ctx       = bc_ctx;
+  assign enc_poison    = bc_wbe_valid_q ? bc_wbe_poison_q : seq_poison[bc_ctx];
+  assign enc_entry     = bc_wbe_valid_q ? bc_wbe_entry_q : seq_entry[bc_ctx*ENTRY_W+:ENTRY_W];
+  assign enc_line      = bc_wbe_valid_q ? bc_wbe_line_q : seq_line[bc_ctx*SUB_LINE_W+:SUB_LINE_W];
+
+  always @(*) begin
+    enc_take = {CONTEXTS{1'b0}};
+    if (bc_ctx_go) begin
+      enc_take[bc_ctx] = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  wire [BUFFERS-1:0] bc_one = {{(BUFFERS - 1) {1'b0}}, 1'b1};
+  wire [BUFFERS-1:0] bc_rel_all = rel_mask | (wb_rd_go ? (bc_one << bc_wbp_buf_q) : {BUFFERS{1'b0}});
+  wire [BUFFERS-1:0] bc_idle_off = idle_clr | (wb_go ? (bc_one << bc_cand_q) : {BUFFERS{1'b0}}) | bc_rel_all;
+
+  reg  [        2:0] bc_alloc_cnt;
+  reg  [        3:0] bc_rel_cnt;
+  always @(*) begin
+    bc_alloc_cnt = 3'd0;
+    bc_rel_cnt   = 4'd0;
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      bc_alloc_cnt = bc_alloc_cnt + {2'b00, alloc_mask[b]};
+      bc_rel_cnt   = bc_rel_cnt + {3'b000, bc_rel_all[b]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bc_free_q       <= {BUFFERS{1'b1}};
+      bc_free_cnt_q   <= ALL_BUFFERS;
+      bc_idle_q       <= {BUFFERS{1'b0}};
+      bc_cand_valid_q <= 1'b0;
+      bc_wbp_valid_q  <= 1'b0;
+      bc_wbr_valid_q  <= 1'b0;
+      bc_wbe_valid_q  <= 1'b0;
+      bc_wslots_q     <= WSLOTS;
+    end else begin
+      bc_free_q <= (bc_free_q & ~alloc_mask) | bc_rel_all;
+      bc_free_cnt_q   <= bc_free_cnt_q - {{(FREE_CNT_W - 3) {1'b0}}, bc_alloc_cnt} +
+          {{(FREE_CNT_W - 4) {1'b0}}, bc_rel_cnt};
+      bc_idle_q <= (bc_idle_q & ~bc_idle_off) | idle_set;
+      bc_cand_valid_q <= bc_pick_valid;
+      if (wb_go) begin
+        bc_wbp_valid_q <= 1'b1;
+      end else if (wb_rd_go) begin
+        bc_wbp_valid_q <= 1'b0;
+      end
+      bc_wbr_valid_q <= wb_rd_go;
+      bc_wbe_valid_q <= bc_wbr_valid_q;
+      bc_wslots_q    <= bc_wslots_q - {{(WSLOT_W - 1) {1'b0}}, bc_ctx_go} - {{(WSLOT_W - 1) {1'b0}}, wb_go} +
+          {{(WSLOT_W - 1) {1'b0}}, wr_sent};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (b = 0; b < BUFFERS; b = b + 1) begin
+      if (idle_set[b] || idle_restart[b]) begin
+        bc_idle_cnt_q[b] <= {IDLE_CNT_W{1'b0}};
+      end else if (bc_idle_cnt_q[b] != IDLE_MAX) begin
+        bc_idle_cnt_q[b] <= bc_idle_cnt_q[b] + 1'b1;
+      end
+      if (alloc_mask[b]) begin
+        bc_owner_q[b] <= b[0] ? alloc_owner1 : alloc_owner0;
+      end
+    end
+    bc_cand_q <= bc_pick;
+    if (wb_go) begin
+      bc_wbp_buf_q   <= bc_cand_q;
+      bc_wbp_entry_q <= wb_cand_entry;
+      bc_wbp_line_q  <= wb_cand_line;
+    end
+    if (wb_rd_go) begin
+      bc_wbr_bank_q   <= bc_wbp_buf_q[0];
+      bc_wbr_poison_q <= lb_poison[bc_wbp_buf_q];
+      bc_wbr_entry_q  <= bc_wbp_entry_q;
+      bc_wbr_line_q   <= bc_wbp_line_q;
+    end
+    if (bc_wbr_valid_q) begin
+      bc_wbe_poison_q <= bc_wbr_poison_q;
+      bc_wbe_entry_q  <= bc_wbr_entry_q;
+      bc_wbe_line_q   <= bc_wbr_line_q;
+    end
+  end
+
+endmodule

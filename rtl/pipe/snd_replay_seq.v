@@ -1,0 +1,538 @@
+// ============================================================================
+// snd_replay_seq.v : replay sequencer, four contexts and the op pipeline
+// ============================================================================
+
+module snd_replay_seq (
+    input wire clk,
+    input wire rst_n,
+    input wire cfg_strict,
+    input wire cfg_ue_error,
+    input wire ready_any,
+    input wire rob_busy,
+
+    // Loads and line arrivals
+    input wire [  3:0] ld_valid,
+    input wire [ 27:0] ld_entry,
+    input wire [131:0] ld_line,
+    input wire [ 35:0] ld_head,
+    input wire [ 39:0] ld_len,
+    input wire [  3:0] ln_valid,
+    input wire [  7:0] ln_src,
+    input wire [  3:0] ln_poison,
+    input wire [  3:0] ln_dirty,
+    input wire [  3:0] ln_corrected,
+    input wire [511:0] fill_line,
+    input wire [511:0] bank0_data,
+    input wire [511:0] bank1_data,
+
+    // Enqueue from the tracker
+    input wire         enq_valid,
+    input wire [  1:0] enq_ctx,
+    input wire         enq_fwd,
+    input wire [  8:0] enq_slot,
+    input wire [287:0] enq_payload,
+
+    // End of a turn
+    input wire [3:0] end_grant,
+    input wire [7:0] end_action,
+    input wire [3:0] enc_take,
+
+    // Context status
+    output wire [   7:0] ctx_state,
+    output wire [  27:0] ctx_entry,
+    output wire [ 131:0] ctx_line,
+    output wire [   3:0] ctx_more,
+    output wire [   3:0] ctx_can_fwd,
+    output wire [   3:0] ctx_end_req,
+    output wire [   3:0] ctx_strict,
+    output wire [   3:0] ctx_dirty,
+    output wire [   3:0] ctx_poison,
+    output wire [   3:0] ctx_corrected,
+    output wire [  35:0] ctx_head,
+    output wire [  39:0] ctx_len,
+    output wire [2047:0] ctx_data,
+
+    // Pool
+    output wire         fetch_valid,
+    output wire [  8:0] fetch_slot,
+    input  wire [  8:0] fetch_next,
+    input  wire [287:0] fetch_payload,
+    output wire         st_rd_valid,
+    output wire [  5:0] st_rd_idx,
+    input  wire [511:0] st_rd_data,
+    input  wire [ 63:0] st_rd_strb,
+    input  wire         st_rd_cancel,
+    output wire         slot_free_valid,
+    output wire [  8:0] slot_free,
+    output wire         store_free_valid,
+    output wire [  5:0] store_free,
+
+    // Read lines to the reorder buffer
+    output wire         rob_valid,
+    output wire [  6:0] rob_slot,
+    output wire [511:0] rob_data,
+    output wire         rob_poison,
+    output wire         rob_error,
+
+    // Atomic responses
+    output wire         rsp_valid,
+    input  wire         rsp_ready,
+    output wire [  9:0] rsp_tag,
+    output wire [127:0] rsp_data,
+    output wire [  1:0] rsp_status
+);
+
+  `include "snd_params.vh"
+  `include "snd_ops.vh"
+  `include "snd_pipe.vh"
+
+  localparam FP_META_W = CTX_W;
+  localparam FP_W = 64;
+  localparam [RSPQ_CNT_W:0] RSPQ_LIMIT = RSPQ_DEPTH;
+
+  // Byte mask of an op, for overlap with FP adds in flight. Scrubs touch no
+  // data, and reads and writes are taken as the whole line.
+  function [STRB_W-1:0] op_bytes;
+    input [KIND_W-1:0] kind;
+    input [OFFSET_W-1:0] offset;
+    input [SIZE_W-1:0] size;
+    begin
+      case (kind)
+        KIND_AMO: begin
+          case (size)
+            SIZE_4:  op_bytes = {{(STRB_W - 4) {1'b0}}, 4'hf} << offset;
+            SIZE_8:  op_bytes = {{(STRB_W - 8) {1'b0}}, 8'hff} << offset;
+            default: op_bytes = {{(STRB_W - 16) {1'b0}}, 16'hffff} << offset;
+          endcase
+        end
+        KIND_SCRUB: op_bytes = {STRB_W{1'b0}};
+        default:    op_bytes = {STRB_W{1'b1}};
+      endcase
+    end
+  endfunction
+
+  // ==========================================================================
+  // Contexts
+  // ==========================================================================
+
+  wire [CONTEXTS-1:0] sq_fetch_grant;
+  wire [CONTEXTS-1:0] sq_fetch_land;
+  wire [CONTEXTS-1:0] sq_fetch_req;
+  wire [CONTEXTS-1:0] sq_issue_pop;
+  wire [CONTEXTS-1:0] sq_exec_busy;
+  wire [CONTEXTS-1:0] sq_upd_valid;
+  wire [CONTEXTS-1:0] sq_upd_dirty;
+  wire [CONTEXTS-1:0] sq_upd_clean;
+  wire [CONTEXTS-1:0] sq_head_valid;
+  wire [CONTEXTS-1:0] sq_line_ready;
+  wire [  LINE_W-1:0] sq_upd_line                               [0:CONTEXTS-1];
+  wire [   QOP_W-1:0] sq_head_qop                               [0:CONTEXTS-1];
+  wire [  LINE_W-1:0] sq_line                                   [0:CONTEXTS-1];
+  wire [  SLOT_W-1:0] sq_fetch_ptr                              [0:CONTEXTS-1];
+
+  reg                 sq_f1_valid_q;
+  reg  [   CTX_W-1:0] sq_f1_ctx_q;
+  reg  [  SLOT_W-1:0] sq_f1_slot_q;
+  wire [   QOP_W-1:0] sq_f1_qop = {sq_f1_slot_q, fetch_payload};
+  wire [   QOP_W-1:0] sq_enq_qop = {enq_slot, enq_payload};
+
+  genvar c;
+  generate
+    for (c = 0; c < CONTEXTS; c = c + 1) begin : g_ctx
+      wire [LN_SRC_W-1:0] src = ln_src[c*LN_SRC_W+:LN_SRC_W];
+      wire [  LINE_W-1:0] ln_data = (src == LN_BANK0) ? bank0_data : (src == LN_BANK1) ? bank1_data : fill_line;
+
+      snd_seq_context u_ctx (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .cfg_strict      (cfg_strict),
+          .ready_any       (ready_any),
+          .ld_valid        (ld_valid[c]),
+          .ld_entry        (ld_entry[c*ENTRY_W+:ENTRY_W]),
+          .ld_line         (ld_line[c*SUB_LINE_W+:SUB_LINE_W]),
+          .ld_head         (ld_head[c*SLOT_W+:SLOT_W]),
+          .ld_len          (ld_len[c*QLEN_W+:QLEN_W]),
+          .ln_valid        (ln_valid[c]),
+          .ln_data         (ln_data),
+          .ln_poison       (ln_poison[c]),
+          .ln_dirty        (ln_dirty[c]),
+          .ln_corrected    (ln_corrected[c]),
+          .enq_valid       (enq_valid && (enq_ctx == c)),
+          .enq_fwd         (enq_fwd),
+          .enq_slot        (enq_slot),
+          .enq_qop         (sq_enq_qop),
+          .fetch_grant     (sq_fetch_grant[c]),
+          .fetch_next      (fetch_next),
+          .fetch_land      (sq_fetch_land[c]),
+          .fetch_qop       (sq_f1_qop),
+          .issue_pop       (sq_issue_pop[c]),
+          .exec_busy       (sq_exec_busy[c]),
+          .upd_valid       (sq_upd_valid[c]),
+          .upd_line        (sq_upd_line[c]),
+          .upd_dirty       (sq_upd_dirty[c]),
+          .upd_clean_poison(sq_upd_clean[c]),
+          .end_grant       (end_grant[c]),
+          .end_action      (end_action[c*END_W+:END_W]),
+          .enc_take        (enc_take[c]),
+          .state           (ctx_state[c*CTX_ST_W+:CTX_ST_W]),
+          .entry           (ctx_entry[c*ENTRY_W+:ENTRY_W]),
+          .line_addr       (ctx_line[c*SUB_LINE_W+:SUB_LINE_W]),
+          .more            (ctx_more[c]),
+          .can_fwd         (ctx_can_fwd[c]),
+          .fetch_req       (sq_fetch_req[c]),
+          .fetch_ptr       (sq_fetch_ptr[c]),
+          .unfetched       (ctx_len[c*QLEN_W+:QLEN_W]),
+          .head_valid      (sq_head_valid[c]),
+          .head_qop        (sq_head_qop[c]),
+          .line_ready      (sq_line_ready[c]),
+          .end_req         (ctx_end_req[c]),
+          .strict          (ctx_strict[c]),
+          .dirty           (ctx_dirty[c]),
+          .poison          (ctx_poison[c]),
+          .corrected       (ctx_corrected[c]),
+          .data            (sq_line[c])
+      );
+
+      assign ctx_head[c*SLOT_W+:SLOT_W] = sq_fetch_ptr[c];
+      assign ctx_data[c*LINE_W+:LINE_W] = sq_line[c];
+      assign sq_fetch_land[c]           = sq_f1_valid_q && (sq_f1_ctx_q == c);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Queue walk: one pool read per cycle
+  // ==========================================================================
+
+  wire [CONTEXTS-1:0] sq_fetch_pick;
+  reg  [   CTX_W-1:0] sq_fetch_ctx;
+
+  snd_rr_arbiter #(
+      .N(CONTEXTS)
+  ) u_fetch_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (sq_fetch_req),
+      .advance(1'b1),
+      .grant  (sq_fetch_pick)
+  );
+
+  integer f;
+  always @(*) begin
+    sq_fetch_ctx = {CTX_W{1'b0}};
+    for (f = 0; f < CONTEXTS; f = f + 1) begin
+      if (sq_fetch_pick[f]) begin
+        sq_fetch_ctx = f[CTX_W-1:0];
+      end
+    end
+  end
+
+  assign sq_fetch_grant = sq_fetch_pick;
+  assign fetch_valid    = |sq_fetch_req;
+  assign fetch_slot     = sq_fetch_ptr[sq_fetch_ctx];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_f1_valid_q <= 1'b0;
+    end else begin
+      sq_f1_valid_q <= fetch_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    sq_f1_ctx_q  <= sq_fetch_ctx;
+    sq_f1_slot_q <= fetch_slot;
+  end
+
+  // ==========================================================================
+  // Execute stage registers and FP shadow, declared ahead of issue
+  // ==========================================================================
+
+  reg sq_s1_valid_q;
+  reg [CTX_W-1:0] sq_s1_ctx_q;
+  reg [QOP_W-1:0] sq_s1_qop_q;
+  reg [STRB_W-1:0] sq_s1_bytes_q;
+
+  // FP shadow: the adder itself carries the valid and the context to its
+  // output, the rest rides here.
+  reg [FP_STAGES-1:1] sq_fa_valid_q;
+  reg [CTX_W-1:0] sq_fa_ctx_q[1:FP_STAGES-1];
+  reg [STRB_W-1:0] sq_fa1_bytes_q;
+  reg [OFFSET_W-1:0] sq_fa_offset_q[1:FP_STAGES];
+  reg [SIZE_W-1:0] sq_fa_size_q[1:FP_STAGES];
+  reg [TAG_W-1:0] sq_fa_tag_q[1:FP_STAGES];
+  reg [FP_W-1:0] sq_fa_old_q[1:FP_STAGES];
+  reg sq_fa_write_q[1:FP_STAGES];
+  reg [STATUS_W-1:0] sq_fa_status_q[1:FP_STAGES];
+
+  wire sq_fp_out_valid;
+  wire [FP_META_W-1:0] sq_fp_out_meta;
+  wire [CTX_W-1:0] sq_fa3_ctx = sq_fp_out_meta;
+  wire sq_fa3_valid = sq_fp_out_valid;
+
+  wire [KIND_W-1:0] sq_s1_kind = sq_s1_qop_q[PAY_KIND_LSB+:KIND_W];
+  wire [OP_W-1:0] sq_s1_op = sq_s1_qop_q[PAY_OP_LSB+:OP_W];
+  wire sq_s1_amo = sq_s1_valid_q && (sq_s1_kind == KIND_AMO);
+  wire sq_s1_fadd = sq_s1_amo && (sq_s1_op == OP_FADD);
+
+  // ==========================================================================
+  // Issue: one op per cycle, round-robin among contexts with one ready
+  // ==========================================================================
+
+  wire [RSPQ_CNT_W-1:0] sq_rspq_count;
+  wire [               2:0] sq_rsp_inflight = {2'b00, sq_s1_amo} + {2'b00, sq_fa_valid_q[1]} +
+      {2'b00, sq_fa_valid_q[2]} + {2'b00, sq_fa3_valid};
+  wire sq_rsp_room = ({1'b0, sq_rspq_count} + {2'b00, sq_rsp_inflight}) < RSPQ_LIMIT;
+
+  wire [CONTEXTS-1:0] sq_cand;
+  wire [STRB_W-1:0] sq_head_bytes[0:CONTEXTS-1];
+
+  generate
+    for (c = 0; c < CONTEXTS; c = c + 1) begin : g_cand
+      wire [KIND_W-1:0] kind = sq_head_qop[c][PAY_KIND_LSB+:KIND_W];
+      wire [OFFSET_W-1:0] offset = sq_head_qop[c][PAY_OFFSET_LSB+:OFFSET_W];
+      wire [SIZE_W-1:0] size = sq_head_qop[c][PAY_SIZE_LSB+:SIZE_W];
+
+      // An op overlapping an FP add waits until the add is one stage from
+      // its result, which then reaches it by the bypass below.
+      wire fp_wait = (sq_s1_fadd && (sq_s1_ctx_q == c) && ((sq_s1_bytes_q & sq_head_bytes[c]) != {STRB_W{1'b0}})) ||
+          (sq_fa_valid_q[1] && (sq_fa_ctx_q[1] == c) && ((sq_fa1_bytes_q & sq_head_bytes[c]) != {STRB_W{1'b0}}));
+
+      assign sq_head_bytes[c] = op_bytes(kind, offset, size);
+      assign sq_cand[c] = sq_head_valid[c] && sq_line_ready[c] && !fp_wait && ((kind != KIND_AMO) || sq_rsp_room) &&
+          !((kind == KIND_READ) && rob_busy);
+    end
+  endgenerate
+
+  wire [CONTEXTS-1:0] sq_issue_pick;
+  reg  [   CTX_W-1:0] sq_s0_ctx;
+
+  snd_rr_arbiter #(
+      .N(CONTEXTS)
+  ) u_issue_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (sq_cand),
+      .advance(1'b1),
+      .grant  (sq_issue_pick)
+  );
+
+  integer g;
+  always @(*) begin
+    sq_s0_ctx = {CTX_W{1'b0}};
+    for (g = 0; g < CONTEXTS; g = g + 1) begin
+      if (sq_issue_pick[g]) begin
+        sq_s0_ctx = g[CTX_W-1:0];
+      end
+    end
+  end
+
+  wire              sq_s0_valid = |sq_cand;
+  wire [ QOP_W-1:0] sq_s0_qop = sq_head_qop[sq_s0_ctx];
+  wire [KIND_W-1:0] sq_s0_kind = sq_s0_qop[PAY_KIND_LSB+:KIND_W];
+
+  assign sq_issue_pop = sq_issue_pick;
+  assign st_rd_valid  = sq_s0_valid && ((sq_s0_kind == KIND_PWRITE) || (sq_s0_kind == KIND_FWRITE));
+  assign st_rd_idx    = sq_s0_qop[PAY_STORE_LSB+:STORE_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_s1_valid_q <= 1'b0;
+    end else begin
+      sq_s1_valid_q <= sq_s0_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    sq_s1_ctx_q   <= sq_s0_ctx;
+    sq_s1_qop_q   <= sq_s0_qop;
+    sq_s1_bytes_q <= sq_head_bytes[sq_s0_ctx];
+  end
+
+  // ==========================================================================
+  // Execute
+  // ==========================================================================
+
+  wire [OFFSET_W-1:0] sq_s1_offset = sq_s1_qop_q[PAY_OFFSET_LSB+:OFFSET_W];
+  wire [  SIZE_W-1:0] sq_s1_size = sq_s1_qop_q[PAY_SIZE_LSB+:SIZE_W];
+  wire [   TAG_W-1:0] sq_s1_ref = sq_s1_qop_q[PAY_REF_LSB+:TAG_W];
+  wire [ STORE_W-1:0] sq_s1_store = sq_s1_qop_q[PAY_STORE_LSB+:STORE_W];
+  wire [  OPND_W-1:0] sq_s1_opnd0 = sq_s1_qop_q[PAY_OPND0_LSB+:OPND_W];
+  wire [  OPND_W-1:0] sq_s1_opnd1 = sq_s1_qop_q[PAY_OPND1_LSB+:OPND_W];
+  wire [  SLOT_W-1:0] sq_s1_slot = sq_s1_qop_q[QOP_SLOT_LSB+:SLOT_W];
+  wire                sq_s1_pw = sq_s1_valid_q && (sq_s1_kind == KIND_PWRITE);
+  wire                sq_s1_fw = sq_s1_valid_q && (sq_s1_kind == KIND_FWRITE);
+  wire                sq_s1_read = sq_s1_valid_q && (sq_s1_kind == KIND_READ);
+  wire                sq_s1_scrub = sq_s1_valid_q && (sq_s1_kind == KIND_SCRUB);
+  wire                sq_s1_int = sq_s1_amo && !sq_s1_fadd;
+  wire                sq_s1_poison = ctx_poison[sq_s1_ctx_q];
+  wire [STATUS_W-1:0] sq_s1_status = !sq_s1_poison ? ST_OKAY : cfg_ue_error ? ST_SLVERR : ST_POISON;
+
+  // FP result merged into its own context's line
+  wire                sq_fa3_write = sq_fa3_valid && sq_fa_write_q[FP_STAGES];
+  wire [    FP_W-1:0] sq_fp_result;
+  wire [  LINE_W-1:0] sq_fp_line;
+  wire [  OPND_W-1:0] sq_fp_unused_old;
+  wire [  STRB_W-1:0] sq_fp_unused_mask;
+
+  snd_merge u_fp_merge (
+      .line      (sq_line[sq_fa3_ctx]),
+      .offset    (sq_fa_offset_q[FP_STAGES]),
+      .size      (sq_fa_size_q[FP_STAGES]),
+      .enable    (sq_fa3_write),
+      .result    ({{(OPND_W - FP_W) {1'b0}}, sq_fp_result}),
+      .write_sel (1'b0),
+      .write_data({LINE_W{1'b0}}),
+      .write_strb({STRB_W{1'b0}}),
+      .old_value (sq_fp_unused_old),
+      .lane_mask (sq_fp_unused_mask),
+      .new_line  (sq_fp_line)
+  );
+
+  // The execute stage sees an FP result landing in its context this cycle
+  wire              sq_s1_bypass = sq_fa3_valid && (sq_fa3_ctx == sq_s1_ctx_q);
+  wire [LINE_W-1:0] sq_s1_view = sq_s1_bypass ? sq_fp_line : sq_line[sq_s1_ctx_q];
+  wire [OPND_W-1:0] sq_old_value;
+  wire [OPND_W-1:0] sq_alu_result;
+  wire              sq_alu_write;
+  wire [LINE_W-1:0] sq_s1_line;
+  wire [STRB_W-1:0] sq_s1_unused_mask;
+  wire              sq_s1_merge_write = (sq_s1_pw || sq_s1_fw) && !st_rd_cancel;
+  wire              sq_s1_amo_write = sq_s1_int && sq_alu_write && !sq_s1_poison;
+  wire [STRB_W-1:0] sq_s1_strb = sq_s1_fw ? {STRB_W{1'b1}} : st_rd_strb;
+
+  snd_merge u_s1_merge (
+      .line      (sq_s1_view),
+      .offset    (sq_s1_offset),
+      .size      (sq_s1_size),
+      .enable    (sq_s1_merge_write || sq_s1_amo_write),
+      .result    (sq_alu_result),
+      .write_sel (sq_s1_pw || sq_s1_fw),
+      .write_data(st_rd_data),
+      .write_strb(sq_s1_strb),
+      .old_value (sq_old_value),
+      .lane_mask (sq_s1_unused_mask),
+      .new_line  (sq_s1_line)
+  );
+
+  snd_amo_alu u_alu (
+      .op       (sq_s1_op),
+      .size     (sq_s1_size),
+      .old_value(sq_old_value),
+      .operand0 (sq_s1_opnd0),
+      .operand1 (sq_s1_opnd1),
+      .result   (sq_alu_result),
+      .write    (sq_alu_write)
+  );
+
+  wire sq_s1_dirty = (sq_s1_merge_write && (sq_s1_fw || (st_rd_strb != {STRB_W{1'b0}}))) || sq_s1_amo_write ||
+      (sq_s1_scrub && ctx_corrected[sq_s1_ctx_q]);
+
+  generate
+    for (c = 0; c < CONTEXTS; c = c + 1) begin : g_upd
+      wire s1_here = sq_s1_valid_q && (sq_s1_ctx_q == c);
+      wire fa_here = sq_fa3_valid && (sq_fa3_ctx == c);
+
+      assign sq_upd_valid[c] = s1_here || fa_here;
+      assign sq_upd_line[c] = s1_here ? sq_s1_line : sq_fp_line;
+      assign sq_upd_dirty[c] = (s1_here && sq_s1_dirty) || (fa_here && sq_fa3_write);
+      assign sq_upd_clean[c] = s1_here && sq_s1_fw && !st_rd_cancel;
+      assign sq_exec_busy[c] = s1_here || (sq_fa_valid_q[1] && (sq_fa_ctx_q[1] == c)) ||
+          (sq_fa_valid_q[2] && (sq_fa_ctx_q[2] == c)) || fa_here;
+    end
+  endgenerate
+
+  // Returns to the pool
+  assign slot_free_valid  = sq_s1_valid_q;
+  assign slot_free        = sq_s1_slot;
+  assign store_free_valid = sq_s1_pw || sq_s1_fw;
+  assign store_free       = sq_s1_store;
+
+  // Reads
+  assign rob_valid        = sq_s1_read;
+  assign rob_slot         = sq_s1_ref[ROB_W-1:0];
+  assign rob_data         = sq_s1_view;
+  assign rob_poison       = sq_s1_poison && !cfg_ue_error;
+  assign rob_error        = sq_s1_poison && cfg_ue_error;
+
+  // ==========================================================================
+  // FP adds
+  // ==========================================================================
+
+  snd_fp_add #(
+      .META_W(FP_META_W)
+  ) u_fp_add (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (sq_s1_fadd),
+      .in_double (sq_s1_size == SIZE_8),
+      .in_a      (sq_old_value[FP_W-1:0]),
+      .in_b      (sq_s1_opnd0[FP_W-1:0]),
+      .in_meta   (sq_s1_ctx_q),
+      .out_valid (sq_fp_out_valid),
+      .out_result(sq_fp_result),
+      .out_meta  (sq_fp_out_meta)
+  );
+
+  integer k;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_fa_valid_q <= {(FP_STAGES - 1) {1'b0}};
+    end else begin
+      sq_fa_valid_q <= {sq_fa_valid_q[FP_STAGES-2:1], sq_s1_fadd};
+    end
+  end
+
+  always @(posedge clk) begin
+    sq_fa_ctx_q[1]    <= sq_s1_ctx_q;
+    sq_fa1_bytes_q    <= sq_s1_bytes_q;
+    sq_fa_offset_q[1] <= sq_s1_offset;
+    sq_fa_size_q[1]   <= sq_s1_size;
+    sq_fa_tag_q[1]    <= sq_s1_ref;
+    sq_fa_old_q[1]    <= sq_old_value[FP_W-1:0];
+    sq_fa_write_q[1]  <= !sq_s1_poison;
+    sq_fa_status_q[1] <= sq_s1_status;
+    for (k = 2; k <= FP_STAGES; k = k + 1) begin
+      if (k < FP_STAGES) begin
+        sq_fa_ctx_q[k] <= sq_fa_ctx_q[k-1];
+      end
+      sq_fa_offset_q[k] <= sq_fa_offset_q[k-1];
+      sq_fa_size_q[k]   <= sq_fa_size_q[k-1];
+      sq_fa_tag_q[k]    <= sq_fa_tag_q[k-1];
+      sq_fa_old_q[k]    <= sq_fa_old_q[k-1];
+      sq_fa_write_q[k]  <= sq_fa_write_q[k-1];
+      sq_fa_status_q[k] <= sq_fa_status_q[k-1];
+    end
+  end
+
+  // ==========================================================================
+  // Responses
+  // ==========================================================================
+
+  wire [RSP_W-1:0] sq_rsp_int = {sq_s1_ref, sq_old_value, sq_s1_status};
+  wire [RSP_W-1:0] sq_rsp_fp = {
+    sq_fa_tag_q[FP_STAGES], {(OPND_W - FP_W) {1'b0}}, sq_fa_old_q[FP_STAGES], sq_fa_status_q[FP_STAGES]
+  };
+  wire [RSP_W-1:0] sq_rsp_out;
+
+  snd_rsp_queue #(
+      .WIDTH(RSP_W),
+      .DEPTH(RSPQ_DEPTH),
+      .CNT_W(RSPQ_CNT_W)
+  ) u_rspq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .a_valid  (sq_s1_int),
+      .a_data   (sq_rsp_int),
+      .b_valid  (sq_fa3_valid),
+      .b_data   (sq_rsp_fp),
+      .out_valid(rsp_valid),
+      .out_ready(rsp_ready),
+      .out_data (sq_rsp_out),
+      .count    (sq_rspq_count)
+  );
+
+  assign rsp_tag    = sq_rsp_out[STATUS_W+OPND_W+:TAG_W];
+  assign rsp_data   = sq_rsp_out[STATUS_W+:OPND_W];
+  assign rsp_status = sq_rsp_out[0+:STATUS_W];
+
+endmodule

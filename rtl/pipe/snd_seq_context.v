@@ -1,0 +1,253 @@
+// ============================================================================
+// snd_seq_context.v : one working-line context of the replay sequencer
+// ============================================================================
+
+module snd_seq_context (
+    input wire clk,
+    input wire rst_n,
+    input wire cfg_strict,
+    input wire ready_any,
+
+    // Load: entry and queue handed over by the tracker
+    input wire        ld_valid,
+    input wire [ 6:0] ld_entry,
+    input wire [32:0] ld_line,
+    input wire [ 8:0] ld_head,
+    input wire [ 9:0] ld_len,
+
+    // Line arrival
+    input wire         ln_valid,
+    input wire [511:0] ln_data,
+    input wire         ln_poison,
+    input wire         ln_dirty,
+    input wire         ln_corrected,
+
+    // Enqueue to this line
+    input wire         enq_valid,
+    input wire         enq_fwd,
+    input wire [  8:0] enq_slot,
+    input wire [296:0] enq_qop,
+
+    // Queue walk
+    input wire         fetch_grant,
+    input wire [  8:0] fetch_next,
+    input wire         fetch_land,
+    input wire [296:0] fetch_qop,
+
+    // Issue and working-line update
+    input wire         issue_pop,
+    input wire         exec_busy,
+    input wire         upd_valid,
+    input wire [511:0] upd_line,
+    input wire         upd_dirty,
+    input wire         upd_clean_poison,
+
+    // End
+    input wire       end_grant,
+    input wire [1:0] end_action,
+    input wire       enc_take,
+
+    // Status
+    output wire [  1:0] state,
+    output wire [  6:0] entry,
+    output wire [ 32:0] line_addr,
+    output wire         more,
+    output wire         can_fwd,
+    output wire         fetch_req,
+    output wire [  8:0] fetch_ptr,
+    output wire [  9:0] unfetched,
+    output wire         head_valid,
+    output wire [296:0] head_qop,
+    output wire         line_ready,
+    output wire         end_req,
+    output wire         strict,
+    output wire         dirty,
+    output wire         poison,
+    output wire         corrected,
+    output wire [511:0] data
+);
+
+  `include "snd_params.vh"
+  `include "snd_ops.vh"
+  `include "snd_pipe.vh"
+
+  localparam [TAKEN_W-1:0] TAKEN_MAX = {TAKEN_W{1'b1}};
+  localparam [TAKEN_W-1:0] YIELD_AT = CTX_OP_LIMIT;
+  localparam [OPQ_CNT_W:0] OPQ_FULL = OPQ_DEPTH;
+
+  reg [CTX_ST_W-1:0] cx_state_q;
+  reg [ENTRY_W-1:0] cx_entry_q;
+  reg [SUB_LINE_W-1:0] cx_line_addr_q;
+  reg [SLOT_W-1:0] cx_fetch_ptr_q;
+  reg [QLEN_W-1:0] cx_unfetched_q;
+  reg [TAKEN_W-1:0] cx_taken_q;
+  reg cx_yield_q;
+  reg cx_strict_q;
+  reg cx_dirty_q;
+  reg cx_poison_q;
+  reg cx_corrected_q;
+  reg [LINE_W-1:0] cx_line_q;
+
+  wire cx_active = (cx_state_q == CTX_WAIT) || (cx_state_q == CTX_RUN);
+
+  // ==========================================================================
+  // Turn limits
+  // ==========================================================================
+
+  // Strict mode takes one op per fill. In folding mode a context yields once
+  // it has taken its op limit while another line waits for a context.
+  wire                  cx_stop = cx_yield_q || (cx_strict_q && (cx_taken_q != {TAKEN_W{1'b0}})) ||
+      ((cx_taken_q >= YIELD_AT) && ready_any);
+
+  // ==========================================================================
+  // Op queue of fetched and forwarded ops
+  // ==========================================================================
+
+  reg [QOP_W-1:0] cx_opq_q[0:OPQ_DEPTH-1];
+  reg [OPQ_CNT_W-1:0] cx_opq_cnt_q;
+  wire cx_push = (enq_valid && enq_fwd) || fetch_land;
+  wire [QOP_W-1:0] cx_push_qop = fetch_land ? fetch_qop : enq_qop;
+  wire [OPQ_CNT_W-1:0] cx_opq_keep = cx_opq_cnt_q - {{(OPQ_CNT_W - 1) {1'b0}}, issue_pop};
+
+  integer q;
+  always @(posedge clk) begin
+    for (q = 0; q < OPQ_DEPTH; q = q + 1) begin
+      if (issue_pop && (q < OPQ_DEPTH - 1)) begin
+        cx_opq_q[q] <= cx_opq_q[q+1];
+      end
+      if (cx_push && (cx_opq_keep == q[OPQ_CNT_W-1:0])) begin
+        cx_opq_q[q] <= cx_push_qop;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_opq_cnt_q <= {OPQ_CNT_W{1'b0}};
+    end else begin
+      cx_opq_cnt_q <= cx_opq_keep + {{(OPQ_CNT_W - 1) {1'b0}}, cx_push};
+    end
+  end
+
+  assign head_valid = (cx_opq_cnt_q != {OPQ_CNT_W{1'b0}});
+  assign head_qop   = cx_opq_q[0];
+
+  // ==========================================================================
+  // Queue walk and enqueue
+  // ==========================================================================
+
+  // A load and an enqueue can meet in one cycle, so the enqueue applies to
+  // the queue being loaded.
+  wire [SLOT_W-1:0] cx_base_ptr = ld_valid ? ld_head : cx_fetch_ptr_q;
+  wire [QLEN_W-1:0] cx_base_cnt = ld_valid ? ld_len : cx_unfetched_q;
+
+  reg  [SLOT_W-1:0] cx_ptr_next;
+  reg  [QLEN_W-1:0] cx_cnt_next;
+
+  always @(*) begin
+    cx_ptr_next = cx_base_ptr;
+    cx_cnt_next = cx_base_cnt;
+    if (fetch_grant) begin
+      cx_ptr_next = fetch_next;
+      cx_cnt_next = cx_cnt_next - 1'b1;
+    end
+    if (enq_valid && !enq_fwd) begin
+      if (cx_base_cnt == {QLEN_W{1'b0}}) begin
+        cx_ptr_next = enq_slot;
+      end
+      cx_cnt_next = cx_cnt_next + 1'b1;
+    end
+  end
+
+  wire cx_take = fetch_grant || (enq_valid && enq_fwd);
+
+  assign more      = (cx_unfetched_q != {QLEN_W{1'b0}});
+  assign fetch_ptr = cx_fetch_ptr_q;
+  assign unfetched = cx_unfetched_q;
+
+  // A fetch lands in the cycle after its grant, so one in flight counts
+  // against the queue room, and a forward waits for it to land.
+  wire [OPQ_CNT_W:0] cx_opq_held = {1'b0, cx_opq_cnt_q} + {{OPQ_CNT_W{1'b0}}, fetch_land};
+  assign fetch_req = cx_active && more && !cx_stop && (cx_opq_held < OPQ_FULL);
+  assign can_fwd   = cx_active && !more && !cx_stop && !fetch_land && ({1'b0, cx_opq_cnt_q} != OPQ_FULL);
+
+  // ==========================================================================
+  // Context state
+  // ==========================================================================
+
+  wire cx_drained = (cx_state_q == CTX_RUN) && !head_valid && !fetch_land && !exec_busy && (!more || cx_stop);
+  assign end_req = cx_drained;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_state_q     <= CTX_FREE;
+      cx_unfetched_q <= {QLEN_W{1'b0}};
+      cx_taken_q     <= {TAKEN_W{1'b0}};
+      cx_yield_q     <= 1'b0;
+      cx_strict_q    <= 1'b0;
+      cx_dirty_q     <= 1'b0;
+      cx_poison_q    <= 1'b0;
+      cx_corrected_q <= 1'b0;
+    end else begin
+      cx_unfetched_q <= cx_cnt_next;
+
+      if (ld_valid) begin
+        cx_state_q  <= ln_valid ? CTX_RUN : CTX_WAIT;
+        cx_taken_q  <= {{(TAKEN_W - 1) {1'b0}}, cx_take};
+        cx_yield_q  <= 1'b0;
+        cx_strict_q <= cfg_strict;
+      end else begin
+        if (cx_take && (cx_taken_q != TAKEN_MAX)) begin
+          cx_taken_q <= cx_taken_q + 1'b1;
+        end
+        if (cx_active && (cx_taken_q >= YIELD_AT) && ready_any) begin
+          cx_yield_q <= 1'b1;
+        end
+        if ((cx_state_q == CTX_WAIT) && ln_valid) begin
+          cx_state_q <= CTX_RUN;
+        end
+        if (end_grant) begin
+          cx_state_q <= (end_action == END_WB) ? CTX_WB : CTX_FREE;
+        end
+        if (enc_take) begin
+          cx_state_q <= CTX_FREE;
+        end
+      end
+
+      if (ln_valid) begin
+        cx_dirty_q     <= ln_dirty;
+        cx_poison_q    <= ln_poison;
+        cx_corrected_q <= ln_corrected;
+      end else if (upd_valid) begin
+        cx_dirty_q <= cx_dirty_q || upd_dirty;
+        if (upd_clean_poison) begin
+          cx_poison_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cx_fetch_ptr_q <= cx_ptr_next;
+    if (ld_valid) begin
+      cx_entry_q     <= ld_entry;
+      cx_line_addr_q <= ld_line;
+    end
+    if (ln_valid) begin
+      cx_line_q <= ln_data;
+    end else if (upd_valid) begin
+      cx_line_q <= upd_line;
+    end
+  end
+
+  assign state      = cx_state_q;
+  assign entry      = cx_entry_q;
+  assign line_addr  = cx_line_addr_q;
+  assign line_ready = (cx_state_q == CTX_RUN) || ((cx_state_q == CTX_WAIT) && ln_valid);
+  assign strict     = cx_strict_q;
+  assign dirty      = cx_dirty_q;
+  assign poison     = cx_poison_q;
+  assign corrected  = cx_corrected_q;
+  assign data       = cx_line_q;
+
+endmodule
