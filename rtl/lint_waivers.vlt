@@ -10,6 +10,19 @@ lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
 // The scheduler queues need the FIFO flags only, not the count
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pipe/snd_sched_if.v" -match "*sif_*q_count*"
 
-// No register field lies in the upper two bytes of the APB word
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mgmt/snd_regs.v" -match "*apb_pstrb*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mgmt/snd_regs.v" -match "*apb_pwdata*"
+// The tracker accept interface is observed by the testbench and has no
+// consumer inside the engine
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/snd_top.v" -match "*acc_*"
+
+// Cache, protection and QoS attributes do not change what the engine does
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/snd_top.v" -match "*axi_awcache*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/snd_top.v" -match "*axi_awprot*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/snd_top.v" -match "*axi_awqos*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/snd_top.v" -match "*axi_arcache*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/snd_top.v" -match "*axi_arprot*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/snd_top.v" -match "*axi_arqos*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/snd_top.v" -match "*apb_pprot*"
+
+// The constant GF functions are included in several modules, and each
+// function's own result variable is reported as hiding the function
+lint_off -rule VARHIDDEN -file "*rtl/include/snd_gf.vh" -match "*"

@@ -60,8 +60,26 @@ def main():
         "SND_WB_DELAY_MASK": (1 << params["WB_DELAY_W"]) - 1,
         "SND_MARK_DEVICE_MASK": ((1 << math.ceil(math.log2(devices))) - 1) << regs["MARK_DEVICE_LSB"],
     }
-    for field in ("MODE_STRICT", "MODE_UE_ERROR", "MODE_DEMAND_SCRUB", "MARK_VALID", "IRQ_CE_THRESHOLD", "IRQ_UE"):
+    for field in ("MODE_STRICT", "MODE_UE_ERROR", "MODE_DEMAND_SCRUB", "MARK_VALID", "IRQ_CE_THRESHOLD", "IRQ_UE",
+                  "PATROL_CTRL_ENABLE", "LOG_DATA1_UE", "LOG_DATA1_PATROL", "LOG_DATA1_VALID"):
         rules[f"SND_{field}_MASK"] = 1 << regs[field]
+    count_mask = (1 << params["CE_COUNT_W"]) - 1
+    hi_mask = (1 << regs["PATROL_HI_W"]) - 1
+    rules.update({
+        "SND_PATROL_IVL_MASK": (1 << params["PATROL_IVL_W"]) - 1,
+        "SND_CH_LINE_SHIFT": params["SUB_SEL_BIT"],
+        "SND_PATROL_HI_MASK": hi_mask,
+        "SND_COUNT_MASK": count_mask,
+        "SND_LOG_DEPTH": params["LOG_DEPTH"],
+        "SND_LOG_STATUS_COUNT_MASK": ((1 << regs["LOG_STATUS_COUNT_W"]) - 1) << regs["LOG_STATUS_COUNT_LSB"],
+        "SND_LOG_STATUS_OVERFLOW_MASK": count_mask << regs["LOG_STATUS_OVERFLOW_LSB"],
+        "SND_LOG_DATA1_LINE_HI_MASK": hi_mask << regs["LOG_DATA1_LINE_HI_LSB"],
+        "SND_LOG_DATA1_DEVICE_MASK": ((1 << math.ceil(math.log2(devices))) - 1) << regs["LOG_DATA1_DEVICE_LSB"],
+    })
+    if params["CH_LINE_W"] != 32 + regs["PATROL_HI_W"]:
+        raise SystemExit("header-check: PATROL_HI_W does not cover the channel line index")
+    if (1 << regs["LOG_STATUS_COUNT_W"]) <= params["LOG_DEPTH"]:
+        raise SystemExit("header-check: LOG_STATUS_COUNT_W cannot hold the record FIFO depth")
     for sub in (0, 1):
         for device in (0, devices - 1):
             rules[f"SND_REG_CE_COUNT_OF({sub},{device})"] = regs["REG_CE_COUNT"] + 4 * (devices * sub + device)

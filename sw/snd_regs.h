@@ -18,9 +18,6 @@
 #define SND_REG_MODE                 0x004u
 #define SND_REG_WB_DELAY             0x008u
 
-/* The patrol, interrupt, error record and counter registers below are not
- * present in the RTL yet, and an access to one of them gets PSLVERR. */
-
 /* Patrol scrub */
 #define SND_REG_PATROL_CTRL          0x010u
 #define SND_REG_PATROL_IVL           0x014u
@@ -82,16 +79,53 @@
 #define SND_MARK_DEVICE_MASK         (0xfu << SND_MARK_DEVICE_LSB)
 #define SND_MARK_VALID_MASK          (1u << SND_MARK_VALID)
 
-/* Patrol interval */
+/* PATROL_CTRL */
+#define SND_PATROL_CTRL_ENABLE       0u
+#define SND_PATROL_CTRL_ENABLE_MASK  (1u << SND_PATROL_CTRL_ENABLE)
+#define SND_PATROL_CTRL_RESET        0x00000000u
+
+/* PATROL_IVL, cycles between scrub requests (0 counts as 1) */
+#define SND_PATROL_IVL_MASK          0x00ffffffu
 #define SND_PATROL_IVL_RESET         4096u
 
-/* IRQ_STATUS and IRQ_ENABLE */
+/* PATROL_BASE, PATROL_LIM and PATROL_POS hold a channel line index
+ * (address bits 39:6): bits 31:0 in the LO register, 33:32 in the HI one. */
+#define SND_CH_LINE_SHIFT            6u
+#define SND_PATROL_HI_W              2u
+#define SND_PATROL_HI_MASK           0x00000003u
+#define SND_PATROL_BASE_RESET        0x00000000u
+#define SND_PATROL_LIM_RESET         0x00000000u
+
+/* IRQ_STATUS (write one to clear) and IRQ_ENABLE */
 #define SND_IRQ_CE_THRESHOLD         0u
 #define SND_IRQ_UE                   1u
 #define SND_IRQ_CE_THRESHOLD_MASK    (1u << SND_IRQ_CE_THRESHOLD)
 #define SND_IRQ_UE_MASK              (1u << SND_IRQ_UE)
+#define SND_IRQ_ENABLE_RESET         0x00000000u
 
-/* CE_THRESHOLD */
+/* CE_THRESHOLD, and the counters CE_COUNT and UE_COUNTn (a write clears) */
 #define SND_CE_THRESHOLD_RESET       0x0000ffffu
+#define SND_COUNT_MASK               0x0000ffffu
+
+/* LOG_STATUS. A write clears OVERFLOW. */
+#define SND_LOG_DEPTH                16u
+#define SND_LOG_STATUS_COUNT_LSB     0u
+#define SND_LOG_STATUS_COUNT_W       5u
+#define SND_LOG_STATUS_OVERFLOW_LSB  16u
+#define SND_LOG_STATUS_COUNT_MASK    (0x1fu << SND_LOG_STATUS_COUNT_LSB)
+#define SND_LOG_STATUS_OVERFLOW_MASK (0xffffu << SND_LOG_STATUS_OVERFLOW_LSB)
+
+/* LOG_DATA0 holds bits 31:0 of the record's channel line index, whose bit 0
+ * is the subchannel. LOG_DATA1 holds the rest of the head record. */
+#define SND_LOG_DATA1_LINE_HI_LSB    0u
+#define SND_LOG_DATA1_DEVICE_LSB     8u
+#define SND_LOG_DATA1_UE             16u
+#define SND_LOG_DATA1_PATROL         17u
+#define SND_LOG_DATA1_VALID          31u
+#define SND_LOG_DATA1_LINE_HI_MASK   (0x3u << SND_LOG_DATA1_LINE_HI_LSB)
+#define SND_LOG_DATA1_DEVICE_MASK    (0xfu << SND_LOG_DATA1_DEVICE_LSB)
+#define SND_LOG_DATA1_UE_MASK        (1u << SND_LOG_DATA1_UE)
+#define SND_LOG_DATA1_PATROL_MASK    (1u << SND_LOG_DATA1_PATROL)
+#define SND_LOG_DATA1_VALID_MASK     (1u << SND_LOG_DATA1_VALID)
 
 #endif /* SND_REGS_H */

@@ -41,16 +41,36 @@ localparam [11:0] REG_CE_COUNT       = 12'h100;
 localparam [11:0] REG_UE_COUNT0      = 12'h180;
 localparam [11:0] REG_UE_COUNT1      = 12'h184;
 
-// Field positions
+// Field positions and reset values
 localparam ID_VALUE                  = 32'h534e_4401;
 localparam MODE_STRICT               = 0;
 localparam MODE_UE_ERROR             = 1;
 localparam MODE_DEMAND_SCRUB         = 2;
 localparam MODE_RESET                = 32'h0000_0004;
 localparam WB_DELAY_RESET            = 32'd64;
-localparam PATROL_IVL_RESET          = 32'd4096;
 localparam MARK_DEVICE_LSB           = 0;
 localparam MARK_VALID                = 8;
+
+// Patrol: a channel line index is split over a LO and a HI register
+localparam PATROL_CTRL_ENABLE        = 0;
+localparam PATROL_CTRL_RESET         = 32'h0000_0000;
+localparam PATROL_IVL_RESET          = 32'd4096;
+localparam PATROL_BASE_RESET         = 34'h0_0000_0000;
+localparam PATROL_LIM_RESET          = 34'h0_0000_0000;
+localparam PATROL_HI_W               = 2;
+
+// Interrupt
 localparam IRQ_CE_THRESHOLD          = 0;
 localparam IRQ_UE                    = 1;
+localparam IRQ_ENABLE_RESET          = 32'h0000_0000;
 localparam CE_THRESHOLD_RESET        = 32'h0000_ffff;
+
+// Error record FIFO
+localparam LOG_STATUS_COUNT_LSB      = 0;
+localparam LOG_STATUS_COUNT_W        = 5;
+localparam LOG_STATUS_OVERFLOW_LSB   = 16;
+localparam LOG_DATA1_LINE_HI_LSB     = 0;
+localparam LOG_DATA1_DEVICE_LSB      = 8;
+localparam LOG_DATA1_UE              = 16;
+localparam LOG_DATA1_PATROL          = 17;
+localparam LOG_DATA1_VALID           = 31;

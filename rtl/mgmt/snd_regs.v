@@ -27,7 +27,38 @@ module snd_regs (
     output wire       cfg_mark0_valid,
     output wire [3:0] cfg_mark0_device,
     output wire       cfg_mark1_valid,
-    output wire [3:0] cfg_mark1_device
+    output wire [3:0] cfg_mark1_device,
+
+    // Patrol scrub
+    output wire        cfg_patrol_enable,
+    output wire [23:0] cfg_patrol_interval,
+    output wire [33:0] cfg_patrol_base,
+    output wire [33:0] cfg_patrol_limit,
+    output wire        cmd_patrol_restart,
+    output wire        cmd_passes_clear,
+    input  wire [33:0] scr_pos,
+    input  wire [31:0] scr_passes,
+
+    // Error log settings and actions
+    output wire [15:0] cfg_ce_threshold,
+    output wire [ 1:0] cfg_irq_enable,
+    output wire [ 1:0] cmd_irq_clear,
+    output wire [19:0] cmd_ce_clear,
+    output wire [ 1:0] cmd_ue_clear,
+    output wire        cmd_log_pop,
+    output wire        cmd_overflow_clear,
+
+    // Error log state
+    input wire [  1:0] log_irq_status,
+    input wire [319:0] log_ce_count,
+    input wire [ 31:0] log_ue_count,
+    input wire [  4:0] log_count,
+    input wire [ 15:0] log_overflow,
+    input wire         log_head_valid,
+    input wire [ 33:0] log_head_line,
+    input wire [  3:0] log_head_device,
+    input wire         log_head_ue,
+    input wire         log_head_patrol
 );
 
   `include "snd_params.vh"
@@ -36,7 +67,18 @@ module snd_regs (
   localparam MODE_W = 3;
   localparam MARK_DEVICE_W = 4;
   localparam [MARK_DEVICE_W-1:0] MARK_DEVICE_LAST = DEVICES - 1;
-  localparam REG_BYTES = 2;
+  localparam REG_BYTES = 4;
+  localparam IRQ_W = 2;
+  localparam SUBS = 2;
+  localparam COUNTERS = SUBS * DEVICES;
+  localparam COUNT_W = CE_COUNT_W;
+  localparam LO_W = 32;
+  localparam DEV_W = 4;
+
+  // CE counters fill word slots 0 to 19 of the block at REG_CE_COUNT
+  localparam CE_SLOT_W = 5;
+  localparam CE_BLOCK_LSB = CE_SLOT_W + 2;
+  localparam [CE_SLOT_W-1:0] CE_SLOT_LAST = COUNTERS - 1;
 
   // ==========================================================================
   // Transfer phases
@@ -46,41 +88,66 @@ module snd_regs (
   // registers through the access phase, so PRDATA and PSLVERR leave flops.
   wire                  regs_setup;
   wire                  regs_write;
+  wire                  regs_write_any;
   reg                   regs_error_q;
   reg  [APB_DATA_W-1:0] regs_rdata_q;
 
-  assign regs_setup = apb_psel && !apb_penable;
-  assign regs_write = apb_psel && apb_penable && apb_pwrite;
+  assign regs_setup     = apb_psel && !apb_penable;
+  assign regs_write     = apb_psel && apb_penable && apb_pwrite;
+  assign regs_write_any = regs_write && (apb_pstrb != {REG_BYTES{1'b0}});
 
   // ==========================================================================
-  // Registers
-  // ==========================================================================
-
-  reg  [       MODE_W-1:0] regs_mode_q;
-  reg  [   WB_DELAY_W-1:0] regs_wb_delay_q;
-  reg  [MARK_DEVICE_W-1:0] regs_mark0_device_q;
-  reg                      regs_mark0_valid_q;
-  reg  [MARK_DEVICE_W-1:0] regs_mark1_device_q;
-  reg                      regs_mark1_valid_q;
-
-  wire                     regs_hit_id;
-  wire                     regs_hit_mode;
-  wire                     regs_hit_wb_delay;
-  wire                     regs_hit_mark0;
-  wire                     regs_hit_mark1;
-  wire                     regs_mapped;
-  wire [    REG_BYTES-1:0] regs_byte_we;
-
   // Address decode
-  assign regs_hit_id       = (apb_paddr == REG_ID);
-  assign regs_hit_mode     = (apb_paddr == REG_MODE);
-  assign regs_hit_wb_delay = (apb_paddr == REG_WB_DELAY);
-  assign regs_hit_mark0    = (apb_paddr == REG_MARK0);
-  assign regs_hit_mark1    = (apb_paddr == REG_MARK1);
-  assign regs_mapped       = regs_hit_id || regs_hit_mode || regs_hit_wb_delay || regs_hit_mark0 || regs_hit_mark1;
+  // ==========================================================================
 
-  // Byte enables of a write, every field lying in the two low bytes
-  assign regs_byte_we      = {REG_BYTES{regs_write}} & apb_pstrb[REG_BYTES-1:0];
+  wire regs_hit_id = (apb_paddr == REG_ID);
+  wire regs_hit_mode = (apb_paddr == REG_MODE);
+  wire regs_hit_wb_delay = (apb_paddr == REG_WB_DELAY);
+  wire regs_hit_mark0 = (apb_paddr == REG_MARK0);
+  wire regs_hit_mark1 = (apb_paddr == REG_MARK1);
+  wire regs_hit_ctrl = (apb_paddr == REG_PATROL_CTRL);
+  wire regs_hit_ivl = (apb_paddr == REG_PATROL_IVL);
+  wire regs_hit_base_lo = (apb_paddr == REG_PATROL_BASE_LO);
+  wire regs_hit_base_hi = (apb_paddr == REG_PATROL_BASE_HI);
+  wire regs_hit_lim_lo = (apb_paddr == REG_PATROL_LIM_LO);
+  wire regs_hit_lim_hi = (apb_paddr == REG_PATROL_LIM_HI);
+  wire regs_hit_pos_lo = (apb_paddr == REG_PATROL_POS_LO);
+  wire regs_hit_pos_hi = (apb_paddr == REG_PATROL_POS_HI);
+  wire regs_hit_passes = (apb_paddr == REG_PATROL_PASSES);
+  wire regs_hit_irq_status = (apb_paddr == REG_IRQ_STATUS);
+  wire regs_hit_irq_enable = (apb_paddr == REG_IRQ_ENABLE);
+  wire regs_hit_threshold = (apb_paddr == REG_CE_THRESHOLD);
+  wire regs_hit_log_status = (apb_paddr == REG_LOG_STATUS);
+  wire regs_hit_log_pop = (apb_paddr == REG_LOG_POP);
+  wire regs_hit_log_data0 = (apb_paddr == REG_LOG_DATA0);
+  wire regs_hit_log_data1 = (apb_paddr == REG_LOG_DATA1);
+  wire regs_hit_ue0 = (apb_paddr == REG_UE_COUNT0);
+  wire regs_hit_ue1 = (apb_paddr == REG_UE_COUNT1);
+
+  wire [CE_SLOT_W-1:0] regs_ce_slot = apb_paddr[CE_BLOCK_LSB-1:2];
+  wire regs_hit_ce = (apb_paddr[APB_ADDR_W-1:CE_BLOCK_LSB] == REG_CE_COUNT[APB_ADDR_W-1:CE_BLOCK_LSB]) &&
+      (apb_paddr[1:0] == 2'b00) && (regs_ce_slot <= CE_SLOT_LAST);
+
+  wire regs_hit_patrol = regs_hit_ctrl || regs_hit_ivl || regs_hit_base_lo || regs_hit_base_hi || regs_hit_lim_lo ||
+      regs_hit_lim_hi || regs_hit_pos_lo || regs_hit_pos_hi || regs_hit_passes;
+  wire regs_hit_log = regs_hit_irq_status || regs_hit_irq_enable || regs_hit_threshold || regs_hit_log_status ||
+      regs_hit_log_pop || regs_hit_log_data0 || regs_hit_log_data1 || regs_hit_ce || regs_hit_ue0 || regs_hit_ue1;
+  wire regs_mapped = regs_hit_id || regs_hit_mode || regs_hit_wb_delay || regs_hit_mark0 || regs_hit_mark1 ||
+      regs_hit_patrol || regs_hit_log;
+
+  // Byte enables of a write
+  wire [REG_BYTES-1:0] regs_byte_we = {REG_BYTES{regs_write}} & apb_pstrb;
+
+  // ==========================================================================
+  // Modes and marks
+  // ==========================================================================
+
+  reg [MODE_W-1:0] regs_mode_q;
+  reg [WB_DELAY_W-1:0] regs_wb_delay_q;
+  reg [MARK_DEVICE_W-1:0] regs_mark0_device_q;
+  reg regs_mark0_valid_q;
+  reg [MARK_DEVICE_W-1:0] regs_mark1_device_q;
+  reg regs_mark1_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,6 +199,109 @@ module snd_regs (
   end
 
   // ==========================================================================
+  // Patrol settings
+  // ==========================================================================
+
+  reg                    regs_patrol_enable_q;
+  reg [PATROL_IVL_W-1:0] regs_interval_q;
+  reg [   CH_LINE_W-1:0] regs_base_q;
+  reg [   CH_LINE_W-1:0] regs_limit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_patrol_enable_q <= PATROL_CTRL_RESET[PATROL_CTRL_ENABLE];
+    end else if (regs_hit_ctrl && regs_byte_we[0]) begin
+      regs_patrol_enable_q <= apb_pwdata[PATROL_CTRL_ENABLE];
+    end
+  end
+
+  // Byte lanes of the interval, the base and the limit
+  integer b;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_interval_q <= PATROL_IVL_RESET[PATROL_IVL_W-1:0];
+      regs_base_q     <= PATROL_BASE_RESET[CH_LINE_W-1:0];
+      regs_limit_q    <= PATROL_LIM_RESET[CH_LINE_W-1:0];
+    end else begin
+      for (b = 0; b < PATROL_IVL_W / 8; b = b + 1) begin
+        if (regs_hit_ivl && regs_byte_we[b]) begin
+          regs_interval_q[8*b+:8] <= apb_pwdata[8*b+:8];
+        end
+      end
+      for (b = 0; b < REG_BYTES; b = b + 1) begin
+        if (regs_hit_base_lo && regs_byte_we[b]) begin
+          regs_base_q[8*b+:8] <= apb_pwdata[8*b+:8];
+        end
+        if (regs_hit_lim_lo && regs_byte_we[b]) begin
+          regs_limit_q[8*b+:8] <= apb_pwdata[8*b+:8];
+        end
+      end
+      if (regs_hit_base_hi && regs_byte_we[0]) begin
+        regs_base_q[CH_LINE_W-1:LO_W] <= apb_pwdata[PATROL_HI_W-1:0];
+      end
+      if (regs_hit_lim_hi && regs_byte_we[0]) begin
+        regs_limit_q[CH_LINE_W-1:LO_W] <= apb_pwdata[PATROL_HI_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Interrupt and threshold settings
+  // ==========================================================================
+
+  reg [  IRQ_W-1:0] regs_irq_enable_q;
+  reg [COUNT_W-1:0] regs_threshold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_irq_enable_q <= IRQ_ENABLE_RESET[IRQ_W-1:0];
+    end else if (regs_hit_irq_enable && regs_byte_we[0]) begin
+      regs_irq_enable_q <= apb_pwdata[IRQ_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_threshold_q <= CE_THRESHOLD_RESET[COUNT_W-1:0];
+    end else if (regs_hit_threshold) begin
+      if (regs_byte_we[0]) begin
+        regs_threshold_q[7:0] <= apb_pwdata[7:0];
+      end
+      if (regs_byte_we[1]) begin
+        regs_threshold_q[15:8] <= apb_pwdata[15:8];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Register actions
+  // ==========================================================================
+
+  // Clears, pops and restarts act on a write with any byte strobe set,
+  // whatever the data. Interrupt status bits clear where a one is written.
+  reg [COUNTERS-1:0] regs_ce_clear;
+  reg [COUNT_W-1:0] regs_ce_value;
+  integer i;
+  always @(*) begin
+    regs_ce_value = {COUNT_W{1'b0}};
+    for (i = 0; i < COUNTERS; i = i + 1) begin
+      regs_ce_clear[i] = regs_write_any && regs_hit_ce && (regs_ce_slot == i[CE_SLOT_W-1:0]);
+      if (regs_ce_slot == i[CE_SLOT_W-1:0]) begin
+        regs_ce_value = log_ce_count[i*COUNT_W+:COUNT_W];
+      end
+    end
+  end
+
+  assign cmd_patrol_restart = regs_write_any &&
+      (regs_hit_base_lo || regs_hit_base_hi || regs_hit_lim_lo || regs_hit_lim_hi);
+  assign cmd_passes_clear = regs_write_any && regs_hit_passes;
+  assign cmd_irq_clear = {IRQ_W{regs_hit_irq_status && regs_byte_we[0]}} & apb_pwdata[IRQ_W-1:0];
+  assign cmd_ce_clear = regs_ce_clear;
+  assign cmd_ue_clear = {regs_write_any && regs_hit_ue1, regs_write_any && regs_hit_ue0};
+  assign cmd_log_pop = regs_write_any && regs_hit_log_pop;
+  assign cmd_overflow_clear = regs_write_any && regs_hit_log_status;
+
+  // ==========================================================================
   // Read mux
   // ==========================================================================
 
@@ -156,6 +326,73 @@ module snd_regs (
       regs_rdata[MARK_DEVICE_LSB+:MARK_DEVICE_W] = regs_mark1_device_q;
       regs_rdata[MARK_VALID]                     = regs_mark1_valid_q;
     end
+
+    // Patrol
+    if (regs_hit_ctrl) begin
+      regs_rdata[PATROL_CTRL_ENABLE] = regs_patrol_enable_q;
+    end
+    if (regs_hit_ivl) begin
+      regs_rdata[PATROL_IVL_W-1:0] = regs_interval_q;
+    end
+    if (regs_hit_base_lo) begin
+      regs_rdata = regs_base_q[LO_W-1:0];
+    end
+    if (regs_hit_base_hi) begin
+      regs_rdata[PATROL_HI_W-1:0] = regs_base_q[CH_LINE_W-1:LO_W];
+    end
+    if (regs_hit_lim_lo) begin
+      regs_rdata = regs_limit_q[LO_W-1:0];
+    end
+    if (regs_hit_lim_hi) begin
+      regs_rdata[PATROL_HI_W-1:0] = regs_limit_q[CH_LINE_W-1:LO_W];
+    end
+    if (regs_hit_pos_lo) begin
+      regs_rdata = scr_pos[LO_W-1:0];
+    end
+    if (regs_hit_pos_hi) begin
+      regs_rdata[PATROL_HI_W-1:0] = scr_pos[CH_LINE_W-1:LO_W];
+    end
+    if (regs_hit_passes) begin
+      regs_rdata = scr_passes;
+    end
+
+    // Interrupt
+    if (regs_hit_irq_status) begin
+      regs_rdata[IRQ_W-1:0] = log_irq_status;
+    end
+    if (regs_hit_irq_enable) begin
+      regs_rdata[IRQ_W-1:0] = regs_irq_enable_q;
+    end
+    if (regs_hit_threshold) begin
+      regs_rdata[COUNT_W-1:0] = regs_threshold_q;
+    end
+
+    // Record FIFO
+    if (regs_hit_log_status) begin
+      regs_rdata[LOG_STATUS_COUNT_LSB+:LOG_STATUS_COUNT_W] = log_count;
+      regs_rdata[LOG_STATUS_OVERFLOW_LSB+:COUNT_W]         = log_overflow;
+    end
+    if (regs_hit_log_data0) begin
+      regs_rdata = log_head_line[LO_W-1:0];
+    end
+    if (regs_hit_log_data1) begin
+      regs_rdata[LOG_DATA1_LINE_HI_LSB+:PATROL_HI_W] = log_head_line[CH_LINE_W-1:LO_W];
+      regs_rdata[LOG_DATA1_DEVICE_LSB+:DEV_W]        = log_head_device;
+      regs_rdata[LOG_DATA1_UE]                       = log_head_ue;
+      regs_rdata[LOG_DATA1_PATROL]                   = log_head_patrol;
+      regs_rdata[LOG_DATA1_VALID]                    = log_head_valid;
+    end
+
+    // Counters
+    if (regs_hit_ce) begin
+      regs_rdata[COUNT_W-1:0] = regs_ce_value;
+    end
+    if (regs_hit_ue0) begin
+      regs_rdata[COUNT_W-1:0] = log_ue_count[0+:COUNT_W];
+    end
+    if (regs_hit_ue1) begin
+      regs_rdata[COUNT_W-1:0] = log_ue_count[COUNT_W+:COUNT_W];
+    end
   end
 
   // ==========================================================================
@@ -174,23 +411,30 @@ module snd_regs (
 
   // No wait states, so ready follows the reset alone. It is high from the
   // first cycle after reset, as a transfer may start there.
-  assign apb_pready       = rst_n;
-  assign apb_prdata       = regs_rdata_q;
-  assign apb_pslverr      = regs_error_q;
+  assign apb_pready          = rst_n;
+  assign apb_prdata          = regs_rdata_q;
+  assign apb_pslverr         = regs_error_q;
 
   // ==========================================================================
   // Configuration outputs
   // ==========================================================================
 
-  assign cfg_strict       = regs_mode_q[MODE_STRICT];
-  assign cfg_ue_error     = regs_mode_q[MODE_UE_ERROR];
-  assign cfg_demand_scrub = regs_mode_q[MODE_DEMAND_SCRUB];
-  assign cfg_wb_delay     = regs_wb_delay_q;
+  assign cfg_strict          = regs_mode_q[MODE_STRICT];
+  assign cfg_ue_error        = regs_mode_q[MODE_UE_ERROR];
+  assign cfg_demand_scrub    = regs_mode_q[MODE_DEMAND_SCRUB];
+  assign cfg_wb_delay        = regs_wb_delay_q;
 
   // A device number past the last device leaves the subchannel unmarked
-  assign cfg_mark0_valid  = regs_mark0_valid_q && (regs_mark0_device_q <= MARK_DEVICE_LAST);
-  assign cfg_mark0_device = regs_mark0_device_q;
-  assign cfg_mark1_valid  = regs_mark1_valid_q && (regs_mark1_device_q <= MARK_DEVICE_LAST);
-  assign cfg_mark1_device = regs_mark1_device_q;
+  assign cfg_mark0_valid     = regs_mark0_valid_q && (regs_mark0_device_q <= MARK_DEVICE_LAST);
+  assign cfg_mark0_device    = regs_mark0_device_q;
+  assign cfg_mark1_valid     = regs_mark1_valid_q && (regs_mark1_device_q <= MARK_DEVICE_LAST);
+  assign cfg_mark1_device    = regs_mark1_device_q;
+
+  assign cfg_patrol_enable   = regs_patrol_enable_q;
+  assign cfg_patrol_interval = regs_interval_q;
+  assign cfg_patrol_base     = regs_base_q;
+  assign cfg_patrol_limit    = regs_limit_q;
+  assign cfg_ce_threshold    = regs_threshold_q;
+  assign cfg_irq_enable      = regs_irq_enable_q;
 
 endmodule

@@ -122,35 +122,538 @@ module snd_top (
   `include "snd_params.vh"
 
   // ==========================================================================
-  // Configuration
+  // Configuration registers
   // ==========================================================================
 
   wire         cfg_strict;
   wire         cfg_ue_error;
   wire         cfg_demand_scrub;
   wire [ 15:0] cfg_wb_delay;
+  wire         cfg_mark0_valid;
+  wire [  3:0] cfg_mark0_device;
+  wire         cfg_mark1_valid;
+  wire [  3:0] cfg_mark1_device;
+  wire         regs_pready;
+
+  // Patrol scrub and error log links
+  wire         cfg_patrol_enable;
+  wire [ 23:0] cfg_patrol_interval;
+  wire [ 33:0] cfg_patrol_base;
+  wire [ 33:0] cfg_patrol_limit;
+  wire         cmd_patrol_restart;
+  wire         cmd_passes_clear;
+  wire [ 33:0] scr_pos;
+  wire [ 31:0] scr_passes;
+  wire [ 15:0] cfg_ce_threshold;
+  wire [  1:0] cfg_irq_enable;
+  wire [  1:0] cmd_irq_clear;
+  wire [ 19:0] cmd_ce_clear;
+  wire [  1:0] cmd_ue_clear;
+  wire         cmd_log_pop;
+  wire         cmd_overflow_clear;
+  wire [  1:0] log_irq_status;
+  wire [319:0] log_ce_count;
+  wire [ 31:0] log_ue_count;
+  wire [  4:0] log_count;
+  wire [ 15:0] log_overflow;
+  wire         log_head_valid;
+  wire [ 33:0] log_head_line;
+  wire [  3:0] log_head_device;
+  wire         log_head_ue;
+  wire         log_head_patrol;
 
   snd_regs u_regs (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .apb_psel        (apb_psel),
-      .apb_penable     (apb_penable),
-      .apb_pwrite      (apb_pwrite),
-      .apb_paddr       (apb_paddr),
-      .apb_pwdata      (apb_pwdata),
-      .apb_pstrb       (apb_pstrb),
-      .apb_pready      (regs_pready),
-      .apb_prdata      (apb_prdata),
-      .apb_pslverr     (apb_pslverr),
-      .cfg_strict      (cfg_strict),
-      .cfg_ue_error    (cfg_ue_error),
-      .cfg_demand_scrub(cfg_demand_scrub),
-      .cfg_wb_delay    (cfg_wb_delay)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .apb_psel           (apb_psel),
+      .apb_penable        (apb_penable),
+      .apb_pwrite         (apb_pwrite),
+      .apb_paddr          (apb_paddr),
+      .apb_pwdata         (apb_pwdata),
+      .apb_pstrb          (apb_pstrb),
+      .apb_pready         (regs_pready),
+      .apb_prdata         (apb_prdata),
+      .apb_pslverr        (apb_pslverr),
+      .cfg_strict         (cfg_strict),
+      .cfg_ue_error       (cfg_ue_error),
+      .cfg_demand_scrub   (cfg_demand_scrub),
+      .cfg_wb_delay       (cfg_wb_delay),
+      .cfg_mark0_valid    (cfg_mark0_valid),
+      .cfg_mark0_device   (cfg_mark0_device),
+      .cfg_mark1_valid    (cfg_mark1_valid),
+      .cfg_mark1_device   (cfg_mark1_device),
+      .cfg_patrol_enable  (cfg_patrol_enable),
+      .cfg_patrol_interval(cfg_patrol_interval),
+      .cfg_patrol_base    (cfg_patrol_base),
+      .cfg_patrol_limit   (cfg_patrol_limit),
+      .cmd_patrol_restart (cmd_patrol_restart),
+      .cmd_passes_clear   (cmd_passes_clear),
+      .scr_pos            (scr_pos),
+      .scr_passes         (scr_passes),
+      .cfg_ce_threshold   (cfg_ce_threshold),
+      .cfg_irq_enable     (cfg_irq_enable),
+      .cmd_irq_clear      (cmd_irq_clear),
+      .cmd_ce_clear       (cmd_ce_clear),
+      .cmd_ue_clear       (cmd_ue_clear),
+      .cmd_log_pop        (cmd_log_pop),
+      .cmd_overflow_clear (cmd_overflow_clear),
+      .log_irq_status     (log_irq_status),
+      .log_ce_count       (log_ce_count),
+      .log_ue_count       (log_ue_count),
+      .log_count          (log_count),
+      .log_overflow       (log_overflow),
+      .log_head_valid     (log_head_valid),
+      .log_head_line      (log_head_line),
+      .log_head_device    (log_head_device),
+      .log_head_ue        (log_head_ue),
+      .log_head_patrol    (log_head_patrol)
   );
 
-  wire regs_pready;
-  assign apb_pready = regs_pready & rst_n;
-  assign irq        = 1'b0;
+  // Pipeline 0 links
+  wire         amo0_valid;
+  wire         amo0_ready;
+  wire [ 32:0] amo0_line;
+  wire [  5:0] amo0_offset;
+  wire [  3:0] amo0_op;
+  wire [  2:0] amo0_size;
+  wire [  9:0] amo0_tag;
+  wire [127:0] amo0_operand0;
+  wire [127:0] amo0_operand1;
+  wire         rd0_valid;
+  wire         rd0_ready;
+  wire [ 32:0] rd0_line;
+  wire [  6:0] rd0_rob;
+  wire         wr0_valid;
+  wire         wr0_ready;
+  wire [ 32:0] wr0_line;
+  wire [511:0] wr0_data;
+  wire [ 63:0] wr0_strb;
+  wire         wr0_accept;
+  wire         scrub0_valid;
+  wire         scrub0_ready;
+  wire [ 32:0] scrub0_line;
+  wire         rob0_wr_valid;
+  wire [  6:0] rob0_wr_slot;
+  wire [511:0] rob0_wr_data;
+  wire         rob0_wr_poison;
+  wire         rob0_wr_error;
+  wire         rsp0_valid;
+  wire         rsp0_ready;
+  wire [  9:0] rsp0_tag;
+  wire [127:0] rsp0_data;
+  wire [  1:0] rsp0_status;
+  wire         err0_valid;
+  wire [ 32:0] err0_line;
+  wire [  1:0] err0_status;
+  wire [  3:0] err0_device;
+  wire         err0_patrol;
+
+  // Pipeline 1 links
+  wire         amo1_valid;
+  wire         amo1_ready;
+  wire [ 32:0] amo1_line;
+  wire [  5:0] amo1_offset;
+  wire [  3:0] amo1_op;
+  wire [  2:0] amo1_size;
+  wire [  9:0] amo1_tag;
+  wire [127:0] amo1_operand0;
+  wire [127:0] amo1_operand1;
+  wire         rd1_valid;
+  wire         rd1_ready;
+  wire [ 32:0] rd1_line;
+  wire [  6:0] rd1_rob;
+  wire         wr1_valid;
+  wire         wr1_ready;
+  wire [ 32:0] wr1_line;
+  wire [511:0] wr1_data;
+  wire [ 63:0] wr1_strb;
+  wire         wr1_accept;
+  wire         scrub1_valid;
+  wire         scrub1_ready;
+  wire [ 32:0] scrub1_line;
+  wire         rob1_wr_valid;
+  wire [  6:0] rob1_wr_slot;
+  wire [511:0] rob1_wr_data;
+  wire         rob1_wr_poison;
+  wire         rob1_wr_error;
+  wire         rsp1_valid;
+  wire         rsp1_ready;
+  wire [  9:0] rsp1_tag;
+  wire [127:0] rsp1_data;
+  wire [  1:0] rsp1_status;
+  wire         err1_valid;
+  wire [ 32:0] err1_line;
+  wire [  1:0] err1_status;
+  wire [  3:0] err1_device;
+  wire         err1_patrol;
+
+  wire         decerr_valid;
+  wire         decerr_ready;
+  wire [  9:0] decerr_tag;
+  wire         axi_awready_int;
+  wire         axi_wready_int;
+  wire         axi_arready_int;
+  wire         amo_req_ready_int;
+
+  // ==========================================================================
+  // AXI front end
+  // ==========================================================================
+
+  snd_axi_front u_axi_front (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .axi_awid      (axi_awid),
+      .axi_awaddr    (axi_awaddr),
+      .axi_awlen     (axi_awlen),
+      .axi_awsize    (axi_awsize),
+      .axi_awburst   (axi_awburst),
+      .axi_awlock    (axi_awlock),
+      .axi_awvalid   (axi_awvalid),
+      .axi_awready   (axi_awready_int),
+      .axi_wdata     (axi_wdata),
+      .axi_wstrb     (axi_wstrb),
+      .axi_wlast     (axi_wlast),
+      .axi_wvalid    (axi_wvalid),
+      .axi_wready    (axi_wready_int),
+      .axi_bid       (axi_bid),
+      .axi_bresp     (axi_bresp),
+      .axi_bvalid    (axi_bvalid),
+      .axi_bready    (axi_bready),
+      .axi_arid      (axi_arid),
+      .axi_araddr    (axi_araddr),
+      .axi_arlen     (axi_arlen),
+      .axi_arsize    (axi_arsize),
+      .axi_arburst   (axi_arburst),
+      .axi_arlock    (axi_arlock),
+      .axi_arvalid   (axi_arvalid),
+      .axi_arready   (axi_arready_int),
+      .axi_rid       (axi_rid),
+      .axi_rdata     (axi_rdata),
+      .axi_rresp     (axi_rresp),
+      .axi_rlast     (axi_rlast),
+      .axi_ruser     (axi_ruser),
+      .axi_rvalid    (axi_rvalid),
+      .axi_rready    (axi_rready),
+      .rd0_valid     (rd0_valid),
+      .rd0_ready     (rd0_ready),
+      .rd0_line      (rd0_line),
+      .rd0_rob       (rd0_rob),
+      .rd1_valid     (rd1_valid),
+      .rd1_ready     (rd1_ready),
+      .rd1_line      (rd1_line),
+      .rd1_rob       (rd1_rob),
+      .wr0_valid     (wr0_valid),
+      .wr0_ready     (wr0_ready),
+      .wr0_line      (wr0_line),
+      .wr0_data      (wr0_data),
+      .wr0_strb      (wr0_strb),
+      .wr0_accept    (wr0_accept),
+      .wr1_valid     (wr1_valid),
+      .wr1_ready     (wr1_ready),
+      .wr1_line      (wr1_line),
+      .wr1_data      (wr1_data),
+      .wr1_strb      (wr1_strb),
+      .wr1_accept    (wr1_accept),
+      .rob0_wr_valid (rob0_wr_valid),
+      .rob0_wr_slot  (rob0_wr_slot),
+      .rob0_wr_data  (rob0_wr_data),
+      .rob0_wr_poison(rob0_wr_poison),
+      .rob0_wr_error (rob0_wr_error),
+      .rob1_wr_valid (rob1_wr_valid),
+      .rob1_wr_slot  (rob1_wr_slot),
+      .rob1_wr_data  (rob1_wr_data),
+      .rob1_wr_poison(rob1_wr_poison),
+      .rob1_wr_error (rob1_wr_error)
+  );
+
+  // ==========================================================================
+  // Atomic request port
+  // ==========================================================================
+
+  snd_amo_port u_amo_port (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .amo_req_valid   (amo_req_valid),
+      .amo_req_ready   (amo_req_ready_int),
+      .amo_req_tag     (amo_req_tag),
+      .amo_req_op      (amo_req_op),
+      .amo_req_size    (amo_req_size),
+      .amo_req_addr    (amo_req_addr),
+      .amo_req_operand0(amo_req_operand0),
+      .amo_req_operand1(amo_req_operand1),
+      .amo0_valid      (amo0_valid),
+      .amo0_ready      (amo0_ready),
+      .amo0_line       (amo0_line),
+      .amo0_offset     (amo0_offset),
+      .amo0_op         (amo0_op),
+      .amo0_size       (amo0_size),
+      .amo0_tag        (amo0_tag),
+      .amo0_operand0   (amo0_operand0),
+      .amo0_operand1   (amo0_operand1),
+      .amo1_valid      (amo1_valid),
+      .amo1_ready      (amo1_ready),
+      .amo1_line       (amo1_line),
+      .amo1_offset     (amo1_offset),
+      .amo1_op         (amo1_op),
+      .amo1_size       (amo1_size),
+      .amo1_tag        (amo1_tag),
+      .amo1_operand0   (amo1_operand0),
+      .amo1_operand1   (amo1_operand1),
+      .decerr_valid    (decerr_valid),
+      .decerr_ready    (decerr_ready),
+      .decerr_tag      (decerr_tag)
+  );
+
+  // ==========================================================================
+  // Line pipelines, one per subchannel
+  // ==========================================================================
+
+  snd_pipe #(
+      .SUB(0)
+  ) u_pipe0 (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_strict       (cfg_strict),
+      .cfg_ue_error     (cfg_ue_error),
+      .cfg_demand_scrub (cfg_demand_scrub),
+      .cfg_wb_delay     (cfg_wb_delay),
+      .cfg_mark_valid   (cfg_mark0_valid),
+      .cfg_mark_device  (cfg_mark0_device),
+      .amo_valid        (amo0_valid),
+      .amo_ready        (amo0_ready),
+      .amo_line         (amo0_line),
+      .amo_offset       (amo0_offset),
+      .amo_op           (amo0_op),
+      .amo_size         (amo0_size),
+      .amo_tag          (amo0_tag),
+      .amo_operand0     (amo0_operand0),
+      .amo_operand1     (amo0_operand1),
+      .rd_valid         (rd0_valid),
+      .rd_ready         (rd0_ready),
+      .rd_line          (rd0_line),
+      .rd_rob           (rd0_rob),
+      .wr_valid         (wr0_valid),
+      .wr_ready         (wr0_ready),
+      .wr_line          (wr0_line),
+      .wr_data          (wr0_data),
+      .wr_strb          (wr0_strb),
+      .wr_accept        (wr0_accept),
+      .scrub_valid      (scrub0_valid),
+      .scrub_ready      (scrub0_ready),
+      .scrub_line       (scrub0_line),
+      .rob_wr_valid     (rob0_wr_valid),
+      .rob_wr_slot      (rob0_wr_slot),
+      .rob_wr_data      (rob0_wr_data),
+      .rob_wr_poison    (rob0_wr_poison),
+      .rob_wr_error     (rob0_wr_error),
+      .rsp_valid        (rsp0_valid),
+      .rsp_ready        (rsp0_ready),
+      .rsp_tag          (rsp0_tag),
+      .rsp_data         (rsp0_data),
+      .rsp_status       (rsp0_status),
+      .err_valid        (err0_valid),
+      .err_line         (err0_line),
+      .err_status       (err0_status),
+      .err_device       (err0_device),
+      .err_patrol       (err0_patrol),
+      .acc_valid        (),
+      .acc_kind         (),
+      .acc_line         (),
+      .acc_offset       (),
+      .acc_op           (),
+      .acc_size         (),
+      .acc_ref          (),
+      .acc_operand0     (),
+      .acc_operand1     (),
+      .acc_wdata        (),
+      .acc_wstrb        (),
+      .sch_rd_cmd_valid (sch0_rd_cmd_valid),
+      .sch_rd_cmd_addr  (sch0_rd_cmd_addr),
+      .sch_rd_cmd_id    (sch0_rd_cmd_id),
+      .sch_rd_credit    (sch0_rd_credit),
+      .sch_wr_cmd_valid (sch0_wr_cmd_valid),
+      .sch_wr_cmd_addr  (sch0_wr_cmd_addr),
+      .sch_wr_cmd_id    (sch0_wr_cmd_id),
+      .sch_wr_cmd_data  (sch0_wr_cmd_data),
+      .sch_wr_credit    (sch0_wr_credit),
+      .sch_rd_data_valid(sch0_rd_data_valid),
+      .sch_rd_data_id   (sch0_rd_data_id),
+      .sch_rd_data      (sch0_rd_data),
+      .sch_wr_done_valid(sch0_wr_done_valid),
+      .sch_wr_done_id   (sch0_wr_done_id)
+  );
+
+  snd_pipe #(
+      .SUB(1)
+  ) u_pipe1 (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_strict       (cfg_strict),
+      .cfg_ue_error     (cfg_ue_error),
+      .cfg_demand_scrub (cfg_demand_scrub),
+      .cfg_wb_delay     (cfg_wb_delay),
+      .cfg_mark_valid   (cfg_mark1_valid),
+      .cfg_mark_device  (cfg_mark1_device),
+      .amo_valid        (amo1_valid),
+      .amo_ready        (amo1_ready),
+      .amo_line         (amo1_line),
+      .amo_offset       (amo1_offset),
+      .amo_op           (amo1_op),
+      .amo_size         (amo1_size),
+      .amo_tag          (amo1_tag),
+      .amo_operand0     (amo1_operand0),
+      .amo_operand1     (amo1_operand1),
+      .rd_valid         (rd1_valid),
+      .rd_ready         (rd1_ready),
+      .rd_line          (rd1_line),
+      .rd_rob           (rd1_rob),
+      .wr_valid         (wr1_valid),
+      .wr_ready         (wr1_ready),
+      .wr_line          (wr1_line),
+      .wr_data          (wr1_data),
+      .wr_strb          (wr1_strb),
+      .wr_accept        (wr1_accept),
+      .scrub_valid      (scrub1_valid),
+      .scrub_ready      (scrub1_ready),
+      .scrub_line       (scrub1_line),
+      .rob_wr_valid     (rob1_wr_valid),
+      .rob_wr_slot      (rob1_wr_slot),
+      .rob_wr_data      (rob1_wr_data),
+      .rob_wr_poison    (rob1_wr_poison),
+      .rob_wr_error     (rob1_wr_error),
+      .rsp_valid        (rsp1_valid),
+      .rsp_ready        (rsp1_ready),
+      .rsp_tag          (rsp1_tag),
+      .rsp_data         (rsp1_data),
+      .rsp_status       (rsp1_status),
+      .err_valid        (err1_valid),
+      .err_line         (err1_line),
+      .err_status       (err1_status),
+      .err_device       (err1_device),
+      .err_patrol       (err1_patrol),
+      .acc_valid        (),
+      .acc_kind         (),
+      .acc_line         (),
+      .acc_offset       (),
+      .acc_op           (),
+      .acc_size         (),
+      .acc_ref          (),
+      .acc_operand0     (),
+      .acc_operand1     (),
+      .acc_wdata        (),
+      .acc_wstrb        (),
+      .sch_rd_cmd_valid (sch1_rd_cmd_valid),
+      .sch_rd_cmd_addr  (sch1_rd_cmd_addr),
+      .sch_rd_cmd_id    (sch1_rd_cmd_id),
+      .sch_rd_credit    (sch1_rd_credit),
+      .sch_wr_cmd_valid (sch1_wr_cmd_valid),
+      .sch_wr_cmd_addr  (sch1_wr_cmd_addr),
+      .sch_wr_cmd_id    (sch1_wr_cmd_id),
+      .sch_wr_cmd_data  (sch1_wr_cmd_data),
+      .sch_wr_credit    (sch1_wr_credit),
+      .sch_rd_data_valid(sch1_rd_data_valid),
+      .sch_rd_data_id   (sch1_rd_data_id),
+      .sch_rd_data      (sch1_rd_data),
+      .sch_wr_done_valid(sch1_wr_done_valid),
+      .sch_wr_done_id   (sch1_wr_done_id)
+  );
+
+  // ==========================================================================
+  // Patrol scrubber
+  // ==========================================================================
+
+  snd_scrubber u_scrubber (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_patrol_enable  (cfg_patrol_enable),
+      .cfg_patrol_interval(cfg_patrol_interval),
+      .cfg_patrol_base    (cfg_patrol_base),
+      .cfg_patrol_limit   (cfg_patrol_limit),
+      .cmd_patrol_restart (cmd_patrol_restart),
+      .cmd_passes_clear   (cmd_passes_clear),
+      .scrub0_valid       (scrub0_valid),
+      .scrub0_ready       (scrub0_ready),
+      .scrub0_line        (scrub0_line),
+      .scrub1_valid       (scrub1_valid),
+      .scrub1_ready       (scrub1_ready),
+      .scrub1_line        (scrub1_line),
+      .scr_pos            (scr_pos),
+      .scr_passes         (scr_passes)
+  );
+
+  // ==========================================================================
+  // Error log and interrupt
+  // ==========================================================================
+
+  snd_error_log u_error_log (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .err0_valid        (err0_valid),
+      .err0_line         (err0_line),
+      .err0_status       (err0_status),
+      .err0_device       (err0_device),
+      .err0_patrol       (err0_patrol),
+      .err1_valid        (err1_valid),
+      .err1_line         (err1_line),
+      .err1_status       (err1_status),
+      .err1_device       (err1_device),
+      .err1_patrol       (err1_patrol),
+      .cfg_ce_threshold  (cfg_ce_threshold),
+      .cfg_irq_enable    (cfg_irq_enable),
+      .cmd_irq_clear     (cmd_irq_clear),
+      .cmd_ce_clear      (cmd_ce_clear),
+      .cmd_ue_clear      (cmd_ue_clear),
+      .cmd_log_pop       (cmd_log_pop),
+      .cmd_overflow_clear(cmd_overflow_clear),
+      .log_irq_status    (log_irq_status),
+      .log_ce_count      (log_ce_count),
+      .log_ue_count      (log_ue_count),
+      .log_count         (log_count),
+      .log_overflow      (log_overflow),
+      .log_head_valid    (log_head_valid),
+      .log_head_line     (log_head_line),
+      .log_head_device   (log_head_device),
+      .log_head_ue       (log_head_ue),
+      .log_head_patrol   (log_head_patrol),
+      .irq               (irq)
+  );
+
+  // ==========================================================================
+  // Atomic response return
+  // ==========================================================================
+
+  snd_resp_return u_resp_return (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rsp0_valid    (rsp0_valid),
+      .rsp0_ready    (rsp0_ready),
+      .rsp0_tag      (rsp0_tag),
+      .rsp0_data     (rsp0_data),
+      .rsp0_status   (rsp0_status),
+      .rsp1_valid    (rsp1_valid),
+      .rsp1_ready    (rsp1_ready),
+      .rsp1_tag      (rsp1_tag),
+      .rsp1_data     (rsp1_data),
+      .rsp1_status   (rsp1_status),
+      .decerr_valid  (decerr_valid),
+      .decerr_ready  (decerr_ready),
+      .decerr_tag    (decerr_tag),
+      .amo_rsp_valid (amo_rsp_valid),
+      .amo_rsp_ready (amo_rsp_ready),
+      .amo_rsp_tag   (amo_rsp_tag),
+      .amo_rsp_data  (amo_rsp_data),
+      .amo_rsp_status(amo_rsp_status)
+  );
+
+  // ==========================================================================
+  // Port readies, held low in reset
+  // ==========================================================================
+
+  assign axi_awready   = axi_awready_int & rst_n;
+  assign axi_wready    = axi_wready_int & rst_n;
+  assign axi_arready   = axi_arready_int & rst_n;
+  assign amo_req_ready = amo_req_ready_int & rst_n;
+  assign apb_pready    = regs_pready & rst_n;
 
 
 endmodule

@@ -34,6 +34,32 @@ module snd_regs_tb;
   logic        cfg_mark1_valid;
   logic [ 3:0] cfg_mark1_device;
 
+  logic         cfg_patrol_enable;
+  logic [ 23:0] cfg_patrol_interval;
+  logic [ 33:0] cfg_patrol_base;
+  logic [ 33:0] cfg_patrol_limit;
+  logic         cmd_patrol_restart;
+  logic         cmd_passes_clear;
+  logic [ 33:0] scr_pos;
+  logic [ 31:0] scr_passes;
+  logic [ 15:0] cfg_ce_threshold;
+  logic [  1:0] cfg_irq_enable;
+  logic [  1:0] cmd_irq_clear;
+  logic [ 19:0] cmd_ce_clear;
+  logic [  1:0] cmd_ue_clear;
+  logic         cmd_log_pop;
+  logic         cmd_overflow_clear;
+  logic [  1:0] log_irq_status;
+  logic [319:0] log_ce_count;
+  logic [ 31:0] log_ue_count;
+  logic [  4:0] log_count;
+  logic [ 15:0] log_overflow;
+  logic         log_head_valid;
+  logic [ 33:0] log_head_line;
+  logic [  3:0] log_head_device;
+  logic         log_head_ue;
+  logic         log_head_patrol;
+
   snd_regs u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -53,7 +79,32 @@ module snd_regs_tb;
       .cfg_mark0_valid (cfg_mark0_valid),
       .cfg_mark0_device(cfg_mark0_device),
       .cfg_mark1_valid (cfg_mark1_valid),
-      .cfg_mark1_device(cfg_mark1_device)
+      .cfg_mark1_device(cfg_mark1_device),
+      .cfg_patrol_enable  (cfg_patrol_enable),
+      .cfg_patrol_interval(cfg_patrol_interval),
+      .cfg_patrol_base    (cfg_patrol_base),
+      .cfg_patrol_limit   (cfg_patrol_limit),
+      .cmd_patrol_restart (cmd_patrol_restart),
+      .cmd_passes_clear   (cmd_passes_clear),
+      .scr_pos            (scr_pos),
+      .scr_passes         (scr_passes),
+      .cfg_ce_threshold   (cfg_ce_threshold),
+      .cfg_irq_enable     (cfg_irq_enable),
+      .cmd_irq_clear      (cmd_irq_clear),
+      .cmd_ce_clear       (cmd_ce_clear),
+      .cmd_ue_clear       (cmd_ue_clear),
+      .cmd_log_pop        (cmd_log_pop),
+      .cmd_overflow_clear (cmd_overflow_clear),
+      .log_irq_status     (log_irq_status),
+      .log_ce_count       (log_ce_count),
+      .log_ue_count       (log_ue_count),
+      .log_count          (log_count),
+      .log_overflow       (log_overflow),
+      .log_head_valid     (log_head_valid),
+      .log_head_line      (log_head_line),
+      .log_head_device    (log_head_device),
+      .log_head_ue        (log_head_ue),
+      .log_head_patrol    (log_head_patrol)
   );
 
   always #5 clk = ~clk;
@@ -75,29 +126,78 @@ module snd_regs_tb;
   // Register model
   // ==========================================================================
 
+  localparam int COUNTERS = 2 * DEVICES;
+
   logic [31:0] model_mode;
   logic [31:0] model_wb_delay;
   logic [31:0] model_mark[2];
+  logic [31:0] model_ctrl;
+  logic [31:0] model_interval;
+  logic [31:0] model_base[2];
+  logic [31:0] model_limit[2];
+  logic [31:0] model_irq_enable;
+  logic [31:0] model_threshold;
 
   function automatic void model_reset();
-    model_mode     = 32'h0000_0004;
-    model_wb_delay = 32'd64;
-    model_mark[0]  = 32'h0;
-    model_mark[1]  = 32'h0;
+    model_mode       = 32'h0000_0004;
+    model_wb_delay   = 32'd64;
+    model_mark[0]    = 32'h0;
+    model_mark[1]    = 32'h0;
+    model_ctrl       = 32'h0;
+    model_interval   = 32'd4096;
+    model_base       = '{32'h0, 32'h0};
+    model_limit      = '{32'h0, 32'h0};
+    model_irq_enable = 32'h0;
+    model_threshold  = 32'h0000_ffff;
   endfunction
 
+  function automatic int ce_slot(logic [11:0] addr);
+    if (addr >= REG_CE_COUNT && addr < REG_CE_COUNT + 4 * COUNTERS && addr[1:0] == 2'b00) begin
+      return int'(addr - REG_CE_COUNT) / 4;
+    end
+    return -1;
+  endfunction
+
+  logic [11:0] mapped_list[] = '{
+      REG_ID, REG_MODE, REG_WB_DELAY, REG_MARK0, REG_MARK1, REG_PATROL_CTRL, REG_PATROL_IVL, REG_PATROL_BASE_LO,
+      REG_PATROL_BASE_HI, REG_PATROL_LIM_LO, REG_PATROL_LIM_HI, REG_PATROL_POS_LO, REG_PATROL_POS_HI,
+      REG_PATROL_PASSES, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CE_THRESHOLD, REG_LOG_STATUS, REG_LOG_POP,
+      REG_LOG_DATA0, REG_LOG_DATA1, REG_UE_COUNT0, REG_UE_COUNT1
+  };
+
   function automatic bit model_mapped(logic [11:0] addr);
-    return addr == REG_ID || addr == REG_MODE || addr == REG_WB_DELAY || addr == REG_MARK0 || addr == REG_MARK1;
+    foreach (mapped_list[i]) if (addr == mapped_list[i]) return 1'b1;
+    return ce_slot(addr) >= 0;
   endfunction
 
   function automatic logic [31:0] model_read(logic [11:0] addr);
+    if (ce_slot(addr) >= 0) return {16'h0, log_ce_count[16*ce_slot(addr)+:16]};
     case (addr)
-      REG_ID:       return 32'h534e_4401;
-      REG_MODE:     return model_mode;
-      REG_WB_DELAY: return model_wb_delay;
-      REG_MARK0:    return model_mark[0];
-      REG_MARK1:    return model_mark[1];
-      default:      return 32'h0;
+      REG_ID:             return 32'h534e_4401;
+      REG_MODE:           return model_mode;
+      REG_WB_DELAY:       return model_wb_delay;
+      REG_MARK0:          return model_mark[0];
+      REG_MARK1:          return model_mark[1];
+      REG_PATROL_CTRL:    return model_ctrl;
+      REG_PATROL_IVL:     return model_interval;
+      REG_PATROL_BASE_LO: return model_base[0];
+      REG_PATROL_BASE_HI: return model_base[1];
+      REG_PATROL_LIM_LO:  return model_limit[0];
+      REG_PATROL_LIM_HI:  return model_limit[1];
+      REG_PATROL_POS_LO:  return scr_pos[31:0];
+      REG_PATROL_POS_HI:  return {30'h0, scr_pos[33:32]};
+      REG_PATROL_PASSES:  return scr_passes;
+      REG_IRQ_STATUS:     return {30'h0, log_irq_status};
+      REG_IRQ_ENABLE:     return model_irq_enable;
+      REG_CE_THRESHOLD:   return model_threshold;
+      REG_LOG_STATUS:     return {log_overflow, 11'h0, log_count};
+      REG_LOG_DATA0:      return log_head_line[31:0];
+      REG_LOG_DATA1: begin
+        return {log_head_valid, 13'h0, log_head_patrol, log_head_ue, 4'h0, log_head_device, 6'h0, log_head_line[33:32]};
+      end
+      REG_UE_COUNT0:      return {16'h0, log_ue_count[15:0]};
+      REG_UE_COUNT1:      return {16'h0, log_ue_count[31:16]};
+      default:            return 32'h0;
     endcase
   endfunction
 
@@ -109,13 +209,58 @@ module snd_regs_tb;
 
   function automatic void model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
     case (addr)
-      REG_MODE:     model_mode = merge(model_mode, data, strb, 32'h0000_0007);
-      REG_WB_DELAY: model_wb_delay = merge(model_wb_delay, data, strb, 32'h0000_ffff);
-      REG_MARK0:    model_mark[0] = merge(model_mark[0], data, strb, 32'h0000_010f);
-      REG_MARK1:    model_mark[1] = merge(model_mark[1], data, strb, 32'h0000_010f);
-      default:      ;
+      REG_MODE:           model_mode = merge(model_mode, data, strb, 32'h0000_0007);
+      REG_WB_DELAY:       model_wb_delay = merge(model_wb_delay, data, strb, 32'h0000_ffff);
+      REG_MARK0:          model_mark[0] = merge(model_mark[0], data, strb, 32'h0000_010f);
+      REG_MARK1:          model_mark[1] = merge(model_mark[1], data, strb, 32'h0000_010f);
+      REG_PATROL_CTRL:    model_ctrl = merge(model_ctrl, data, strb, 32'h0000_0001);
+      REG_PATROL_IVL:     model_interval = merge(model_interval, data, strb, 32'h00ff_ffff);
+      REG_PATROL_BASE_LO: model_base[0] = merge(model_base[0], data, strb, 32'hffff_ffff);
+      REG_PATROL_BASE_HI: model_base[1] = merge(model_base[1], data, strb, 32'h0000_0003);
+      REG_PATROL_LIM_LO:  model_limit[0] = merge(model_limit[0], data, strb, 32'hffff_ffff);
+      REG_PATROL_LIM_HI:  model_limit[1] = merge(model_limit[1], data, strb, 32'h0000_0003);
+      REG_IRQ_ENABLE:     model_irq_enable = merge(model_irq_enable, data, strb, 32'h0000_0003);
+      REG_CE_THRESHOLD:   model_threshold = merge(model_threshold, data, strb, 32'h0000_ffff);
+      default:            ;
     endcase
   endfunction
+
+  // Action pulses of a write in its access phase
+  typedef struct packed {
+    logic        restart;
+    logic        passes_clear;
+    logic [1:0]  irq_clear;
+    logic [19:0] ce_clear;
+    logic [1:0]  ue_clear;
+    logic        pop;
+    logic        overflow_clear;
+  } actions_t;
+
+  actions_t expect_actions = '0;
+  int       action_pulses = 0;
+
+  function automatic actions_t model_actions(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    actions_t act = '0;
+    bit       any = (strb != 4'h0);
+    act.restart = any && (addr == REG_PATROL_BASE_LO || addr == REG_PATROL_BASE_HI || addr == REG_PATROL_LIM_LO ||
+                          addr == REG_PATROL_LIM_HI);
+    act.passes_clear = any && addr == REG_PATROL_PASSES;
+    act.irq_clear = (addr == REG_IRQ_STATUS && strb[0]) ? data[1:0] : 2'b00;
+    if (any && ce_slot(addr) >= 0) act.ce_clear[ce_slot(addr)] = 1'b1;
+    act.ue_clear[0] = any && addr == REG_UE_COUNT0;
+    act.ue_clear[1] = any && addr == REG_UE_COUNT1;
+    act.pop = any && addr == REG_LOG_POP;
+    act.overflow_clear = any && addr == REG_LOG_STATUS;
+    return act;
+  endfunction
+
+  always @(posedge clk) begin
+    actions_t seen;
+    seen = '{cmd_patrol_restart, cmd_passes_clear, cmd_irq_clear, cmd_ce_clear, cmd_ue_clear, cmd_log_pop,
+             cmd_overflow_clear};
+    if (rst_n && seen !== expect_actions) fail($sformatf("actions %h, expected %h", seen, expect_actions));
+    if (rst_n && seen != '0) action_pulses++;
+  end
 
   task automatic check_outputs();
     bit mark_valid[2];
@@ -130,6 +275,36 @@ module snd_regs_tb;
     if (cfg_mark1_valid !== mark_valid[1] || (mark_valid[1] && cfg_mark1_device !== model_mark[1][3:0])) begin
       fail($sformatf("mark1 output %b/%0d, register %h", cfg_mark1_valid, cfg_mark1_device, model_mark[1]));
     end
+    if (cfg_patrol_enable !== model_ctrl[0] || cfg_patrol_interval !== model_interval[23:0] ||
+        cfg_patrol_base !== {model_base[1][1:0], model_base[0]} ||
+        cfg_patrol_limit !== {model_limit[1][1:0], model_limit[0]}) begin
+      fail($sformatf("patrol outputs %b %0d %h %h", cfg_patrol_enable, cfg_patrol_interval, cfg_patrol_base,
+                     cfg_patrol_limit));
+    end
+    if (cfg_irq_enable !== model_irq_enable[1:0] || cfg_ce_threshold !== model_threshold[15:0]) begin
+      fail($sformatf("interrupt outputs %b %h", cfg_irq_enable, cfg_ce_threshold));
+    end
+  endtask
+
+  // ==========================================================================
+  // Scrubber and error log state
+  // ==========================================================================
+
+  // Random values on the state inputs, changed at falling edges so that a
+  // read must return the value of its setup phase
+  task automatic shuffle_state();
+    scr_pos    = {2'($urandom), 32'($urandom)};
+    scr_passes = $urandom;
+    log_irq_status = 2'($urandom);
+    for (int i = 0; i < 10; i++) log_ce_count[32*i+:32] = $urandom;
+    log_ue_count    = $urandom;
+    log_count       = 5'($urandom % 17);
+    log_overflow    = 16'($urandom);
+    log_head_valid  = 1'($urandom);
+    log_head_line   = {2'($urandom), 32'($urandom)};
+    log_head_device = 4'($urandom);
+    log_head_ue     = 1'($urandom);
+    log_head_patrol = 1'($urandom);
   endtask
 
   // ==========================================================================
@@ -144,6 +319,7 @@ module snd_regs_tb;
     apb_pwdata  = '0;
     apb_pstrb   = '0;
     model_reset();
+    shuffle_state();
   end
 
   // One transfer, called on a falling edge, which drives its setup phase. It
@@ -159,11 +335,14 @@ module snd_regs_tb;
     apb_paddr   = addr;
     apb_pwdata  = write ? data : $urandom;
     apb_pstrb   = write ? strb : 4'h0;
-    @(negedge clk);
-    apb_penable = 1'b1;
-    @(posedge clk);
+    if ($urandom % 2) shuffle_state();
     expect_error = !model_mapped(addr);
     expect_data  = (write || expect_error) ? 32'h0 : model_read(addr);
+    @(negedge clk);
+    apb_penable = 1'b1;
+    if (write && !expect_error) expect_actions = model_actions(addr, data, strb);
+    shuffle_state();
+    @(posedge clk);
     transfers++;
     if (apb_pready !== 1'b1) fail("PREADY low in an access phase");
     if (apb_pslverr !== expect_error) begin
@@ -175,7 +354,8 @@ module snd_regs_tb;
     if (apb_pslverr === 1'b1) error_responses++;
     if (write && !expect_error) model_write(addr, data, strb);
     @(negedge clk);
-    apb_penable = 1'b0;
+    expect_actions = '0;
+    apb_penable    = 1'b0;
     check_outputs();
     if (!keep_selected) begin
       apb_psel = 1'b0;
@@ -192,10 +372,10 @@ module snd_regs_tb;
   endtask
 
   function automatic logic [11:0] random_address();
-    logic [11:0] mapped[5] = '{REG_ID, REG_MODE, REG_WB_DELAY, REG_MARK0, REG_MARK1};
-    case ($urandom % 4)
-      0, 1:    return mapped[$urandom%5];
-      2:       return 12'($urandom) & 12'hffc;
+    case ($urandom % 5)
+      0, 1:    return mapped_list[$urandom%mapped_list.size()];
+      2:       return REG_CE_COUNT + 12'(4 * ($urandom % 24));
+      3:       return 12'($urandom) & 12'hffc;
       default: return 12'($urandom);
     endcase
   endfunction
@@ -231,9 +411,7 @@ module snd_regs_tb;
     @(negedge clk);
 
     // Reset values
-    foreach (model_mark[i]) read_check(i ? REG_MARK1 : REG_MARK0);
-    read_check(REG_MODE);
-    read_check(REG_WB_DELAY);
+    foreach (mapped_list[i]) read_check(mapped_list[i]);
 
     // Every word address of the port, read and written
     for (int a = 0; a < 4096; a += 4) read_check(12'(a));
@@ -249,13 +427,26 @@ module snd_regs_tb;
     write_full(REG_ID, 32'h0);
     read_check(REG_ID);
 
-    // Byte strobes one at a time
+    // Byte strobes one at a time, on every writable register
     for (int b = 0; b < 4; b++) begin
       transfer(1'b1, REG_WB_DELAY, 32'h0, 4'h1 << b, 1'b0);
       read_check(REG_WB_DELAY);
       transfer(1'b1, REG_MARK0, 32'hffff_ffff, 4'h1 << b, 1'b0);
       read_check(REG_MARK0);
+      foreach (mapped_list[i]) begin
+        transfer(1'b1, mapped_list[i], 32'hffff_ffff, 4'h1 << b, 1'b0);
+        read_check(mapped_list[i]);
+        transfer(1'b1, mapped_list[i], 32'h0, 4'h1 << b, 1'b0);
+        read_check(mapped_list[i]);
+      end
     end
+
+    // Every counter cleared, and writes with no strobe, which act on nothing
+    for (int c = 0; c < COUNTERS; c++) begin
+      write_full(REG_CE_COUNT + 12'(4 * c), $urandom);
+      transfer(1'b1, REG_CE_COUNT + 12'(4 * c), $urandom, 4'h0, 1'b0);
+    end
+    foreach (mapped_list[i]) transfer(1'b1, mapped_list[i], $urandom, 4'h0, 1'b0);
 
     // Marks on every device number, with and without valid
     for (int d = 0; d < 16; d++) begin
@@ -283,8 +474,9 @@ module snd_regs_tb;
       @(negedge clk);
     end
 
-    if (errors == 0 && error_responses > 1000) begin
-      $display("TEST PASSED: %0d transfers, %0d error responses", transfers, error_responses);
+    if (errors == 0 && error_responses > 1000 && action_pulses > 500) begin
+      $display("TEST PASSED: %0d transfers, %0d error responses, %0d action pulses", transfers, error_responses,
+               action_pulses);
     end else begin
       $display("TEST FAILED: %0d errors in %0d transfers", errors, transfers);
     end
