@@ -435,6 +435,35 @@ first reserves a reorder buffer slot. A write beat whose 64 strobes are all
 set is a full write, and any other is a partial write. Beats go to their
 pipeline's intake in burst order.
 
+Accepted read bursts wait in the AR queue, and beats are generated from the
+burst at its head at one beat per cycle. The reorder slot of a beat records
+its ID and whether it ends its burst. The held beats of one ID form a chain
+through their slots in AR order. A new beat is linked behind the youngest held
+beat of its ID, which is found by comparing the ID with every held slot of
+both banks, and it starts a new chain when there is none. The first beat of a
+chain may go out on R once its line is filled. Each bank picks among its
+ready beats round-robin, the two banks take turns, and a slot is freed as its
+line is read out, which passes the head of the chain to the next beat. No
+table of outstanding bursts is kept, so the reads in flight are bounded by
+the reorder slots alone. At 0.5 beats per cycle per pipeline the 80 slots of
+a bank cover a hold of 160 cycles, which is above the hold of a lone read at
+a 120-cycle read latency, so AR takes one single-beat burst per cycle
+(``make test``, tests ``meas_axi_ports`` and ``axi_ar_rate``).
+
+The read side holds the structures listed below.
+
+=======================  ========  ==========================================
+Structure                Size      Held
+=======================  ========  ==========================================
+AR queue                 4 bursts  From AR handshake until the burst's last
+                                   beat is generated
+Dispatch queue           2 beats   Per pipeline, until the intake takes the
+                                   beat
+Reorder buffer bank      80 slots  Per pipeline, from beat generation until
+                                   the line is read out for R
+R output queue           2 beats   From read-out to the R handshake
+=======================  ========  ==========================================
+
 Each pipeline takes its four sources (atomics, AXI reads, AXI writes, scrub)
 round-robin into the tracker, at one request per cycle. Within a source,
 order is kept. A source whose next request needs a resource that is

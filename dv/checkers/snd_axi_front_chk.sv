@@ -219,21 +219,66 @@ module snd_axi_front_chk (
   assert property (@(posedge clk) disable iff (!rst_n) u_read.axr_fly_q |-> u_read.u_r_out.in_ready)
   else $error("R output queue overflow");
 
-  // One grant at most, and only to an eligible burst
-  a_r_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) u_read.axr_issue |-> $onehot(
-      u_read.axr_grant
-  ) && ((u_read.axr_grant & ~u_read.axr_eligible) == '0))
-  else $error("R grant is not one eligible burst");
+  // An ID has its youngest held beat in one bank at most
+  a_tail_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_read.rob0_tail_hit && u_read.rob1_tail_hit))
+  else $error("ID %h has a tail beat in both reorder banks", u_read.axr_gen_id_q);
+
+  // A head is handed only to a held beat that is not a head yet
+  a_hand_target :
+  assert property (@(posedge clk) disable iff (!rst_n) u_read.axr_hand |->
+      (u_read.axr_hand_ref[7] ? u_read.u_rob1.rob_busy_q[u_read.axr_hand_ref[6:0]] && !u_read.u_rob1.rob_head_q[u_read.axr_hand_ref[6:0]] :
+                                u_read.u_rob0.rob_busy_q[u_read.axr_hand_ref[6:0]] && !u_read.u_rob0.rob_head_q[u_read.axr_hand_ref[6:0]]))
+  else $error("head handed to reorder slot %h that is free or already a head", u_read.axr_hand_ref);
+
+  // Every ID with beats held in either bank has exactly one head and one tail
+  bit [255:0] id_head;
+  bit [255:0] id_tail;
+  bit [255:0] id_held;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      id_head = '0;
+      id_tail = '0;
+      id_held = '0;
+      for (int k = 0; k < 160; k++) begin
+        logic       busy;
+        logic       head;
+        logic       tail;
+        logic [7:0] id;
+        if (k < 80) begin
+          busy = u_read.u_rob0.rob_busy_q[k];
+          head = u_read.u_rob0.rob_head_q[k];
+          tail = u_read.u_rob0.rob_tail_q[k];
+          id   = u_read.u_rob0.rob_id_q[k];
+        end else begin
+          busy = u_read.u_rob1.rob_busy_q[k-80];
+          head = u_read.u_rob1.rob_head_q[k-80];
+          tail = u_read.u_rob1.rob_tail_q[k-80];
+          id   = u_read.u_rob1.rob_id_q[k-80];
+        end
+        if (busy) begin
+          if (head && id_head[id]) $error("ID %h has two head beats", id);
+          if (tail && id_tail[id]) $error("ID %h has two tail beats", id);
+          id_head[id] |= head;
+          id_tail[id] |= tail;
+          id_held[id] = 1'b1;
+        end
+      end
+      for (int j = 0; j < 256; j++) begin
+        if (id_held[j] && !(id_head[j] && id_tail[j])) $error("ID %h holds beats without a head or a tail", j);
+      end
+    end
+  end
 
   // ==========================================================================
   // Corner counts
   // ==========================================================================
 
   // Printed at the end so that a test list can show the rare cases ran
-  int unsigned n_handoff = 0;
-  int unsigned n_id_race = 0;
-  int unsigned n_fill_bypass = 0;
+  int unsigned n_linked = 0;
+  int unsigned n_tail_leave = 0;
+  int unsigned n_cross_hand = 0;
+  int unsigned n_hand_fill = 0;
   int unsigned n_rob_full = 0;
   int unsigned n_r_stall = 0;
   int unsigned n_w_ahead = 0;
@@ -241,18 +286,16 @@ module snd_axi_front_chk (
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // A burst's only unsent beat leaves as its next beat gets a slot
-      if (u_read.axr_gen_go && u_read.axr_issue && (u_read.axr_gen_burst_q == u_read.axr_sel) &&
-          (u_read.axr_pending_q[u_read.axr_sel] == 8'd1))
-        n_handoff++;
-      // An AR joins an ID whose youngest burst ends in this cycle
-      if (u_read.axr_accept && |(u_read.axr_id_hit & u_read.axr_finish_hot)) n_id_race++;
-      // A burst advances onto a line filled in this cycle
-      if (u_read.axr_issue && (u_read.axr_pending_q[u_read.axr_sel] > 8'd1) &&
-          u_read.axr_sel_link_filled &&
-          !(u_read.axr_sel_link[7] ? u_read.u_rob1.rob_filled_q[u_read.axr_sel_link[6:0]] :
-                                     u_read.u_rob0.rob_filled_q[u_read.axr_sel_link[6:0]]))
-        n_fill_bypass++;
+      // A beat queued behind an older beat of its ID
+      if (u_read.axr_gen_go && u_read.axr_gen_linked) n_linked++;
+      // A beat whose ID's youngest beat leaves on R in this cycle
+      if (u_read.axr_gen_go && (u_read.rob0_tail_leaving || u_read.rob1_tail_leaving)) n_tail_leave++;
+      // The head passes to the other bank
+      if (u_read.axr_hand && (u_read.axr_hand_ref[7] != u_read.axr_sel_pipe)) n_cross_hand++;
+      // The head passes to a beat whose line is filled in this cycle
+      if (u_read.axr_hand && (u_read.axr_hand_ref[7] ? rob1_wr_valid && (rob1_wr_slot == u_read.axr_hand_ref[6:0]) :
+                                                       rob0_wr_valid && (rob0_wr_slot == u_read.axr_hand_ref[6:0])))
+        n_hand_fill++;
       if (u_read.axr_gen_valid_q && !(u_read.axr_gen_pipe ? u_read.rob1_free_valid : u_read.rob0_free_valid))
         n_rob_full++;
       if (axi_rvalid && !axi_rready) n_r_stall++;
@@ -263,8 +306,8 @@ module snd_axi_front_chk (
 
   final begin
     $display(
-        "cover: handoff %0d, id_race %0d, fill_bypass %0d, rob_full %0d, r_stall %0d, w_ahead %0d, accept_pair %0d",
-        n_handoff, n_id_race, n_fill_bypass, n_rob_full, n_r_stall, n_w_ahead, n_accept_pair);
+        "cover: linked %0d, tail_leave %0d, cross_hand %0d, hand_fill %0d, rob_full %0d, r_stall %0d, w_ahead %0d, accept_pair %0d",
+        n_linked, n_tail_leave, n_cross_hand, n_hand_fill, n_rob_full, n_r_stall, n_w_ahead, n_accept_pair);
   end
 
 endmodule
@@ -283,8 +326,15 @@ module snd_axi_rob_chk (
     input wire [ 6:0] rob_fill_slot,
     input wire        rob_rd_en,
     input wire [ 6:0] rob_rd_slot,
+    input wire        rob_head_set,
+    input wire [ 6:0] rob_head_slot,
     input wire [79:0] rob_busy_q,
-    input wire [79:0] rob_filled_q
+    input wire [79:0] rob_filled_q,
+    input wire [79:0] rob_head_q,
+    input wire [79:0] rob_tail_q,
+    input wire [79:0] rob_eligible,
+    input wire [79:0] rob_grant,
+    input wire [79:0] rob_tail_match
 );
 
   a_alloc_free :
@@ -299,16 +349,30 @@ module snd_axi_rob_chk (
 
   a_read_filled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rob_rd_en |-> rob_busy_q[rob_rd_slot] && rob_filled_q[rob_rd_slot])
-  else $error("read of reorder slot %0d before its fill", rob_rd_slot);
+      rob_rd_en |-> rob_busy_q[rob_rd_slot] && rob_filled_q[rob_rd_slot] && rob_head_q[rob_rd_slot])
+  else $error("read of reorder slot %0d before its fill or ahead of its ID", rob_rd_slot);
 
   a_read_not_fill :
   assert property (@(posedge clk) disable iff (!rst_n) rob_rd_en && rob_fill_valid |-> rob_rd_slot != rob_fill_slot)
   else $error("read and fill of one reorder slot in one cycle");
 
-  a_filled_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) (rob_filled_q & ~rob_busy_q) == 80'd0)
-  else $error("filled reorder slot that is not allocated");
+  a_read_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_rd_en |-> $onehot(rob_grant) && ((rob_grant & ~rob_eligible) == 80'd0))
+  else $error("R grant is not one eligible reorder slot");
+
+  a_head_set_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_head_set |-> rob_head_slot < 7'd80 && rob_busy_q[rob_head_slot] && !rob_head_q[rob_head_slot])
+  else $error("head handed to reorder slot %0d that is free or already a head", rob_head_slot);
+
+  a_tail_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rob_tail_match))
+  else $error("two tail beats of one ID in a reorder bank");
+
+  a_state_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ((rob_filled_q | rob_head_q | rob_tail_q) & ~rob_busy_q) == 80'd0)
+  else $error("filled, head or tail flag on a reorder slot that is not allocated");
 
 endmodule
 

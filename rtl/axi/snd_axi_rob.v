@@ -10,13 +10,20 @@ module snd_axi_rob (
     output wire       rob_free_valid,
     output wire [6:0] rob_free_slot,
     input  wire       rob_alloc,
+    input  wire [7:0] rob_alloc_id,
+    input  wire       rob_alloc_last,
+    input  wire       rob_alloc_head,
 
-    // Next beat links
+    // Youngest beat of an ID and its link to a newer beat
+    input  wire [7:0] rob_tail_id,
+    output wire       rob_tail_hit,
+    output wire       rob_tail_leaving,
     input  wire       rob_link_wr,
-    input  wire [6:0] rob_link_wr_slot,
-    input  wire [7:0] rob_link_wr_next,
-    input  wire [6:0] rob_link_rd_slot,
-    output wire [7:0] rob_link_rd_next,
+    input  wire [7:0] rob_link_next,
+
+    // Head hand-off from the beat before
+    input wire       rob_head_set,
+    input wire [6:0] rob_head_slot,
 
     // Line fill from the pipeline
     input wire         rob_fill_valid,
@@ -25,15 +32,15 @@ module snd_axi_rob (
     input wire         rob_fill_poison,
     input wire         rob_fill_error,
 
-    // Fill state of one slot
-    input  wire [6:0] rob_look_slot,
-    output wire       rob_look_filled,
-
-    // Read out and release
-    input  wire         rob_rd_en,
-    input  wire [  6:0] rob_rd_slot,
-    output wire         rob_rd_poison,
-    output wire         rob_rd_error,
+    // R issue
+    output wire         rob_issue_valid,
+    input  wire         rob_issue_go,
+    output wire [  7:0] rob_issue_id,
+    output wire         rob_issue_last,
+    output wire         rob_issue_poison,
+    output wire         rob_issue_error,
+    output wire         rob_issue_linked,
+    output wire [  7:0] rob_issue_next,
     output wire [511:0] rob_rd_data
 );
 
@@ -41,14 +48,26 @@ module snd_axi_rob (
 
   localparam REF_W = ROB_W + 1;
 
+  integer                 i;
+
+  // Slot state. A head slot holds the oldest beat of its ID that is not yet
+  // on R, and a tail slot the youngest.
   reg     [ROB_SLOTS-1:0] rob_busy_q;
   reg     [ROB_SLOTS-1:0] rob_filled_q;
+  reg     [ROB_SLOTS-1:0] rob_head_q;
+  reg     [ROB_SLOTS-1:0] rob_tail_q;
+  reg     [ROB_SLOTS-1:0] rob_last_q;
   reg     [ROB_SLOTS-1:0] rob_poison_q;
   reg     [ROB_SLOTS-1:0] rob_error_q;
+  reg     [ AXI_ID_W-1:0] rob_id_q       [0:ROB_SLOTS-1];
   reg     [    REF_W-1:0] rob_link_q     [0:ROB_SLOTS-1];
 
   wire    [ROB_SLOTS-1:0] rob_alloc_hot;
   wire    [ROB_SLOTS-1:0] rob_fill_hot;
+  wire    [ROB_SLOTS-1:0] rob_head_hot;
+  wire    [ROB_SLOTS-1:0] rob_tail_match;
+  wire    [ROB_SLOTS-1:0] rob_link_hot;
+  wire    [ROB_SLOTS-1:0] rob_grant;
   wire    [ROB_SLOTS-1:0] rob_rd_hot;
 
   // ==========================================================================
@@ -56,7 +75,6 @@ module snd_axi_rob (
   // ==========================================================================
 
   reg     [    ROB_W-1:0] rob_first_free;
-  integer                 i;
 
   always @(*) begin
     rob_first_free = {ROB_W{1'b0}};
@@ -71,15 +89,83 @@ module snd_axi_rob (
   assign rob_free_slot  = rob_first_free;
 
   // ==========================================================================
+  // R issue
+  // ==========================================================================
+
+  wire [ROB_SLOTS-1:0] rob_eligible = rob_busy_q & rob_filled_q & rob_head_q;
+  wire                 rob_rd_en = rob_issue_go && rob_issue_valid;
+  reg  [    ROB_W-1:0] rob_rd_slot;
+  reg  [ AXI_ID_W-1:0] rob_grant_id;
+  reg  [    REF_W-1:0] rob_grant_next;
+
+  assign rob_issue_valid = |rob_eligible;
+  assign rob_rd_hot      = rob_rd_en ? rob_grant : {ROB_SLOTS{1'b0}};
+
+  snd_rr_arbiter #(
+      .N(ROB_SLOTS)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rob_eligible),
+      .advance(rob_rd_en),
+      .grant  (rob_grant)
+  );
+
+  // Granted slot, read out as an AND-OR over the one-hot grant
+  always @(*) begin
+    rob_rd_slot    = {ROB_W{1'b0}};
+    rob_grant_id   = {AXI_ID_W{1'b0}};
+    rob_grant_next = {REF_W{1'b0}};
+    for (i = 0; i < ROB_SLOTS; i = i + 1) begin
+      rob_rd_slot    = rob_rd_slot | (rob_grant[i] ? i[ROB_W-1:0] : {ROB_W{1'b0}});
+      rob_grant_id   = rob_grant_id | ({AXI_ID_W{rob_grant[i]}} & rob_id_q[i]);
+      rob_grant_next = rob_grant_next | ({REF_W{rob_grant[i]}} & rob_link_q[i]);
+    end
+  end
+
+  assign rob_issue_id     = rob_grant_id;
+  assign rob_issue_last   = |(rob_grant & rob_last_q);
+  assign rob_issue_poison = |(rob_grant & rob_poison_q);
+  assign rob_issue_error  = |(rob_grant & rob_error_q);
+  assign rob_issue_linked = |(rob_grant & ~rob_tail_q);
+  assign rob_issue_next   = rob_grant_next;
+
+  // ==========================================================================
+  // Tail search
+  // ==========================================================================
+
+  // A tail that goes out on R in this cycle cannot take a link, so the new
+  // beat of its ID starts as a head instead.
+  assign rob_tail_hit     = |rob_tail_match;
+  assign rob_tail_leaving = |(rob_tail_match & rob_rd_hot);
+
+  // ==========================================================================
   // Slot state
   // ==========================================================================
 
   genvar s;
   generate
     for (s = 0; s < ROB_SLOTS; s = s + 1) begin : g_slot
-      assign rob_alloc_hot[s] = rob_alloc && (rob_first_free == s);
-      assign rob_fill_hot[s]  = rob_fill_valid && (rob_fill_slot == s);
-      assign rob_rd_hot[s]    = rob_rd_en && (rob_rd_slot == s);
+      assign rob_alloc_hot[s]  = rob_alloc && (rob_first_free == s);
+      assign rob_fill_hot[s]   = rob_fill_valid && (rob_fill_slot == s);
+      assign rob_head_hot[s]   = rob_head_set && (rob_head_slot == s);
+      assign rob_tail_match[s] = rob_busy_q[s] && rob_tail_q[s] && (rob_id_q[s] == rob_tail_id);
+      assign rob_link_hot[s]   = rob_link_wr && rob_tail_match[s];
+
+      // Beat fields
+      always @(posedge clk) begin
+        if (rob_alloc_hot[s]) begin
+          rob_id_q[s]   <= rob_alloc_id;
+          rob_last_q[s] <= rob_alloc_last;
+        end
+        if (rob_link_hot[s]) begin
+          rob_link_q[s] <= rob_link_next;
+        end
+        if (rob_fill_hot[s]) begin
+          rob_poison_q[s] <= rob_fill_poison;
+          rob_error_q[s]  <= rob_fill_error;
+        end
+      end
     end
   endgenerate
 
@@ -89,58 +175,15 @@ module snd_axi_rob (
     if (!rst_n) begin
       rob_busy_q   <= {ROB_SLOTS{1'b0}};
       rob_filled_q <= {ROB_SLOTS{1'b0}};
+      rob_head_q   <= {ROB_SLOTS{1'b0}};
+      rob_tail_q   <= {ROB_SLOTS{1'b0}};
     end else begin
-      rob_busy_q   <= (rob_busy_q | rob_alloc_hot) & ~rob_rd_hot;
+      rob_busy_q <= (rob_busy_q | rob_alloc_hot) & ~rob_rd_hot;
       rob_filled_q <= (rob_filled_q | rob_fill_hot) & ~rob_rd_hot;
+      rob_head_q <= ((rob_head_q | rob_head_hot) & ~rob_rd_hot) | (rob_alloc_head ? rob_alloc_hot : {ROB_SLOTS{1'b0}});
+      rob_tail_q <= (rob_tail_q & ~rob_rd_hot & ~rob_link_hot) | rob_alloc_hot;
     end
   end
-
-  // Response flags
-  always @(posedge clk) begin
-    if (rob_fill_valid) begin
-      rob_poison_q[rob_fill_slot] <= rob_fill_poison;
-      rob_error_q[rob_fill_slot]  <= rob_fill_error;
-    end
-  end
-
-  // Links
-  always @(posedge clk) begin
-    if (rob_link_wr) begin
-      rob_link_q[rob_link_wr_slot] <= rob_link_wr_next;
-    end
-  end
-
-  // ==========================================================================
-  // Lookups
-  // ==========================================================================
-
-  // Views padded to the whole slot index range, so that no read can pass the
-  // end of an array. Slots from ROB_SLOTS up are never allocated.
-  localparam SLOT_SPACE = 1 << ROB_W;
-
-  wire [SLOT_SPACE-1:0] rob_filled_view = {{(SLOT_SPACE - ROB_SLOTS) {1'b0}}, rob_filled_q};
-  wire [SLOT_SPACE-1:0] rob_poison_view = {{(SLOT_SPACE - ROB_SLOTS) {1'b0}}, rob_poison_q};
-  wire [SLOT_SPACE-1:0] rob_error_view = {{(SLOT_SPACE - ROB_SLOTS) {1'b0}}, rob_error_q};
-  wire [     REF_W-1:0] rob_link_view                                                       [0:SLOT_SPACE-1];
-
-  genvar v;
-  generate
-    for (v = 0; v < SLOT_SPACE; v = v + 1) begin : g_view
-      if (v < ROB_SLOTS) begin : g_used
-        assign rob_link_view[v] = rob_link_q[v];
-      end else begin : g_pad
-        assign rob_link_view[v] = {REF_W{1'b0}};
-      end
-    end
-  endgenerate
-
-  assign rob_link_rd_next = rob_link_view[rob_link_rd_slot];
-
-  // A fill in this cycle counts, because the burst may advance onto it now
-  assign rob_look_filled  = rob_filled_view[rob_look_slot] || (rob_fill_valid && (rob_fill_slot == rob_look_slot));
-
-  assign rob_rd_poison    = rob_poison_view[rob_rd_slot];
-  assign rob_rd_error     = rob_error_view[rob_rd_slot];
 
   // ==========================================================================
   // Line data

@@ -32,6 +32,7 @@ module tb_axi_front;
   int   max_len = 31;  // INCR length limit, a few bursts still get 256 beats
   int   region_lines = 48;  // lines in the address pool
   int   perf = 0;  // throughput run
+  int   ar_perf = 0;  // AR rate run, single-beat reads to consecutive lines
   int   max_cycles = 400000;
   int   stall_limit = 4000;
 
@@ -243,6 +244,8 @@ module tb_axi_front;
   // Throughput
   longint r_first = -1, r_last = -1, r_count = 0;
   longint w_first = -1, w_last = -1, w_count = 0;
+  longint ar_first = -1, ar_last = -1, ar_count = 0, ar_stall = 0;
+  int ar_line = 0;
 
   // ==========================================================================
   // Helpers
@@ -319,6 +322,18 @@ module tb_axi_front;
     return b;
   endfunction
 
+  // One full line each, on consecutive lines so that the pipelines alternate
+  function automatic burst_t line_burst();
+    burst_t b;
+    b.id    = 8'(($urandom_range(ids - 1) * 37 + 5) & 8'hff);
+    b.size  = 3'd6;
+    b.burst = BURST_INCR;
+    b.len   = 8'd0;
+    b.addr  = {6'h2a, 28'd0, 6'd0} + 40'(ar_line) * 64;
+    ar_line++;
+    return b;
+  endfunction
+
   // Strobes: full, none, the beat's own lanes, or random
   function automatic logic [63:0] rand_strb(input burst_t b, input int n);
     logic [39:0] a = beat_addr(b, n);
@@ -392,8 +407,12 @@ module tb_axi_front;
         rd_expect[rb_addr[k][6]].push_back(k);
         r_expect[ar_cur.id].push_back(k);
       end
+      if (ar_first < 0) ar_first = cycle;
+      ar_last = cycle;
+      ar_count++;
       last_progress = cycle;
     end
+    if (axi_arvalid && !axi_arready && ar_first >= 0) ar_stall++;
 
     // AW
     if (axi_awvalid && axi_awready) begin
@@ -511,7 +530,7 @@ module tb_axi_front;
     // Master AR
     if (!axi_arvalid || axi_arready) begin
       if (rd_issued < rd_bursts && (chance(ar_rate) || first_after_reset)) begin
-        ar_cur = rand_burst();
+        ar_cur = ar_perf ? line_burst() : rand_burst();
         rd_issued++;
         axi_arid    <= ar_cur.id;
         axi_araddr  <= ar_cur.addr;
@@ -655,6 +674,7 @@ module tb_axi_front;
     void'($value$plusargs("max_len=%d", max_len));
     void'($value$plusargs("region_lines=%d", region_lines));
     void'($value$plusargs("perf=%d", perf));
+    void'($value$plusargs("ar_perf=%d", ar_perf));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     if (perf) begin
       ar_rate         = 100;
@@ -662,6 +682,14 @@ module tb_axi_front;
       w_rate          = 100;
       rready_pct      = 100;
       bready_pct      = 100;
+      pipe_ready_pct  = 100;
+      pipe0_ready_pct = 100;
+      pipe1_ready_pct = 100;
+      resets          = 0;
+    end
+    if (ar_perf) begin
+      ar_rate         = 100;
+      rready_pct      = 100;
       pipe_ready_pct  = 100;
       pipe0_ready_pct = 100;
       pipe1_ready_pct = 100;
@@ -724,6 +752,13 @@ module tb_axi_front;
       $display("throughput: R %0.3f beats per cycle, W %0.3f beats per cycle", r_rate, w_rate_seen);
       if (r_rate < 0.95) fail("R throughput below one beat per cycle");
       if (w_rate_seen < 0.95) fail("W throughput below one beat per cycle");
+    end
+    if (ar_perf) begin
+      // Counted from the first to the last AR handshake
+      real ar_seen = real'(ar_count - 1) / real'(ar_last - ar_first);
+      $display("throughput: AR %0.3f transfers per cycle, ARREADY low in %0d cycles with ARVALID high", ar_seen,
+               ar_stall);
+      if (ar_count - 1 != ar_last - ar_first) fail("AR throughput below one transfer per cycle");
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
