@@ -20,7 +20,7 @@ module snd_fifo #(
 
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  reg  [WIDTH-1:0] mem_q[0:DEPTH-1];
+  reg  [WIDTH-1:0] mem_q                        [0:DEPTH-1];
   reg  [PTR_W-1:0] wr_ptr_q;
   reg  [PTR_W-1:0] rd_ptr_q;
   reg  [CNT_W-1:0] count_q;

@@ -31,7 +31,7 @@ module snd_rr_arbiter #(
 
   // First request at or above the start point
   wire [2*N-1:0] masked = req_twice & after_last;
-  assign pick = masked & ~(masked - 1'b1);
+  assign pick  = masked & ~(masked - 1'b1);
   assign grant = pick[N-1:0] | pick[2*N-1:N];
 
   always @(posedge clk or negedge rst_n) begin

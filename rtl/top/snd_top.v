@@ -3,21 +3,21 @@
 // ============================================================================
 
 module snd_top (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // AXI4 slave, write address
-    input  wire [  7:0] axi_awid,
-    input  wire [ 39:0] axi_awaddr,
-    input  wire [  7:0] axi_awlen,
-    input  wire [  2:0] axi_awsize,
-    input  wire [  1:0] axi_awburst,
-    input  wire         axi_awlock,
-    input  wire [  3:0] axi_awcache,
-    input  wire [  2:0] axi_awprot,
-    input  wire [  3:0] axi_awqos,
-    input  wire         axi_awvalid,
-    output wire         axi_awready,
+    input  wire [ 7:0] axi_awid,
+    input  wire [39:0] axi_awaddr,
+    input  wire [ 7:0] axi_awlen,
+    input  wire [ 2:0] axi_awsize,
+    input  wire [ 1:0] axi_awburst,
+    input  wire        axi_awlock,
+    input  wire [ 3:0] axi_awcache,
+    input  wire [ 2:0] axi_awprot,
+    input  wire [ 3:0] axi_awqos,
+    input  wire        axi_awvalid,
+    output wire        axi_awready,
 
     // AXI4 slave, write data
     input  wire [511:0] axi_wdata,
@@ -27,23 +27,23 @@ module snd_top (
     output wire         axi_wready,
 
     // AXI4 slave, write response
-    output wire [  7:0] axi_bid,
-    output wire [  1:0] axi_bresp,
-    output wire         axi_bvalid,
-    input  wire         axi_bready,
+    output wire [7:0] axi_bid,
+    output wire [1:0] axi_bresp,
+    output wire       axi_bvalid,
+    input  wire       axi_bready,
 
     // AXI4 slave, read address
-    input  wire [  7:0] axi_arid,
-    input  wire [ 39:0] axi_araddr,
-    input  wire [  7:0] axi_arlen,
-    input  wire [  2:0] axi_arsize,
-    input  wire [  1:0] axi_arburst,
-    input  wire         axi_arlock,
-    input  wire [  3:0] axi_arcache,
-    input  wire [  2:0] axi_arprot,
-    input  wire [  3:0] axi_arqos,
-    input  wire         axi_arvalid,
-    output wire         axi_arready,
+    input  wire [ 7:0] axi_arid,
+    input  wire [39:0] axi_araddr,
+    input  wire [ 7:0] axi_arlen,
+    input  wire [ 2:0] axi_arsize,
+    input  wire [ 1:0] axi_arburst,
+    input  wire        axi_arlock,
+    input  wire [ 3:0] axi_arcache,
+    input  wire [ 2:0] axi_arprot,
+    input  wire [ 3:0] axi_arqos,
+    input  wire        axi_arvalid,
+    output wire        axi_arready,
 
     // AXI4 slave, read data
     output wire [  7:0] axi_rid,
@@ -104,19 +104,19 @@ module snd_top (
     input  wire [  6:0] sch1_wr_done_id,
 
     // APB4 registers
-    input  wire         apb_psel,
-    input  wire         apb_penable,
-    input  wire         apb_pwrite,
-    input  wire [ 11:0] apb_paddr,
-    input  wire [ 31:0] apb_pwdata,
-    input  wire [  3:0] apb_pstrb,
-    input  wire [  2:0] apb_pprot,
-    output wire         apb_pready,
-    output wire [ 31:0] apb_prdata,
-    output wire         apb_pslverr,
+    input  wire        apb_psel,
+    input  wire        apb_penable,
+    input  wire        apb_pwrite,
+    input  wire [11:0] apb_paddr,
+    input  wire [31:0] apb_pwdata,
+    input  wire [ 3:0] apb_pstrb,
+    input  wire [ 2:0] apb_pprot,
+    output wire        apb_pready,
+    output wire [31:0] apb_prdata,
+    output wire        apb_pslverr,
 
     // Interrupt
-    output wire         irq
+    output wire irq
 );
 
   `include "snd_params.vh"
