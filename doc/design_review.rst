@@ -155,13 +155,26 @@ A second pass over the fixed architecture found the cases below.
        S1 = 0), one device error repeated in every codeword, of value
        K/(1 + alpha) on device 8, makes every codeword point at device 9.
        The decoder returns the poisoned line as corrected, and the poison is
-       lost.
+       lost. With K_j per codeword but the pattern on devices 8 and 9 only,
+       a poisoned line of zeros read with device 8 stuck at 0 still decodes
+       as CORRECTED on device 9, because the stuck device returns exactly
+       its unpoisoned symbol (device 9 stuck likewise shows as device 8).
      - high
      - Each codeword has its own constant K_j = alpha^j + alpha^(j+1), so no
        error that repeats one value on one device can make all eight
-       codewords point at one position (Interface 8.5).
-     - Not yet written. Needs directed tests with every uniform error value
-       on every device of a poisoned line, with and without a mark.
+       codewords point at one position. The pattern is carried as three
+       shares on devices 0, 8 and 9, chosen so that losing any one share,
+       or any stuck DQs on a line of repeated data, never leaves a
+       correctable line, and the decoder removes the device 0 share from
+       the data of a poisoned line (Interface 8.5).
+     - Top-level tests ``poison_uniform`` (every uniform value on every
+       device) and ``poison_stuck_marked`` (stuck DQs, then errors under a
+       mark on each device). ECC vector classes poison_uniform,
+       poison_uniform_marked, poison_review, poison_share_lost,
+       poison_stuck and poison_stuck_marked (every DQ subset of every device
+       stuck at 0 and at 1 on poisoned lines of zeros, ones and repeated
+       data, with and without a mark). The vector generator also checks the
+       shares against every mark and every repeated line.
    * - DR-14
      - A line read by a lone AXI read was never repaired by demand scrub,
        because its fill went straight to the reorder buffer and the entry

@@ -175,8 +175,7 @@ Port               Width  Dir  Meaning
 ``apb_prdata``     32     out  Read data, in the access phase
 ``apb_pslverr``    1      out  Error, in the access phase of an unmapped
                                access
-``irq``            1      out  Interrupt, level, active high, held low until
-                               the error log is built
+``irq``            1      out  Interrupt, level, active high (section 9.8)
 =================  =====  ===  ===============================================
 
 3 Addresses and Data
@@ -708,29 +707,51 @@ of value e on the device at position p gives S0 = e and S1 = e * alpha^p.
 8.5 Poison pattern
 ------------------
 
-A poisoned line is encoded from its data as usual. Then alpha^j is added
-(XOR) to the symbol of device 8 and alpha^(j+1) to the symbol of device 9 in
-codeword j. The data devices are unchanged. This gives S1_j = 0 and
-S0_j = K_j = alpha^j + alpha^(j+1) in every codeword. The constants are listed
-below (hexadecimal).
+A poisoned line is encoded from its data as usual. Then a share is added
+(XOR) to the symbols of three devices in codeword j: data device 0 and check
+devices 8 and 9. The shares give S1_j = 0 and S0_j = K_j = alpha^j +
+alpha^(j+1) in every codeword. They are listed below (hexadecimal).
 
-=====  ==  ==  ==  ==  ==  ==  ==  ==
-j      0   1   2   3   4   5   6   7
-=====  ==  ==  ==  ==  ==  ==  ==  ==
-dev 8  01  02  04  08  10  20  40  80
-dev 9  02  04  08  10  20  40  80  1D
-K_j    03  06  0C  18  30  60  C0  9D
-=====  ==  ==  ==  ==  ==  ==  ==  ==
+========  ==  ==  ==  ==  ==  ==  ==  ==
+j         0   1   2   3   4   5   6   7
+========  ==  ==  ==  ==  ==  ==  ==  ==
+device 0  06  14  19  01  5B  EA  08  61
+device 8  77  2B  23  EA  CC  CD  03  51
+device 9  72  39  36  F3  A7  47  CB  AD
+K_j       03  06  0C  18  30  60  C0  9D
+========  ==  ==  ==  ==  ==  ==  ==  ==
 
-The constant differs per codeword because of errors that repeat one value in
-every codeword, such as a uniform device error or a DQ stuck against a fixed
-data pattern. With one constant K in all codewords, an error of value
-K/(1 + alpha) on device 8 (1 for K = 03) turns every codeword's syndromes into
-those of a single error on device 9, and the decoder would return the
-poisoned line as corrected. With distinct K_j no single error value added to
-one device in every codeword can make all eight codewords point at one
-position. A poisoned line with such an error decodes as UE, so it stays
-poisoned.
+When the decoder reports POISON, with or without a mark, it removes the
+device 0 share from the line data it delivers. The data of a poisoned line is
+therefore the data it was encoded from, with any error on devices 0 to 7
+left in place. For UE the raw data is delivered unchanged.
+
+K_j differs per codeword because of errors that repeat one value in every
+codeword, such as a uniform device error. With one constant K in all
+codewords, an error of value K/(1 + alpha) on device 8 makes every codeword
+look like a single error on device 9, and the poisoned line would be returned
+as corrected. With distinct K_j, no single value added to one device in every
+codeword can make all eight codewords point at one position.
+
+The pattern is spread over three devices because a failed device can return
+exactly its unpoisoned symbol, as a device stuck at 0 does on zeroed memory.
+With the pattern on two devices, the share left on the other device is a
+single-device error, and the line would decode as CORRECTED with its poison
+lost. The shares meet these conditions:
+
+* With any one share removed, no codeword points at a position.
+* No share of the device at position p equals K_j * alpha^pm / (alpha^p +
+  alpha^pm) for a marked position pm, which is the one error on p that a
+  mark on pm would accept.
+* Every subset of the four DQs of any device, stuck at 0 or at 1, decodes
+  as POISON or UE without a mark and under a mark on any device, on every
+  poisoned line whose eight codewords carry the same data (all zeros and
+  all ones among them).
+
+Errors that follow K_j are a limit of the code that no pattern avoids. An
+error of value K_j * alpha^q / (alpha^p + alpha^q) on position p in every
+codeword makes every codeword point at position q, and the poisoned line
+decodes as CORRECTED on that device.
 
 8.6 Decoder without a mark
 --------------------------
@@ -770,8 +791,9 @@ UE, even if it alone would be correctable. A mark with a device number above
 8.8 Decoder outputs
 -------------------
 
-The line data delivered is the corrected data for CORRECTED and the raw data
-of devices 0 to 7 otherwise (CLEAN, POISON and UE). The decoder takes exactly
+The line data delivered is the corrected data for CORRECTED, the raw data of
+devices 0 to 7 for CLEAN and UE, and for POISON the raw data with the device 0
+share of the poison pattern removed (8.5). The decoder takes exactly
 3 cycles for every outcome. The mark is sampled when a codeword enters the
 decoder.
 
@@ -795,7 +817,7 @@ CORRECTED       The corrected data, not poisoned. Dirty when demand scrub
                 applies (9.3)
 UE              The raw data, poisoned, unless a full write of the same
                 residency is already merged, which leaves the line clean
-POISON          The raw data, poisoned. Not a new error
+POISON          The delivered data of 8.8, poisoned. Not a new error
 ==============  ===========================================================
 
 Bytes merged by partial writes before the fill keep the written values, and
@@ -812,7 +834,8 @@ read of it decodes as before.
 
 The outcome of each kind of request on a poisoned line, by UE mode
 (MODE.UE_ERROR), is listed below. "As stored" is the line data held by the
-engine: the raw fill data with the writes of the residency applied.
+engine: the fill data delivered by the decoder (8.8) with the writes of the
+residency applied.
 
 .. list-table::
    :header-rows: 1
@@ -864,16 +887,17 @@ Each fill that is CORRECTED on an unmarked device, and each fill that is UE,
 produces one error event with the subchannel, the line, the device, the type
 and the source. A CLEAN fill, a POISON fill and a fill CORRECTED on the marked
 device produce none. The source is patrol when the read was issued for a
-scrub request, and demand otherwise. Events feed the error log and its
-counters, which are not yet built.
+scrub request, and demand otherwise. Events feed the error log
+(section 9.7) and the interrupt (section 9.8).
 
 9.5 Error event observation point
 ---------------------------------
 
-Until the error log exists, tests observe the events on the ``err_*``
-outputs of each ``snd_pipe`` (``<top>.u_pipe0.err_*`` and
-``<top>.u_pipe1.err_*``), one event per cycle at most, in fill order within
-the pipeline. The signals are listed below.
+Tests can observe the events on the ``err_*`` outputs of each ``snd_pipe``
+(``<top>.u_pipe0.err_*`` and ``<top>.u_pipe1.err_*``), one event per cycle
+at most, in fill order within the pipeline. The cycle in which ``err_valid``
+is high is the event's cycle in sections 9.7 and 9.8. The signals are listed
+below.
 
 ==============  =====  ======================================================
 Signal          Width  Meaning
@@ -884,6 +908,146 @@ Signal          Width  Meaning
 ``err_device``  4      Device 0 to 9 for DEC_CORRECTED, undefined for UE
 ``err_patrol``  1      1 for a patrol source, 0 for demand
 ==============  =====  ======================================================
+
+9.6 Patrol scrubber
+-------------------
+
+The patrol scrubber walks a range of channel line indices (addr[39:6]) and
+sends one scrub request at a time to the pipeline of the line. Bit 0 of the
+index is addr[6], so consecutive lines go to alternate subchannels. Each
+request enters its tracker as a request of kind SCRUB (sections 6.1 and 9.3).
+The walk is set by PATROL_CTRL.ENABLE, the interval IVL in PATROL_IVL, and
+BASE and LIMIT in PATROL_BASE and PATROL_LIM (section 10).
+
+**Walk order.** The walk holds a position P, the index of its next request.
+When a request for line L is raised, P becomes BASE if L >= LIMIT and L + 1
+otherwise, and PATROL_PASSES is incremented if L >= LIMIT. The walk therefore
+covers BASE to LIMIT and wraps to BASE. With LIMIT below BASE it scrubs BASE
+alone. PATROL_PASSES saturates at 0xFFFFFFFF. PATROL_POS reads P.
+
+**Request interface.** The requests are seen in a testbench on the scrub
+inputs of each pipeline, listed below for ``<top>.u_pipe0`` (subchannel 0)
+and ``<top>.u_pipe1`` (subchannel 1). A request is presented with
+``scrub_valid`` and holds its line until the cycle in which ``scrub_ready``
+is high, which takes it. At most one request is presented at a time, to one
+pipeline.
+
+================  =====  =====================================================
+Signal            Width  Meaning
+================  =====  =====================================================
+``scrub_valid``   1      A scrub request is presented
+``scrub_ready``   1      The pipeline takes the request in this cycle
+``scrub_line``    33     Subchannel line address, index bits 33:1
+================  =====  =====================================================
+
+**Timing.** An interval starts in each cycle in which a request is first
+presented, and in each first cycle with ENABLE set after a cycle with it
+clear. For a cycle r, S is the latest start at or before r. A request is
+raised in cycle r when all of the following hold, and it is presented from
+cycle r + 1:
+
+* ENABLE is set in cycle r.
+* r + 1 - S >= max(IVL, 1), with the IVL held in cycle r.
+* No request waits at the end of cycle r: none is presented, or the one
+  presented is taken in cycle r.
+
+The rules give the following, with the register written in an access phase
+in cycle c:
+
+* In steady state, with the pipelines taking every request at once, one
+  request is presented every max(IVL, 1) cycles. IVL 0 behaves as 1.
+* Setting ENABLE when it was clear presents the first request in cycle
+  c + 1 + max(IVL, 1), unless an earlier request still waits. The walk goes
+  on from P.
+* A request that waits for its pipeline holds the walk. The next request is
+  raised in the cycle the waiting one is taken, at the earliest.
+* A new IVL is used from cycle c + 1, counted from the same S. If it has
+  already elapsed, the next request is raised in cycle c + 1.
+* Clearing ENABLE raises no request from cycle c + 1 on. A request already
+  presented stays presented until it is taken.
+* A write with any PSTRB bit set to PATROL_BASE_LO, PATROL_BASE_HI,
+  PATROL_LIM_LO or PATROL_LIM_HI restarts the walk. In cycle c + 1, P is the
+  new BASE, so the first request raised in cycle c + 1 or later is for BASE.
+  A request raised in cycle c or earlier keeps its line. A restart changes
+  neither S nor PATROL_PASSES. A base or limit written as two halves restarts
+  the walk twice, and the second restart takes the full value.
+
+In an otherwise idle engine, a scrub request taken in cycle t is accepted by
+its tracker (``acc_valid`` with kind SCRUB) in cycle t + 1.
+Reset clears ENABLE, P and PATROL_PASSES and drops any presented request.
+
+9.7 Error log
+-------------
+
+The error log counts every error event and keeps a record of each in a FIFO
+of 16 records, which software reads through the registers. An event in cycle
+e changes the counters, the FIFO and the interrupt status at the end of cycle
+e, so the registers show it from cycle e + 1.
+
+**Counters.** There is a 16-bit corrected-error counter for each device of
+each subchannel (CE_COUNT, 20 counters) and a 16-bit uncorrectable-error
+counter for each subchannel (UE_COUNT0 and UE_COUNT1). A CORRECTED event for
+device d of subchannel s adds one to CE_COUNT of s and d. A UE event adds one
+to UE_COUNT of its subchannel. The counters saturate at 0xFFFF and never
+wrap. A write with any PSTRB bit set to a counter clears it, whatever
+PWDATA. The clear acts first, so an event in the cycle of the clear leaves
+the counter at 1.
+
+**Records.** Each event appends one record to the FIFO when there is room.
+In each cycle a pop (a write to LOG_POP) acts first and frees its entry,
+then the events of the cycle are appended, subchannel 0 before subchannel 1.
+When only one entry is free and both subchannels have an event, the record
+of subchannel 0 is kept and that of subchannel 1 is lost. Each lost record
+adds one to LOG_STATUS.OVERFLOW, which saturates at 0xFFFF. Lost records are
+still counted in the counters and still set the interrupt status.
+
+LOG_DATA0 and LOG_DATA1 show the oldest record (the head) while
+LOG_STATUS.COUNT is above 0. With the FIFO empty both read 0, so
+LOG_DATA1.VALID is 0. The fields of a record are listed below.
+
+=========  ======  ========  =================================================
+Register   Bits    Field     Meaning
+=========  ======  ========  =================================================
+LOG_DATA0  31:0    LINE_LO   Channel line index bits 31:0. Bit 0 is the
+                             subchannel
+LOG_DATA1  1:0     LINE_HI   Channel line index bits 33:32
+LOG_DATA1  11:8    DEVICE    Corrected device, 0 to 9. 0 for a UE record
+LOG_DATA1  16      UE        0 corrected, 1 uncorrectable
+LOG_DATA1  17      PATROL    0 demand, 1 patrol (``err_patrol``)
+LOG_DATA1  31      VALID     1 when a record is shown
+=========  ======  ========  =================================================
+
+The channel line index is {``err_line``, subchannel}. A write with any PSTRB
+bit set to LOG_POP in cycle c removes the head, and LOG_DATA0 and LOG_DATA1
+show the next record from cycle c + 1. A pop of an empty FIFO does nothing
+and is not an error. The head changes only by a pop, or when a record arrives
+in an empty FIFO, so software reads LOG_DATA1, then LOG_DATA0 if VALID is
+set, then writes LOG_POP. A write with any PSTRB bit set to LOG_STATUS
+clears OVERFLOW. The clear acts first, so records lost in the same cycle are
+counted after it.
+
+9.8 Interrupt
+-------------
+
+IRQ_STATUS holds two causes, set by events and cleared by software:
+
+* CE_THRESHOLD (bit 0) is set by every CORRECTED event that leaves its
+  counter at or above CE_THRESHOLD. The counter value is the one after the
+  event, saturated, and the threshold is the one held in the event's cycle.
+  With CE_THRESHOLD 0 or 1 every corrected event sets it. Lowering the
+  threshold sets nothing by itself, and the next corrected event on a device
+  at or above the new threshold sets the bit.
+* UE (bit 1) is set by every UE event.
+
+A status bit set by an event in cycle e reads 1 from cycle e + 1. A write to
+IRQ_STATUS with PSTRB[0] set clears each bit written as 1 from cycle c + 1.
+A bit that is cleared and set by an event in the same cycle stays set.
+
+``irq`` is high in every cycle in which a bit of IRQ_STATUS and the same bit
+of IRQ_ENABLE are both set. It is a level, not a pulse. It rises in cycle
+e + 1 after an event in cycle e that sets an enabled bit, and falls in cycle
+c + 1 after a write in cycle c that clears the last enabled bit or masks it.
+It is low during reset.
 
 10 Registers
 ============
@@ -901,40 +1065,98 @@ write to it has no effect. A write to a read-only register is ignored without
 error. PSTRB is honoured per byte on writes and ignored on reads. Reserved
 bits read as 0 and ignore writes.
 
+A read returns the contents of the register in the cycle of its setup phase.
+The contents change at the end of a cycle, so a read whose setup phase is in
+cycle s shows every event, write and pop of cycles before s and none of cycle
+s or later.
+
 10.2 Register map
 -----------------
 
-The registers that exist now are listed below. Offsets are bytes.
+The registers are listed below. Offsets are bytes, and every other offset is
+unmapped. Access RW is read-write, RO read-only, W1C write one to clear, WC
+cleared by a write (section 10.5), and WO write-only, reading as 0.
 
-======  ==========  ======  ============  =====================================
-Offset  Name        Access  Reset         Contents
-======  ==========  ======  ============  =====================================
-0x000   ID          RO      0x534E4401    Block identification
-0x004   MODE        RW      0x00000004    Coalescing, UE mode, demand scrub
-0x008   WB_DELAY    RW      0x00000040    Idle cycles before write-back
-0x040   MARK0       RW      0x00000000    Device mark, subchannel 0
-0x044   MARK1       RW      0x00000000    Device mark, subchannel 1
-======  ==========  ======  ============  =====================================
+======  ==============  ======  ============  =================================
+Offset  Name            Access  Reset         Contents
+======  ==============  ======  ============  =================================
+0x000   ID              RO      0x534E4401    Block identification
+0x004   MODE            RW      0x00000004    Coalescing, UE mode, demand scrub
+0x008   WB_DELAY        RW      0x00000040    Idle cycles before write-back
+0x010   PATROL_CTRL     RW      0x00000000    Patrol enable
+0x014   PATROL_IVL      RW      0x00001000    Cycles between scrub requests
+0x018   PATROL_BASE_LO  RW      0x00000000    First line, index bits 31:0
+0x01C   PATROL_BASE_HI  RW      0x00000000    First line, index bits 33:32
+0x020   PATROL_LIM_LO   RW      0x00000000    Last line, index bits 31:0
+0x024   PATROL_LIM_HI   RW      0x00000000    Last line, index bits 33:32
+0x028   PATROL_POS_LO   RO      0x00000000    Next line, index bits 31:0
+0x02C   PATROL_POS_HI   RO      0x00000000    Next line, index bits 33:32
+0x030   PATROL_PASSES   WC      0x00000000    Completed passes
+0x040   MARK0           RW      0x00000000    Device mark, subchannel 0
+0x044   MARK1           RW      0x00000000    Device mark, subchannel 1
+0x050   IRQ_STATUS      W1C     0x00000000    Interrupt causes
+0x054   IRQ_ENABLE      RW      0x00000000    Interrupt enables
+0x058   CE_THRESHOLD    RW      0x0000FFFF    Corrected-error threshold
+0x060   LOG_STATUS      RO, WC  0x00000000    Records held, records lost
+0x064   LOG_POP         WO      0x00000000    Removes the head record
+0x068   LOG_DATA0       RO      0x00000000    Head record, line bits 31:0
+0x06C   LOG_DATA1       RO      0x00000000    Head record, other fields
+0x100   CE_COUNT        WC      0x00000000    Corrected errors, device d of
+                                              subchannel s at 0x100 +
+                                              4(10s + d), up to 0x14C
+0x180   UE_COUNT0       WC      0x00000000    Uncorrectable errors,
+                                              subchannel 0
+0x184   UE_COUNT1       WC      0x00000000    Uncorrectable errors,
+                                              subchannel 1
+======  ==============  ======  ============  =================================
 
 10.3 Register fields
 --------------------
 
-The fields of the read-write registers are listed below. All other bits are
-reserved.
+The fields are listed below. All other bits are reserved. The fields of
+LOG_DATA0 and LOG_DATA1 are in section 9.7.
 
-==========  ======  ============  =====  ======================================
-Register    Bits    Field         Reset  Meaning
-==========  ======  ============  =====  ======================================
-MODE        0       STRICT        0      0 folding, 1 strict (section 11.1)
-MODE        1       UE_ERROR      0      0 POISON mode, 1 ERROR mode (9.2)
-MODE        2       DEMAND_SCRUB  1      Write back lines corrected on an
-                                         unmarked device (9.3)
-WB_DELAY    15:0    DELAY         64     Idle cycles before a dirty idle line
-                                         is written back (11.2)
-MARKn       3:0     DEVICE        0      Marked device, 0 to 9
-MARKn       8       VALID         0      Mark in use. With DEVICE above 9 it
-                                         is treated as no mark
-==========  ======  ============  =====  ======================================
+==============  ======  ============  ======  =================================
+Register        Bits    Field         Reset   Meaning
+==============  ======  ============  ======  =================================
+MODE            0       STRICT        0       0 folding, 1 strict (section
+                                              11.1)
+MODE            1       UE_ERROR      0       0 POISON mode, 1 ERROR mode (9.2)
+MODE            2       DEMAND_SCRUB  1       Write back lines corrected on an
+                                              unmarked device (9.3)
+WB_DELAY        15:0    DELAY         64      Idle cycles before a dirty idle
+                                              line is written back (11.2)
+PATROL_CTRL     0       ENABLE        0       Patrol walk on (9.6)
+PATROL_IVL      23:0    IVL           4096    Cycles between scrub requests,
+                                              0 acting as 1
+PATROL_BASE_LO  31:0    BASE_LO       0       First channel line index of the
+                                              walk, bits 31:0
+PATROL_BASE_HI  1:0     BASE_HI       0       The same, bits 33:32
+PATROL_LIM_LO   31:0    LIMIT_LO      0       Last channel line index of the
+                                              walk, bits 31:0
+PATROL_LIM_HI   1:0     LIMIT_HI      0       The same, bits 33:32
+PATROL_POS_LO   31:0    POS_LO        0       Index of the next request, bits
+                                              31:0
+PATROL_POS_HI   1:0     POS_HI        0       The same, bits 33:32
+PATROL_PASSES   31:0    PASSES        0       Wraps of the walk, saturating
+MARKn           3:0     DEVICE        0       Marked device, 0 to 9
+MARKn           8       VALID         0       Mark in use. With DEVICE above 9
+                                              it is treated as no mark
+IRQ_STATUS      0       CE_THRESHOLD  0       A device counter reached
+                                              CE_THRESHOLD (9.8)
+IRQ_STATUS      1       UE            0       An uncorrectable error occurred
+IRQ_ENABLE      1:0     ENABLE        0       Enables of the two causes, bit
+                                              for bit
+CE_THRESHOLD    15:0    THRESHOLD     0xFFFF  Corrected errors of one device
+                                              that set CE_THRESHOLD
+LOG_STATUS      4:0     COUNT         0       Records held, 0 to 16
+LOG_STATUS      31:16   OVERFLOW      0       Records lost, saturating
+CE_COUNT        15:0    COUNT         0       Events counted, saturating
+UE_COUNTn       15:0    COUNT         0       Events counted, saturating
+==============  ======  ============  ======  =================================
+
+PATROL_POS is read in two transfers, so a position read while the walk
+crosses a multiple of 2^32 lines can mix two positions.
 
 10.4 When a write takes effect
 ------------------------------
@@ -943,48 +1165,52 @@ A register written in an access phase in cycle c holds the new value from
 cycle c+1. Each setting is then used at the point listed below, and queued
 requests are never reordered by a change.
 
-=============  ==============================================================
-Setting        Sampled
-=============  ==============================================================
-STRICT         When a line enters a replay context, and every cycle for
-               idle lines, which are written back while it is set
-UE_ERROR       When an op issues from its context
-DEMAND_SCRUB   When a fill leaves the decoder
-WB_DELAY       Every cycle, for every idle line, from cycle c+1
-MARKn          When a codeword enters the decoder
-=============  ==============================================================
+==============  =============================================================
+Setting         Sampled
+==============  =============================================================
+STRICT          When a line enters a replay context, and every cycle for
+                idle lines, which are written back while it is set
+UE_ERROR        When an op issues from its context
+DEMAND_SCRUB    When a fill leaves the decoder
+WB_DELAY        Every cycle, for every idle line, from cycle c+1
+MARKn           When a codeword enters the decoder
+ENABLE, IVL     Every cycle, from cycle c+1 (section 9.6)
+BASE, LIMIT     BASE at the restart in cycle c+1, LIMIT whenever a request
+                is raised, from cycle c+1 (section 9.6)
+CE_THRESHOLD    With each corrected event, for events from cycle c+1
+IRQ_ENABLE      Every cycle, for ``irq`` from cycle c+1
+==============  =============================================================
 
 A request whose port handshake comes after cycle c and that causes a new fill
 sees the new value of every setting. A request in flight at cycle c, or one
 that joins a line already in the engine, may see the old or the new value.
 Data already decoded keeps the outcome of its fill until its residency ends.
 
-10.5 Reserved registers
------------------------
+10.5 Register actions
+---------------------
 
-The offsets below are reserved for the patrol scrubber and the error log.
-They are not yet implemented and answer as unmapped addresses (PSLVERR,
-PRDATA 0) until they are. The Known Issues document lists them.
+Some writes act rather than store a value. Each acts on a write with at
+least one PSTRB bit set, whatever PWDATA, except IRQ_STATUS, which acts on
+the bits written as 1 when PSTRB[0] is set. A write with PSTRB 0 does
+nothing. Each action happens at the end of the access cycle c, so its result
+is seen from cycle c+1, and it acts before the error events and the walk of
+cycle c. The actions are listed below.
 
-==============  ==========================================================
-Offset          Register
-==============  ==========================================================
-0x010           PATROL_CTRL
-0x014           PATROL_IVL (reset 4096)
-0x018 - 0x01C   PATROL_BASE_LO, PATROL_BASE_HI (channel line index)
-0x020 - 0x024   PATROL_LIM_LO, PATROL_LIM_HI (channel line index)
-0x028 - 0x02C   PATROL_POS_LO, PATROL_POS_HI
-0x030           PATROL_PASSES
-0x050           IRQ_STATUS (bit 0 CE threshold, bit 1 UE)
-0x054           IRQ_ENABLE
-0x058           CE_THRESHOLD (reset 0xFFFF)
-0x060           LOG_STATUS
-0x064           LOG_POP
-0x068 - 0x06C   LOG_DATA0, LOG_DATA1
-0x100 - 0x14C   CE_COUNT, device d of subchannel s at 0x100 + 4(10s + d)
-0x180           UE_COUNT0
-0x184           UE_COUNT1
-==============  ==========================================================
+==============  =============================================================
+Register        Action of a write
+==============  =============================================================
+PATROL_BASE_*,  Restart the walk at BASE (section 9.6), besides storing the
+PATROL_LIM_*    bytes written
+PATROL_PASSES   Clear the pass count
+IRQ_STATUS      Clear the status bits written as 1
+LOG_STATUS      Clear OVERFLOW
+LOG_POP         Remove the head record, if any
+CE_COUNT,       Clear the counter
+UE_COUNTn
+==============  =============================================================
+
+Reset returns every register to its reset value, clears every counter, empties
+the record FIFO and clears the interrupt status.
 
 11 Modes
 ========

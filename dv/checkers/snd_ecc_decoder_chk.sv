@@ -26,6 +26,8 @@ module snd_ecc_decoder_chk #(
   localparam BEAT_W = 40;
   localparam BEAT_DATA_W = 32;
   localparam logic [1:0] DEC_CORRECTED = 2'd1;
+  localparam logic [1:0] DEC_POISON = 2'd3;
+  localparam logic [63:0] POISON_DEV0 = 64'h6108ea5b01191406;
 
   // ==========================================================================
   // Input history
@@ -121,10 +123,22 @@ module snd_ecc_decoder_chk #(
   // Line
   // ==========================================================================
 
+  // Device 0 nibbles of a poisoned line without the poison share
+  logic [511:0] chk_stored;
+  always_comb begin
+    chk_stored = chk_raw_q[LATENCY-1];
+    for (int b = 0; b < BEATS; b++) chk_stored[BEAT_DATA_W*b+:4] ^= POISON_DEV0[4*b+:4];
+  end
+
   a_raw_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && out_status != DEC_CORRECTED |-> out_line == chk_raw_q[LATENCY-1])
+      out_valid && out_status != DEC_CORRECTED && out_status != DEC_POISON |-> out_line == chk_raw_q[LATENCY-1])
   else $error("decoder changed the line without a correction");
+
+  a_poison_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_status == DEC_POISON |-> out_line == chk_stored)
+  else $error("decoder did not strip the poison share from device 0");
 
   a_fix_on_device :
   assert property (@(posedge clk) disable iff (!rst_n)

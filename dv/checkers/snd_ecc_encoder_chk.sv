@@ -22,6 +22,7 @@ module snd_ecc_encoder_chk #(
   localparam BEAT_W = 40;
   localparam BEAT_DATA_W = 32;
   localparam logic [63:0] POISON_S0 = 64'h9dc06030180c0603;
+  localparam logic [63:0] POISON_DEV0 = 64'h6108ea5b01191406;
 
   // Field arithmetic of the code, written apart from the RTL helpers
   function automatic logic [7:0] times_alpha(input logic [7:0] value, input int power);
@@ -79,9 +80,15 @@ module snd_ecc_encoder_chk #(
     chk_poison_q <= in_poison;
   end
 
+  // Data devices of the codeword, and the line as the encoder must place it
   logic [511:0] chk_data;
+  logic [511:0] chk_placed;
   always_comb begin
     for (int b = 0; b < BEATS; b++) chk_data[BEAT_DATA_W*b+:BEAT_DATA_W] = out_codeword[BEAT_W*b+:BEAT_DATA_W];
+    chk_placed = chk_line_q;
+    if (chk_poison_q) begin
+      for (int b = 0; b < BEATS; b++) chk_placed[BEAT_DATA_W*b+:4] ^= POISON_DEV0[4*b+:4];
+    end
   end
 
   wire [1:0] chk_class = classify(out_codeword);
@@ -107,8 +114,8 @@ module snd_ecc_encoder_chk #(
   else $error("encoder meta not carried with its line");
 
   a_data_in_place :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> chk_data == chk_line_q)
-  else $error("encoder data devices do not carry the line");
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> chk_data == chk_placed)
+  else $error("encoder data devices do not carry the line and its poison share");
 
   // Written codewords decode clean, or are written poisoned
   a_clean_codeword :

@@ -104,6 +104,12 @@ package snd_ecc_model_pkg;
   // Encode
   // --------------------------------------------------------------------------
 
+  // Poison shares of devices 0, 8 and 9, byte j for codeword j. Together
+  // they give S0 = poison_k(j) and S1 = 0.
+  localparam bit [63:0] POISON_DEV0 = 64'h6108ea5b01191406;
+  localparam bit [63:0] POISON_DEV8 = 64'h5103cdccea232b77;
+  localparam bit [63:0] POISON_DEV9 = 64'hadcb47a7f3363972;
+
   // Check symbols p1 (device 8, x^1) and p0 (device 9, x^0) satisfy
   // c(1) = 0 and c(alpha) = 0, so p1 = (A + B) / (1 + alpha) and p0 = A + p1.
   function automatic cw_t encode(line_t d, bit poison);
@@ -122,8 +128,9 @@ package snd_ecc_model_pkg;
       p1 = gf_mul(a ^ b, inv3);
       p0 = a ^ p1;
       if (poison) begin
-        p1 ^= gf_pow(j);
-        p0 ^= gf_pow(j + 1);
+        p1 ^= POISON_DEV8[8*j+:8];
+        p0 ^= POISON_DEV9[8*j+:8];
+        cw = put_sym(cw, 0, j, get_sym(cw, 0, j) ^ POISON_DEV0[8*j+:8]);
       end
       cw = put_sym(cw, 8, j, p1);
       cw = put_sym(cw, 9, j, p0);
@@ -137,6 +144,12 @@ package snd_ecc_model_pkg;
 
   function automatic sym_t poison_k(int j);
     return gf_pow(j) ^ gf_pow(j + 1);
+  endfunction
+
+  // Data of a poisoned line as stored, without the device 0 share
+  function automatic line_t poison_data(cw_t cw);
+    for (int j = 0; j < 8; j++) cw = put_sym(cw, 0, j, get_sym(cw, 0, j) ^ POISON_DEV0[8*j+:8]);
+    return cw_to_data(cw);
   endfunction
 
   function automatic void syndromes(cw_t cw, output sym_t s0[8], output sym_t s1[8]);
@@ -196,6 +209,7 @@ package snd_ecc_model_pkg;
         data   = cw_to_data(fixed);
       end else if (poison_sig) begin
         status = DEC_POISON;
+        data   = poison_data(cw);
       end else begin
         status = DEC_UE;
       end
@@ -217,6 +231,7 @@ package snd_ecc_model_pkg;
       status = DEC_CLEAN;
     end else if (poison_sig) begin
       status = DEC_POISON;
+      data   = poison_data(cw);
     end else if (fixable) begin
       int dev = pos_dev(pos);
       for (int j = 0; j < 8; j++) begin
@@ -229,5 +244,22 @@ package snd_ecc_model_pkg;
       status = DEC_UE;
     end
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Calls from module code
+  // --------------------------------------------------------------------------
+
+  // Module code calls the code through these class methods, which a
+  // simulator keeps as one copy instead of expanding it at every call.
+  class ecc_calls;
+    static function cw_t encode_line(line_t d, bit poison);
+      return encode(d, poison);
+    endfunction
+
+    static function void decode_line(cw_t cw, bit mark_valid, int mark_dev, output int status,
+                                     output line_t data, output int device, output bit marked);
+      decode(cw, mark_valid, mark_dev, status, data, device, marked);
+    endfunction
+  endclass
 
 endpackage

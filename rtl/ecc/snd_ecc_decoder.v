@@ -255,12 +255,18 @@ module snd_ecc_decoder #(
     end
   end
 
+  // A poisoned line leaves without the device 0 share, as it was stored
+  wire dec_strip_s2 = (dec_status_s2 == DEC_POISON);
+
   // Error value S0 of codeword j into the nibbles of the fixed data device
   wire [LINE_W-1:0] dec_fixed_line_s2;
   generate
     for (j = 0; j < CODEWORDS; j = j + 1) begin : g_correct
       for (k = 0; k < DATA_DEVICES; k = k + 1) begin : g_device
-        wire [SYM_W-1:0] error = {SYM_W{dec_fix_s2[k]}} & dec_error_s2[SYM_W*j+:SYM_W];
+        localparam [SYM_W-1:0] SHARE = (k == 0) ? POISON_DEV0[SYM_W*j+:SYM_W] : {SYM_W{1'b0}};
+
+        wire [SYM_W-1:0] error = ({SYM_W{dec_fix_s2[k]}} & dec_error_s2[SYM_W*j+:SYM_W]) |
+                                 ({SYM_W{dec_strip_s2}} & SHARE);
 
         assign dec_fixed_line_s2[BEAT_DATA_W*(2*j)+DEV_W*k+:DEV_W] =
             dec_line_s2[BEAT_DATA_W*(2*j)+DEV_W*k+:DEV_W] ^ error[DEV_W-1:0];

@@ -40,6 +40,10 @@ module snd_ecc_encoder #(
   genvar k;
   generate
     for (j = 0; j < CODEWORDS; j = j + 1) begin : g_codeword
+      // Poison share of data device 0, the low nibble of each beat
+      localparam [BEAT_DATA_W-1:0] LOW_SHARE = {{(BEAT_DATA_W - DEV_W) {1'b0}}, POISON_DEV0[SYM_W*j+:DEV_W]};
+      localparam [BEAT_DATA_W-1:0] HIGH_SHARE = {{(BEAT_DATA_W - DEV_W) {1'b0}}, POISON_DEV0[SYM_W*j+DEV_W+:DEV_W]};
+
       wire [SYM_W*DATA_DEVICES-1:0] dev8_terms;
       wire [SYM_W*DATA_DEVICES-1:0] dev9_terms;
       reg  [             SYM_W-1:0] dev8_symbol;
@@ -69,7 +73,7 @@ module snd_ecc_encoder #(
         );
       end
 
-      // Check symbols, poison pattern added on request
+      // Check symbols, with the check shares of a poisoned line
       integer term;
       always @* begin
         dev8_symbol = in_poison ? POISON_DEV8[SYM_W*j+:SYM_W] : {SYM_W{1'b0}};
@@ -80,11 +84,17 @@ module snd_ecc_encoder #(
         end
       end
 
+      // Data beats. The check symbols above are taken without the share.
+      wire [BEAT_DATA_W-1:0] low_beat =
+          in_line[BEAT_DATA_W*(2*j)+:BEAT_DATA_W] ^ ({BEAT_DATA_W{in_poison}} & LOW_SHARE);
+      wire [BEAT_DATA_W-1:0] high_beat =
+          in_line[BEAT_DATA_W*(2*j+1)+:BEAT_DATA_W] ^ ({BEAT_DATA_W{in_poison}} & HIGH_SHARE);
+
       // Beats 2j and 2j+1
-      assign enc_codeword_s0[BEAT_W*(2*j)+:BEAT_DATA_W]        = in_line[BEAT_DATA_W*(2*j)+:BEAT_DATA_W];
+      assign enc_codeword_s0[BEAT_W*(2*j)+:BEAT_DATA_W]        = low_beat;
       assign enc_codeword_s0[BEAT_W*(2*j)+CHECK8_LSB+:DEV_W]   = dev8_symbol[DEV_W-1:0];
       assign enc_codeword_s0[BEAT_W*(2*j)+CHECK9_LSB+:DEV_W]   = dev9_symbol[DEV_W-1:0];
-      assign enc_codeword_s0[BEAT_W*(2*j+1)+:BEAT_DATA_W]      = in_line[BEAT_DATA_W*(2*j+1)+:BEAT_DATA_W];
+      assign enc_codeword_s0[BEAT_W*(2*j+1)+:BEAT_DATA_W]      = high_beat;
       assign enc_codeword_s0[BEAT_W*(2*j+1)+CHECK8_LSB+:DEV_W] = dev8_symbol[SYM_W-1:DEV_W];
       assign enc_codeword_s0[BEAT_W*(2*j+1)+CHECK9_LSB+:DEV_W] = dev9_symbol[SYM_W-1:DEV_W];
     end

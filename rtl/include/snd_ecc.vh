@@ -20,10 +20,13 @@ localparam [1:0] DEC_CORRECTED = 2'd1;
 localparam [1:0] DEC_UE        = 2'd2;
 localparam [1:0] DEC_POISON    = 2'd3;
 
-// Poison pattern. Codeword j gets alpha^j added to device 8 and alpha^(j+1)
-// added to device 9, which gives S1 = 0 and S0 = K_j = alpha^j + alpha^(j+1).
-// The K_j are distinct, so no error that repeats a value across codewords
-// can turn a poisoned line into a correctable one.
-localparam [63:0] POISON_DEV8 = 64'h8040201008040201;   // byte j = alpha^j
-localparam [63:0] POISON_DEV9 = 64'h1d80402010080402;   // byte j = alpha^(j+1)
-localparam [63:0] POISON_S0   = 64'h9dc06030180c0603;   // byte j = K_j
+// Poison pattern. Byte j of each share goes to codeword j on data device 0
+// and check devices 8 and 9, so S1 = 0 and S0 = K_j = alpha^j + alpha^(j+1).
+// Distinct K_j keep a value repeated across codewords from looking
+// correctable. A third device carries a share because a two-device pattern
+// with one device stuck at its unpoisoned symbol is a single-device error.
+// The decoder strips the device 0 share from the data of a poisoned line.
+localparam [63:0] POISON_DEV0 = 64'h6108ea5b01191406;
+localparam [63:0] POISON_DEV8 = 64'h5103cdccea232b77;
+localparam [63:0] POISON_DEV9 = 64'hadcb47a7f3363972;
+localparam [63:0] POISON_S0   = 64'h9dc06030180c0603;   // K_j

@@ -25,9 +25,13 @@
 #   ecc_decode_vectors.hex  class mark codeword status device marked line
 # mark is {valid, 4-bit device}; line and codeword are the 512-bit and
 # 640-bit buses as hex, most significant digit first.
+#
+# The poison shares are checked against the constraints below and against
+# rtl/include/snd_ecc.vh before any vector is written.
 
 import os
 import random
+import re
 import sys
 
 import galois
@@ -69,6 +73,9 @@ CLASSES = {
     "mark_out_of_range": 0x0E,
     "two_devices_equal": 0x0F,
     "poison_two_devices": 0x10,
+    "poison_stuck": 0x11,
+    "poison_stuck_marked": 0x12,
+    "poison_share_lost": 0x13,
 }
 
 GF = galois.GF(2**8, irreducible_poly=PRIM, primitive_element=2)
@@ -103,9 +110,26 @@ def position(device):
     return 9 - device
 
 
-POISON_DEV8 = [alpha_pow(j) for j in range(CODEWORDS)]
-POISON_DEV9 = [alpha_pow(j + 1) for j in range(CODEWORDS)]
-POISON_K = [POISON_DEV8[j] ^ POISON_DEV9[j] for j in range(CODEWORDS)]
+# ----------------------------------------------------------------------------
+# Poison pattern
+# ----------------------------------------------------------------------------
+
+# Shares added to devices 0, 8 and 9 of codeword j. Together they give
+# S0 = K_j = alpha^j + alpha^(j+1) and S1 = 0. A pattern on two devices loses
+# poison when one of them returns its unpoisoned symbol, as a check device
+# stuck at 0 does on zeroed memory, so the pattern is spread over three.
+POISON_SHARES = {
+    0: [0x06, 0x14, 0x19, 0x01, 0x5B, 0xEA, 0x08, 0x61],
+    8: [0x77, 0x2B, 0x23, 0xEA, 0xCC, 0xCD, 0x03, 0x51],
+    9: [0x72, 0x39, 0x36, 0xF3, 0xA7, 0x47, 0xCB, 0xAD],
+}
+POISON_K = [alpha_pow(j) ^ alpha_pow(j + 1) for j in range(CODEWORDS)]
+
+# The pattern it replaces, kept to show that the stuck classes catch it
+OLD_POISON_SHARES = {
+    8: [alpha_pow(j) for j in range(CODEWORDS)],
+    9: [alpha_pow(j + 1) for j in range(CODEWORDS)],
+}
 
 # ----------------------------------------------------------------------------
 # Layout
@@ -191,13 +215,13 @@ def encode_codeword(message):
     return by_reedsolo
 
 
-def encode_line(line, poison):
+def encode_line(line, poison, shares=POISON_SHARES):
     symbols = []
     for j, message in enumerate(line_to_symbols(line)):
         codeword = encode_codeword(message)
         if poison:
-            codeword[8] ^= POISON_DEV8[j]
-            codeword[9] ^= POISON_DEV9[j]
+            for device, share in shares.items():
+                codeword[device] ^= share[j]
         symbols.append(codeword)
     return symbols
 
@@ -207,42 +231,34 @@ def encode_line(line, poison):
 # ----------------------------------------------------------------------------
 
 
-def syndromes(codeword):
+def syndromes(codeword, cross_check=True):
     s0 = 0
     s1 = 0
     for k in range(DEVICES):
         s0 ^= codeword[k]
         s1 ^= gf_mul(codeword[k], alpha_pow(position(k)))
     # Cross-check against reedsolo's syndrome routine
-    by_reedsolo = reedsolo.rs_calc_syndromes(bytearray(codeword), 2, fcr=0, generator=2)
-    assert by_reedsolo[1:] == [s0, s1], (codeword, by_reedsolo, s0, s1)
+    if cross_check:
+        by_reedsolo = reedsolo.rs_calc_syndromes(bytearray(codeword), 2, fcr=0, generator=2)
+        assert by_reedsolo[1:] == [s0, s1], (codeword, by_reedsolo, s0, s1)
     return s0, s1
 
 
-def decode_line(symbols, mark):
-    """Returns status, device, marked, line; mark is a device or None."""
-    pairs = [syndromes(codeword) for codeword in symbols]
-    raw = symbols_to_line([row[:DATA_DEVICES] for row in symbols])
-
-    def corrected(device):
-        fixed = [list(row) for row in symbols]
-        for j, (s0, _) in enumerate(pairs):
-            fixed[j][device] ^= s0
-        return symbols_to_line([row[:DATA_DEVICES] for row in fixed])
-
+def line_status(pairs, mark):
+    """Status and device of a line from its syndrome pairs; mark is a device or None."""
     if all(s0 == 0 and s1 == 0 for s0, s1 in pairs):
-        return DEC_CLEAN, 0, 0, raw
+        return DEC_CLEAN, 0
 
     if mark is not None:
         factor = alpha_pow(position(mark))
         if all(s1 == gf_mul(s0, factor) for s0, s1 in pairs):
-            return DEC_CORRECTED, mark, 1, corrected(mark)
+            return DEC_CORRECTED, mark
         if all(s0 ^ gf_div(s1, factor) == POISON_K[j] for j, (s0, s1) in enumerate(pairs)):
-            return DEC_POISON, 0, 0, raw
-        return DEC_UE, 0, 0, raw
+            return DEC_POISON, 0
+        return DEC_UE, 0
 
     if all(s0 == POISON_K[j] and s1 == 0 for j, (s0, s1) in enumerate(pairs)):
-        return DEC_POISON, 0, 0, raw
+        return DEC_POISON, 0
     locations = set()
     for s0, s1 in pairs:
         if s0 == 0 and s1 == 0:
@@ -254,9 +270,26 @@ def decode_line(symbols, mark):
                     found = device
         locations.add(found)
     if len(locations) == 1 and None not in locations:
-        device = locations.pop()
-        return DEC_CORRECTED, device, 0, corrected(device)
-    return DEC_UE, 0, 0, raw
+        return DEC_CORRECTED, locations.pop()
+    return DEC_UE, 0
+
+
+def decode_line(symbols, mark):
+    """Returns status, device, marked, line; mark is a device or None."""
+    pairs = [syndromes(codeword) for codeword in symbols]
+    status, device = line_status(pairs, mark)
+    data = [row[:DATA_DEVICES] for row in symbols]
+
+    # Corrected data, or a recognized poisoned line as stored, without the
+    # share on device 0
+    if status == DEC_CORRECTED and device < DATA_DEVICES:
+        for j, (s0, _) in enumerate(pairs):
+            data[j][device] ^= s0
+    elif status == DEC_POISON:
+        for j in range(CODEWORDS):
+            data[j][0] ^= POISON_SHARES[0][j]
+    marked = int(status == DEC_CORRECTED and mark is not None)
+    return status, device, marked, symbols_to_line(data)
 
 
 def check_single_symbol(received, original, device):
@@ -272,6 +305,122 @@ def check_single_symbol(received, original, device):
     assert list(full) == original
     _, full, _ = REEDSOLO_RS.decode(bytearray(received), erase_pos=[device], only_erasures=True)
     assert list(full) == original
+
+
+# ----------------------------------------------------------------------------
+# Poison pattern checks
+# ----------------------------------------------------------------------------
+
+NOT_CORRECTED = (DEC_POISON, DEC_UE)
+MARKS = [None] + list(range(DEVICES))
+
+
+def stuck_dqs(symbols, device, dqs, level):
+    """DQs of one device held at a level in every beat of the line."""
+    mask = dqs | (dqs << 4)
+    out = [list(row) for row in symbols]
+    for j in range(CODEWORDS):
+        out[j][device] = (out[j][device] & ~mask & 0xFF) | (mask if level else 0)
+    return out
+
+
+def stuck_data(rng):
+    """Lines of repeated data for the stuck-DQ checks; the vector classes take the first three."""
+    message = [rng.randrange(256) for _ in range(DATA_DEVICES)]
+    repeated = symbols_to_line([message] * CODEWORDS)
+    return [[0] * 64, [0xFF] * 64, repeated, [0x55] * 64, [0xA5] * 64]
+
+
+def locates(s0, s1):
+    return s0 != 0 and s1 != 0 and any(s1 == gf_mul(s0, alpha_pow(p)) for p in range(DEVICES))
+
+
+def read_header_constants(path):
+    values = {}
+    with open(path) as header:
+        for text in header:
+            match = re.match(r"\s*localparam\s+\[63:0\]\s+(POISON_\w+)\s*=\s*64'h([0-9a-fA-F_]+)", text)
+            if match:
+                values[match.group(1)] = int(match.group(2).replace("_", ""), 16)
+    return values
+
+
+def pack(symbols):
+    return sum(value << (8 * j) for j, value in enumerate(symbols))
+
+
+def check_poison_pattern(header_path, data_lines):
+    # Signature: S0 = K_j and S1 = 0 in every codeword, K_j distinct
+    assert len(set(POISON_K)) == CODEWORDS
+    for j in range(CODEWORDS):
+        s0 = 0
+        s1 = 0
+        for device, share in POISON_SHARES.items():
+            s0 ^= share[j]
+            s1 ^= gf_mul(share[j], alpha_pow(position(device)))
+        assert (s0, s1) == (POISON_K[j], 0), j
+
+    # The include file of the RTL holds the same constants
+    header = read_header_constants(header_path)
+    expected = {f"POISON_DEV{device}": pack(share) for device, share in POISON_SHARES.items()}
+    expected["POISON_S0"] = pack(POISON_K)
+    for name, value in expected.items():
+        assert header.get(name) == value, (name, header.get(name), value)
+
+    # Losing one share leaves no codeword that points at a position, and no
+    # share is the error that a mark on another position would accept
+    for device, share in POISON_SHARES.items():
+        p = position(device)
+        for j in range(CODEWORDS):
+            assert not locates(POISON_K[j] ^ share[j], gf_mul(share[j], alpha_pow(p))), (device, j)
+            for marked in range(DEVICES):
+                pm = position(marked)
+                if pm != p:
+                    accepted = gf_div(gf_mul(POISON_K[j], alpha_pow(pm)), alpha_pow(p) ^ alpha_pow(pm))
+                    assert share[j] != accepted, (device, marked, j)
+
+    # Every stuck DQ subset at 0 and at 1 on every device, under every mark
+    # or none, leaves a poisoned line POISON or UE. The status follows from
+    # the error alone, and on a line that repeats one codeword's data the
+    # error depends only on the symbol c that the device holds before
+    # poisoning, so all 256 values of c cover every repeated line.
+    decodes = 0
+    for device in range(DEVICES):
+        p = position(device)
+        share = POISON_SHARES.get(device, [0] * CODEWORDS)
+        errors = set()
+        for clean in range(256):
+            stored = [clean ^ share[j] for j in range(CODEWORDS)]
+            for dqs in range(1, 16):
+                mask = dqs | (dqs << 4)
+                for level in (0, 1):
+                    errors.add(tuple(value & mask if level == 0 else ~value & mask for value in stored))
+        for error in errors:
+            pairs = [(POISON_K[j] ^ error[j], gf_mul(error[j], alpha_pow(p))) for j in range(CODEWORDS)]
+            for mark in MARKS:
+                status = line_status(pairs, mark)[0]
+                assert status in NOT_CORRECTED, (device, error, mark, status)
+                decodes += 1
+
+    # The same through whole codewords on the lines of the stuck classes
+    for line in data_lines:
+        symbols = encode_line(line, True)
+        for device in range(DEVICES):
+            for dqs in range(1, 16):
+                for level in (0, 1):
+                    received = stuck_dqs(symbols, device, dqs, level)
+                    pairs = [syndromes(codeword, cross_check=False) for codeword in received]
+                    for mark in MARKS:
+                        status = line_status(pairs, mark)[0]
+                        assert status in NOT_CORRECTED, (line[:4], device, dqs, level, mark, status)
+                        decodes += 1
+
+    # The two-device pattern fails this: zero data with device 8 stuck at 0
+    # is taken for a correctable error on device 9
+    old = stuck_dqs(encode_line([0] * 64, True, OLD_POISON_SHARES), 8, 0xF, 0)
+    status, device, _, _ = decode_line(old, None)
+    assert (status, device) == (DEC_CORRECTED, 9)
+    return decodes
 
 
 # ----------------------------------------------------------------------------
@@ -299,7 +448,8 @@ class Builder:
 
     def add_decode(self, name, symbols, mark, expected_status, expected_device=None, mark_field=None):
         status, device, marked, line = decode_line(symbols, mark)
-        assert status == expected_status, (name, status, expected_status)
+        allowed = expected_status if isinstance(expected_status, tuple) else (expected_status,)
+        assert status in allowed, (name, status, expected_status)
         if expected_device is not None:
             assert device == expected_device, (name, device, expected_device)
         if mark_field is None:
@@ -321,7 +471,7 @@ def with_errors(symbols, errors):
     return out
 
 
-def build(rng):
+def build(rng, stuck_lines):
     b = Builder(rng)
 
     # Encoder: special and random lines, clean and poisoned
@@ -495,23 +645,36 @@ def build(rng):
         b.add_decode("poison_review", received, None, DEC_UE)
         b.add_decode("poison_review", received, 8, DEC_POISON)
 
-    # Limit of the code: a check device that returns exactly its pre-poison
-    # symbol in every codeword cancels half of the pattern, and what is left
-    # is a single-device error on the other check device. The data devices
-    # are untouched, so the line decodes as corrected with its data intact.
-    for device, pattern, seen_at in ((8, POISON_DEV8, 9), (9, POISON_DEV9, 8)):
-        symbols = b.clean_line(True)
-        received = with_errors(symbols, [(j, device, pattern[j]) for j in range(CODEWORDS)])
-        b.add_decode("poison_alias", received, None, DEC_CORRECTED, seen_at)
+    # A share device that returns its unpoisoned symbol in every codeword
+    # leaves the other two shares, which no single position explains
+    for device, share in POISON_SHARES.items():
+        other = (device + 1 + b.rng.randrange(9)) % DEVICES
+        for mark, expected in ((None, DEC_UE), (device, DEC_POISON), (other, DEC_UE)):
+            symbols = b.clean_line(True)
+            received = with_errors(symbols, [(j, device, share[j]) for j in range(CODEWORDS)])
+            b.add_decode("poison_share_lost", received, mark, expected)
 
-    # The same limit on data devices: an error c * K_j on device 3 with
+    # Limit of the code: an error c * K_j on device 3 with
     # c = alpha^4 / (alpha^6 + alpha^4) makes every codeword point at device 5,
-    # and the line comes out miscorrected with its poison lost.
+    # and the line comes out miscorrected with its poison lost. No poison
+    # pattern avoids this, because the error follows K_j itself.
     ratio = gf_div(alpha_pow(position(5)), alpha_pow(position(3)) ^ alpha_pow(position(5)))
     line = b.random_line()
     received = with_errors(encode_line(line, True), [(j, 3, gf_mul(ratio, POISON_K[j])) for j in range(CODEWORDS)])
     b.add_decode("poison_alias", received, None, DEC_CORRECTED, 5)
     assert decode_line(received, None)[3] != line
+
+    # Stuck DQs on poisoned zero, all-ones and repeated lines: every subset
+    # of every device at 0 and at 1, once without a mark and once under a
+    # mark that moves through all ten devices
+    for line in stuck_lines[:3]:
+        symbols = encode_line(line, True)
+        for device in range(DEVICES):
+            for dqs in range(1, 16):
+                for level in (0, 1):
+                    received = stuck_dqs(symbols, device, dqs, level)
+                    b.add_decode("poison_stuck", received, None, NOT_CORRECTED)
+                    b.add_decode("poison_stuck_marked", received, (device + dqs) % DEVICES, NOT_CORRECTED)
 
     return b
 
@@ -532,7 +695,11 @@ def main():
     here = os.path.dirname(os.path.abspath(__file__))
     header = "// generated by dv/tests/cases/gen_ecc_vectors.py, do not edit"
     check_layout()
-    builder = build(random.Random(SEED))
+    stuck_lines = stuck_data(random.Random(SEED + 1))
+    header_path = os.path.join(here, "..", "..", "..", "rtl", "include", "snd_ecc.vh")
+    decodes = check_poison_pattern(header_path, stuck_lines)
+    print(f"poison pattern: {decodes} stuck-DQ decodes, none CLEAN or CORRECTED")
+    builder = build(random.Random(SEED), stuck_lines)
     write(os.path.join(here, "ecc_encode_vectors.hex"), header, builder.encode, (1, 128, 160))
     write(os.path.join(here, "ecc_decode_vectors.hex"), header, builder.decode, (2, 2, 160, 1, 1, 1, 128))
     print(f"{len(builder.encode)} encode vectors, {len(builder.decode)} decode vectors")
