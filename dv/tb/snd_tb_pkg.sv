@@ -48,6 +48,9 @@ package snd_tb_pkg;
     int           pm_device = 0;
     int           pm_two = 0;
     int           force_err[bit [33:0]];
+    cw_t          force_pattern[bit [33:0]];
+    longint       due_at[bit [33:0]];
+    int           err_device_only = -1;
 
     // Queues
     sched_cmd     waiting[$];
@@ -78,7 +81,9 @@ package snd_tb_pkg;
     int           n_injected[5];
     int           n_ue_injected;
     int           n_skipped;
+    int           n_forced;
     longint       last_cmd_cycle;
+    longint       wr_done_cycle[bit [33:0]];
 
     function new(int sub, snd_ref_model model);
       this.sub   = sub;
@@ -138,13 +143,18 @@ package snd_tb_pkg;
     function cw_t make_error(int kind);
       cw_t e = '0;
       case (kind)
-        ERR_BIT: e[$urandom_range(0, 639)] = 1'b1;
+        ERR_BIT: begin
+          if (err_device_only >= 0)
+            e[40*$urandom_range(0, 15)+4*err_device_only+$urandom_range(0, 3)] = 1'b1;
+          else e[$urandom_range(0, 639)] = 1'b1;
+        end
         ERR_DEVICE: begin
           int dev = $urandom_range(0, 9);
           if (mark_on(sub) && $urandom_range(0, 99) < marked_bias) dev = mark_dev[sub];
+          if (err_device_only >= 0) dev = err_device_only;
           e = device_error(dev, 0);
         end
-        ERR_UNIFORM: e = device_error($urandom_range(0, 9), 1);
+        ERR_UNIFORM: e = device_error((err_device_only >= 0) ? err_device_only : $urandom_range(0, 9), 1);
         ERR_TWO_DEVICES: begin
           int   d1 = $urandom_range(0, 9);
           int   d2 = (d1 + $urandom_range(1, 9)) % 10;
@@ -177,6 +187,11 @@ package snd_tb_pkg;
       lval_t want = model.dram.value(line);
       int    kind = ERR_NONE;
       bit    forced = 0;
+      if (force_pattern.exists(line)) begin
+        cw_t pattern = force_pattern[line];
+        force_pattern.delete(line);
+        return read_pattern(line, stored, want, pattern, epoch_known);
+      end
       if (force_err.exists(line)) begin
         kind   = force_err[line];
         forced = 1;
@@ -217,6 +232,35 @@ package snd_tb_pkg;
       n_skipped++;
       if (forced) fail($sformatf("could not inject error kind %0d into line %h", kind, line));
       return stored;
+    endfunction
+
+    // A given error pattern on the next read of a line. An outcome other than
+    // the stored value is kept in the DRAM, as for a random uncorrectable one.
+    function cw_t read_pattern(bit [33:0] line, cw_t stored, lval_t want, cw_t pattern,
+                               bit epoch_known);
+      cw_t   bad = stored ^ pattern;
+      int    status;
+      int    device;
+      bit    marked;
+      line_t data;
+      lval_t raw;
+      decode(bad, mark_on(sub), mark_dev[sub], status, data, device, marked);
+      n_forced++;
+      note($sformatf("sub %0d line %h read with a given pattern, decodes %0d device %0d marked %0d",
+                     sub, line, status, device, marked));
+      raw.data   = data;
+      raw.poison = (status == DEC_UE || status == DEC_POISON);
+      if (raw == want) return bad;
+      if (!epoch_known) begin
+        fail($sformatf("could not inject a given pattern into line %h: its fill epoch is unknown",
+                       line));
+        return stored;
+      end
+      model.dram.mem[line] = bad;
+      model.dram.corrupt[line] = 1;
+      model.fill_ue(line, raw);
+      n_ue_injected++;
+      return bad;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -273,6 +317,10 @@ package snd_tb_pkg;
               $urandom_range(rd_lat_min, rd_lat_max);
           c.t_take = cycle;
           c.t_due  = c.t_cmd + lat - 1;
+          if (!c.is_write && due_at.exists(c.line)) begin
+            c.t_due = due_at[c.line];
+            due_at.delete(c.line);
+          end
           if (c.t_due < cycle) c.t_due = cycle;
           if (c.is_write) wr_owed++;
           else rd_owed++;
@@ -314,6 +362,7 @@ package snd_tb_pkg;
       end
       if (wr_ret.size() > 0) begin
         sched_cmd c = wr_ret.pop_front();
+        wr_done_cycle[c.line] = cycle + 1;
         o_wr_done = 1;
         o_wr_id   = c.id;
         id_busy.delete(int'(c.id));

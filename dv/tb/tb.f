@@ -11,13 +11,25 @@ dv/checkers/snd_ecc_decoder_chk.sv
 dv/checkers/snd_ecc_decoder_bind.sv
 dv/checkers/snd_ecc_encoder_chk.sv
 dv/checkers/snd_ecc_encoder_bind.sv
+dv/checkers/snd_error_log_chk.sv
+dv/checkers/snd_error_log_bind.sv
 dv/checkers/snd_fifo_chk.sv
 dv/checkers/snd_fifo_bind.sv
+dv/checkers/snd_hazard_tracker_chk.sv
+dv/checkers/snd_hazard_tracker_bind.sv
+dv/checkers/snd_pipe_chk.sv
+dv/checkers/snd_pipe_bind.sv
 dv/checkers/snd_regs_chk.sv
 dv/checkers/snd_regs_bind.sv
 dv/checkers/snd_resp_return_chk.sv
 dv/checkers/snd_resp_return_bind.sv
 dv/checkers/snd_rr_arbiter_chk.sv
 dv/checkers/snd_rr_arbiter_bind.sv
+dv/checkers/snd_rr_pick_chk.sv
+dv/checkers/snd_rr_pick_bind.sv
 dv/checkers/snd_sched_if_chk.sv
 dv/checkers/snd_sched_if_bind.sv
+dv/checkers/snd_scrubber_chk.sv
+dv/checkers/snd_scrubber_bind.sv
+dv/checkers/snd_tracker_alloc_chk.sv
+dv/checkers/snd_tracker_alloc_bind.sv

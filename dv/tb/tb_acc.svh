@@ -38,6 +38,15 @@ assign acc_operand1[1] = dut.u_pipe1.acc_operand1;
 assign acc_wdata[1]    = dut.u_pipe1.acc_wdata;
 assign acc_wstrb[1]    = dut.u_pipe1.acc_wstrb;
 
+// First acceptance of each line, for hold times
+longint acc_first[bit [33:0]];
+
+// Kinds accepted for a line since its last read command, and those that led
+// to its latest read command, for the source of an error event. Requests
+// that wait out a write-back lead to the read after it.
+bit [4:0] acc_kinds[bit [33:0]];
+bit [4:0] read_kinds[bit [33:0]];
+
 // acc_line is the subchannel line address, addr[39:7]
 function automatic bit [33:0] acc_chan_line(int pipe);
   return {acc_line_raw[pipe][32:0], pipe[0]};
@@ -46,6 +55,10 @@ endfunction
 function automatic void acc_sample();
   for (int p = 0; p < 2; p++) begin
     if (acc_valid[p] === 1'b1) begin
+      bit [33:0] l = acc_chan_line(p);
+      if (!acc_first.exists(l)) acc_first[l] = cycle;
+      if (acc_kind[p] <= 4) acc_kinds[l] = (acc_kinds.exists(l) ? acc_kinds[l] : 5'd0) | (5'd1 << acc_kind[p]);
+      if (acc_kind[p] == 3'(KIND_SCRUB)) walk_accepted(l);
       model.accept(p, int'(acc_kind[p]), acc_chan_line(p), acc_offset[p], acc_op[p], acc_size[p],
                    acc_ref[p], acc_operand0[p], acc_operand1[p], acc_wdata[p], acc_wstrb[p]);
     end else if (acc_valid[p] !== 1'b0) begin

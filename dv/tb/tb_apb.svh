@@ -44,6 +44,12 @@ endtask
 task automatic apb_write(bit [11:0] addr, bit [31:0] data);
   bit [31:0] rdata;
   bit        err;
+  int        mark_sub = (addr == REG_MARK1);
+  if (addr == REG_MARK0 || addr == REG_MARK1) begin
+    mark_alt_valid[mark_sub]  = data[8];
+    mark_alt_dev[mark_sub]    = int'(data[3:0]);
+    mark_changed_at[mark_sub] = cycle;
+  end
   apb_access(1, addr, data, 4'hf, rdata, err);
   if (err) fail($sformatf("APB write to %h got PSLVERR", addr));
   if (addr == REG_MODE) begin
@@ -54,9 +60,11 @@ task automatic apb_write(bit [11:0] addr, bit [31:0] data);
   end
   if (addr == REG_WB_DELAY) wb_delay_now = int'(data[15:0]);
   if (addr == REG_MARK0 || addr == REG_MARK1) begin
-    int s = (addr == REG_MARK1);
-    mark_valid[s] = data[8];
-    mark_dev[s]   = int'(data[3:0]);
+    mark_alt_valid[mark_sub]  = mark_valid[mark_sub];
+    mark_alt_dev[mark_sub]    = mark_dev[mark_sub];
+    mark_valid[mark_sub]      = data[8];
+    mark_dev[mark_sub]        = int'(data[3:0]);
+    mark_changed_at[mark_sub] = cycle;
   end
 endtask
 
@@ -75,3 +83,41 @@ endtask
 task automatic set_mark(int sub, int dev, bit valid);
   apb_write(sub ? REG_MARK1 : REG_MARK0, {23'd0, valid, 4'd0, 4'(dev)});
 endtask
+
+// APB access started in the first cycle after reset, from the cycle loop
+bit        apb_first_armed = 0;
+int        apb_first_state = 0;
+bit        apb_first_write = 0;
+bit [11:0] apb_first_addr;
+bit [31:0] apb_first_wdata;
+bit [31:0] apb_first_rdata;
+bit        apb_first_err;
+bit        apb_first_done = 0;
+
+function automatic void apb_first_step();
+  case (apb_first_state)
+    1: begin
+      apb_psel        <= 1;
+      apb_penable     <= 0;
+      apb_pwrite      <= apb_first_write;
+      apb_paddr       <= apb_first_addr;
+      apb_pwdata      <= apb_first_wdata;
+      apb_pstrb       <= apb_first_write ? 4'hf : 4'h0;
+      apb_first_state = 2;
+    end
+    2: begin
+      apb_penable     <= 1;
+      apb_first_state = 3;
+    end
+    3: begin
+      if (apb_pready !== 1'b1) fail("no PREADY in the first APB access after reset");
+      apb_first_rdata = apb_prdata;
+      apb_first_err   = apb_pslverr;
+      apb_psel        <= 0;
+      apb_penable     <= 0;
+      apb_first_state = 0;
+      apb_first_done  = 1;
+    end
+    default: ;
+  endcase
+endfunction

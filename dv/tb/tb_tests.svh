@@ -1131,7 +1131,8 @@ task automatic t_model_ecc();
         continue;
       end
       n_enc++;
-      if (encode(d, poison) != c) fail($sformatf("encode differs on vector %0d", n_enc));
+      if (ecc_calls::encode_line(d, poison) != c)
+        fail($sformatf("encode differs on vector %0d", n_enc));
     end
     $fclose(fd);
   end
@@ -1156,7 +1157,7 @@ task automatic t_model_ecc();
         continue;
       end
       n_dec++;
-      decode(c, mark[4], int'(mark[3:0]), my_st, my_d, my_dev, my_mk);
+      ecc_calls::decode_line(c, mark[4], int'(mark[3:0]), my_st, my_d, my_dev, my_mk);
       if (my_st != st || (st == DEC_CORRECTED && (my_dev != dev || my_mk != mk)) || my_d != d)
         fail($sformatf("decode vector %0d class %h mark %h: model %0d dev %0d marked %0d%s, vector %0d dev %0d marked %0d",
                        n_dec, cls, mark, my_st, my_dev, my_mk, my_d != d ? " data differs" : "",
@@ -1197,62 +1198,4 @@ task automatic t_model_fp();
   $display("checked %0d FP add vectors", n);
   if (n == 0) fail("no FP vectors were checked");
   finish_test();
-endtask
-
-// ============================================================================
-// Dispatch
-// ============================================================================
-
-task automatic run_test(string name);
-  if (name.substr(0, 5) == "model_") monitor_acc = 0;
-  wait_reset_done();
-  case (name)
-    "smoke_read":         t_smoke_read();
-    "smoke_pwrite_read":  t_smoke_pwrite_read();
-    "smoke_fwrite_read":  t_smoke_fwrite_read();
-    "smoke_amo":          t_smoke_amo();
-    "smoke_apb":          t_smoke_apb();
-    "rand_axi":           t_rand_axi();
-    "rand_amo_hot":       t_rand_amo_hot();
-    "rand_mixed":         t_rand_mixed();
-    "rand_mixed_strict":  t_rand_mixed_strict();
-    "mode_switch":        t_mode_switch();
-    "backpressure":       t_backpressure();
-    "rand_knobs":         t_rand_knobs();
-    "long_bursts":        t_long_bursts();
-    "err_correctable":    t_err_correctable();
-    "err_ue_poison":      t_err_mixed(0);
-    "err_ue_error":       t_err_mixed(1);
-    "err_marked":         t_err_marked();
-    "err_ue_toggle":      t_err_ue_toggle();
-    "wr_credit_hold":     t_wr_credit_hold();
-    "few_credits":        t_few_credits();
-    "reset_mid":          t_reset_mid();
-    "pwrite_corrected":   t_pwrite_corrected();
-    "pwrite_poisoned":    t_pwrite_poisoned(0);
-    "pwrite_poisoned_err": t_pwrite_poisoned(1);
-    "cas_fail_clean":     t_cas_fail_clean();
-    "fadd_special":       t_fadd_special();
-    "wb_inflight":        t_wb_inflight();
-    "fwrite_cancel":      t_fwrite_cancel();
-    "release_race":       t_release_race();
-    "strict_dirty":       t_strict_dirty();
-    "strict_corrected":   t_strict_corrected();
-    "poison_cover":       t_poison_cover();
-    "store_full":         t_store_full();
-    "tag_full":           t_tag_full(0);
-    "rsp_blocked":        t_tag_full(1);
-    "meas_hit_latency":   t_meas_hit_latency();
-    "meas_fold":          t_meas_fold();
-    "meas_fadd_chain":    t_meas_fadd_chain();
-    "meas_decoder":       t_meas_decoder();
-    "meas_rmw_pwrite":    t_meas_rmw(0, 0);
-    "meas_rmw_amo":       t_meas_rmw(1, 0);
-    "meas_rmw_reads":     t_meas_rmw(0, 1);
-    "meas_modes":         t_meas_modes();
-    "meas_axi_ports":     t_meas_axi_ports();
-    "model_ecc":          t_model_ecc();
-    "model_fp":           t_model_fp();
-    default: fail($sformatf("unknown test %s", name));
-  endcase
 endtask

@@ -237,6 +237,7 @@ module tb_top;
   `include "tb_axi.svh"
   `include "tb_amo.svh"
   `include "tb_apb.svh"
+  `include "tb_mgmt.svh"
   `include "tb_sched.svh"
 
   // ==========================================================================
@@ -257,6 +258,11 @@ module tb_top;
         in_reset = 0;
         resets_done++;
         first_cycle_armed = first_cycle_check;
+        if (apb_first_armed) begin
+          apb_first_armed = 0;
+          apb_first_state = 1;
+          apb_first_step();
+        end
         sched_drive();
         axi_drive();
         amo_drive();
@@ -264,8 +270,10 @@ module tb_top;
     end else begin
       if (monitor_acc) acc_sample();
       if (monitor_acc) err_sample();
+      mgmt_sample();
       sched_sample();
       if (first_cycle_armed) check_first_cycle();
+      if (apb_first_state != 0) apb_first_step();
       axi_sample();
       amo_sample();
       sched_drive();
@@ -286,8 +294,26 @@ module tb_top;
 
   function automatic void enter_reset();
     reset_entered = cycle;
+
+    // The registers return to their reset values, before the model takes
+    // its lines from the DRAM again under the marks
+    if (mode_ue_error) ue_mode_changed_at = cycle;
+    mode_strict       = 0;
+    mode_ue_error     = 0;
+    mode_demand_scrub = 1;
+    wb_delay_now      = 64;
+    foreach (mark_valid[s]) begin
+      mark_alt_valid[s]  = mark_valid[s];
+      mark_alt_dev[s]    = mark_dev[s];
+      mark_valid[s]      = 0;
+      mark_changed_at[s] = cycle;
+    end
+
     foreach (sched[s]) sched[s].reset();
     model.reset();
+    mgmt_reset();
+    acc_kinds.delete();
+    read_kinds.delete();
     err_expected[0].delete();
     err_expected[1].delete();
     axi_reset();
@@ -382,8 +408,14 @@ module tb_top;
   // ==========================================================================
 
   `include "tb_tests.svh"
+  `include "tb_tests_review.svh"
+  `include "tb_tests_ecc.svh"
+  `include "tb_tests_regs.svh"
+  `include "tb_tests_mgmt.svh"
+  `include "tb_dispatch.svh"
 
   function automatic void summary();
+    $display("summary: %0d cycles", cycle);
     $display("summary: acc read %0d pwrite %0d fwrite %0d amo %0d scrub %0d", model.n_acc[0],
              model.n_acc[1], model.n_acc[2], model.n_acc[3], model.n_acc[4]);
     $display("summary: amo rsp %0d, R beats %0d, B %0d, write-backs %0d, lines %0d, error events %0d",
@@ -413,6 +445,7 @@ module tb_top;
     sched[0].reset();
     sched[1].reset();
     amo_free_all();
+    mgmt_reset();
     reset_hold = 5;
     $display("test %s", test_name);
     run_test(test_name);

@@ -1,0 +1,103 @@
+// ============================================================================
+// tb_dispatch.svh : selection of the test named by +TEST
+// ============================================================================
+
+// Every test runs from an initial block of its own, so that no one process
+// holds the code of all the tests
+bit test_go = 0;
+bit test_done = 0;
+bit test_claimed = 0;
+
+`define SND_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_claimed = 1; \
+      CALL; \
+      test_done = 1; \
+    end \
+  end
+
+task automatic run_test(string name);
+  if (name.substr(0, 5) == "model_") monitor_acc = 0;
+  wait_reset_done();
+  test_go = 1;
+  @(posedge clk);
+  if (!test_claimed) begin
+    fail($sformatf("unknown test %s", name));
+    return;
+  end
+  wait (test_done);
+endtask
+
+`SND_TEST("smoke_read",          t_smoke_read())
+`SND_TEST("smoke_pwrite_read",   t_smoke_pwrite_read())
+`SND_TEST("smoke_fwrite_read",   t_smoke_fwrite_read())
+`SND_TEST("smoke_amo",           t_smoke_amo())
+`SND_TEST("smoke_apb",           t_smoke_apb())
+`SND_TEST("rand_axi",            t_rand_axi())
+`SND_TEST("rand_amo_hot",        t_rand_amo_hot())
+`SND_TEST("rand_mixed",          t_rand_mixed())
+`SND_TEST("rand_mixed_strict",   t_rand_mixed_strict())
+`SND_TEST("mode_switch",         t_mode_switch())
+`SND_TEST("backpressure",        t_backpressure())
+`SND_TEST("rand_knobs",          t_rand_knobs())
+`SND_TEST("long_bursts",         t_long_bursts())
+`SND_TEST("err_correctable",     t_err_correctable())
+`SND_TEST("err_ue_poison",       t_err_mixed(0))
+`SND_TEST("err_ue_error",        t_err_mixed(1))
+`SND_TEST("err_marked",          t_err_marked())
+`SND_TEST("err_ue_toggle",       t_err_ue_toggle())
+`SND_TEST("wr_credit_hold",      t_wr_credit_hold())
+`SND_TEST("few_credits",         t_few_credits())
+`SND_TEST("reset_mid",           t_reset_mid())
+`SND_TEST("pwrite_corrected",    t_pwrite_corrected())
+`SND_TEST("pwrite_poisoned",     t_pwrite_poisoned(0))
+`SND_TEST("pwrite_poisoned_err", t_pwrite_poisoned(1))
+`SND_TEST("cas_fail_clean",      t_cas_fail_clean())
+`SND_TEST("fadd_special",        t_fadd_special())
+`SND_TEST("wb_inflight",         t_wb_inflight())
+`SND_TEST("fwrite_cancel",       t_fwrite_cancel())
+`SND_TEST("release_race",        t_release_race())
+`SND_TEST("strict_dirty",        t_strict_dirty())
+`SND_TEST("strict_corrected",    t_strict_corrected())
+`SND_TEST("poison_cover",        t_poison_cover())
+`SND_TEST("store_full",          t_store_full())
+`SND_TEST("tag_full",            t_tag_full(0))
+`SND_TEST("rsp_blocked",         t_tag_full(1))
+`SND_TEST("meas_hit_latency",    t_meas_hit_latency())
+`SND_TEST("meas_fold",           t_meas_fold())
+`SND_TEST("meas_fadd_chain",     t_meas_fadd_chain())
+`SND_TEST("meas_decoder",        t_meas_decoder())
+`SND_TEST("meas_rmw_pwrite",     t_meas_rmw(0, 0))
+`SND_TEST("meas_rmw_amo",        t_meas_rmw(1, 0))
+`SND_TEST("meas_rmw_reads",      t_meas_rmw(0, 1))
+`SND_TEST("meas_modes",          t_meas_modes())
+`SND_TEST("meas_axi_ports",      t_meas_axi_ports())
+`SND_TEST("fadd_last_ready",     t_fadd_last_ready())
+`SND_TEST("rmw_byte_writes",     t_rmw_rate(0, 64))
+`SND_TEST("rmw_narrow_writes",   t_rmw_rate(1, 64))
+`SND_TEST("rmw_writes_amo",      t_rmw_rate(2, 64))
+`SND_TEST("rmw_fadd",            t_rmw_rate(3, 64))
+`SND_TEST("mixed_read_rmw",      t_mixed_read_rmw())
+`SND_TEST("hit_while_hot",       t_hit_while_hot())
+`SND_TEST("fold_busy",           t_fold_busy())
+`SND_TEST("poison_uniform",      t_poison_uniform())
+`SND_TEST("poison_stuck_marked", t_poison_stuck_marked())
+`SND_TEST("demand_scrub_lone",   t_demand_scrub_lone())
+`SND_TEST("mark_mid_traffic",    t_mark_mid_traffic())
+`SND_TEST("mark_plus_one",       t_mark_plus_one())
+`SND_TEST("err_every_device",    t_err_every_device())
+`SND_TEST("regs_map",            t_regs_map())
+`SND_TEST("regs_reset",          t_regs_reset())
+`SND_TEST("model_ecc",           t_model_ecc())
+`SND_TEST("model_fp",            t_model_fp())
+`SND_TEST("patrol_range",        t_patrol_range())
+`SND_TEST("patrol_mid_traffic",  t_patrol_mid_traffic())
+`SND_TEST("scrub_collide",       t_scrub_collide())
+`SND_TEST("log_irq",             t_log_irq())
+`SND_TEST("log_fifo",            t_log_fifo())
+`SND_TEST("log_clear_race",      t_log_clear_race())
+`SND_TEST("log_saturate",        t_log_saturate())
+
+`undef SND_TEST
