@@ -18,21 +18,22 @@ operations of one line.
 
 Everything runs on ``clk`` with the asynchronous active-low reset ``rst_n``.
 The port behaviour is given in the Soundings-AMO Interface Specification.
-This chapter describes the units and how a request moves through them. The
+This document describes the units and how a request moves through them. The
 pipeline stages and the internals of the tracker, pool and sequencer are in
-the Pipeline Design chapter, and the ordering models in the Protocol Models
-chapter.
+the Line Pipeline document, and the ordering models in the Protocol Models
+document.
 
 1.1 Units
 ---------
 
 The units are listed below. Module names carry the ``snd_`` prefix. Units
 marked per pipeline are instantiated inside ``snd_pipe``, once in each
-pipeline.
+pipeline. ``snd_top`` instantiates the shared units and the two pipelines
+and gates the ready outputs of its ports with ``rst_n``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 22 12 46
+   :widths: 20 24 12 44
 
    * - Unit
      - Modules
@@ -43,28 +44,35 @@ pipeline.
        ``axi_rob``
      - shared
      - Splits bursts into line beats, classifies full and partial writes,
-       holds the read reorder buffer, keeps per-ID R order, sends B
+       holds the read reorder slots and the per-ID chains through them,
+       counts accepted write beats and sends B
    * - Atomic port
      - ``amo_port``
      - shared
      - Takes requests, decodes op and size, checks alignment, routes by
        addr[6], answers illegal requests with DECERR
-   * - Hazard tracker
-     - ``hazard_tracker``
+   * - Pipeline top
+     - ``pipe``
      - per pipeline
-     - 128-entry line CAM, entry state, buffer allocation, DRAM read and
-       write issue, every release and write-back decision. The ordering
-       point
+     - Intake FIFOs, source arbitration, fill data merge, unit wiring
+   * - Hazard tracker
+     - ``hazard_tracker``, ``buf_ctrl``, ``rr_pick``
+     - per pipeline
+     - 128-entry line CAM, entry state, buffer allocation and watermark,
+       idle timers, DRAM read issue, every release and write-back decision.
+       The ordering point
    * - Line buffer
      - ``line_buffer``
      - per pipeline
-     - 64 lines in two banks, with byte-valid masks and poison bits
+     - 64 lines in two banks, with byte-valid masks, poison, dirty and
+       corrected flags
    * - Op pool and replay sequencer
      - ``op_pool``, ``free_list``, ``replay_seq``, ``seq_context``,
-       ``rsp_queue``
+       ``rsp_queue``, ``merge``
      - per pipeline
      - 512-slot pool of per-line linked queues, 64-entry write data store,
-       four working-line contexts, one op issued per cycle
+       four working-line contexts, one op issued per cycle, lane merge,
+       atomic response queue
    * - Atomic ALU
      - ``amo_alu``, ``fp_add``
      - per pipeline
@@ -73,12 +81,12 @@ pipeline.
      - ``ecc_decoder``
      - per pipeline
      - Three-cycle decode of eight RS(10,8) codewords with the location
-       cross-check and erasure mode
-   * - Merge and encoder
-     - ``merge``, ``ecc_encoder``, ``gf_mul_const``
+       cross-check, erasure mode and poison signature
+   * - Encoder
+     - ``ecc_encoder``, ``gf_mul_const``
      - per pipeline
-     - Byte-lane merge into the working line, RS encode with the poison
-       pattern
+     - RS encode of one line per cycle, with the poison pattern on devices
+       0, 8 and 9 for a poisoned line
    * - Scheduler interface
      - ``sched_if``
      - per pipeline
@@ -91,15 +99,17 @@ pipeline.
    * - Registers
      - ``regs``
      - shared
-     - APB register file and mode registers
+     - APB register file: modes, marks, patrol settings, error log access
    * - Patrol scrubber
-     - (not yet built)
+     - ``scrubber``
      - shared
-     - Walks the line range and sends scrub requests to both pipelines
+     - Walks the channel line range at the programmed interval and presents
+       one scrub request at a time to the pipeline of its line
    * - Error log
-     - (not yet built)
+     - ``error_log``
      - shared
-     - Per-device counters, record FIFO and threshold interrupt
+     - Per-device corrected-error counters, uncorrectable-error counters,
+       16-record FIFO, interrupt status and ``irq``
 
 The common modules are ``fifo`` (flop FIFO), ``rr_arbiter`` (round-robin
 arbiter with one-hot grant) and ``ram_1r1w`` (RAM wrapper with a write mask
@@ -109,52 +119,69 @@ include files under ``rtl/include``.
 1.2 Block diagram
 -----------------
 
-The diagram below shows pipeline 0 with the shared units. Pipeline 1 is the
-same, with its own scheduler interface ``sch1_*``, and connects to the same
-shared units.
+The diagram below shows the top level. Both pipelines take the same shared
+links, and each has its own scheduler interface.
 
 ::
 
-         AXI4 slave            atomic request             APB4
-             |                       |                      |
-     +-------v--------+      +-------v-------+       +------v------+
-     |   axi_front    |      |   amo_port    |       |    regs     |
-     |  burst split,  |      | decode, route |       +------+------+
-     | reorder buffer |      +-------+-------+              | cfg_* to
-     +-------+--------+              |                      | both pipelines
-             | beats                 | amo
-             |                       |                +-----------------+
-             |                       |                | patrol scrubber |
-             |                       |                |    (to come)    |
-             |                       |                +--------+--------+
-     +-------|-----------------------|-------------------------|-------------+
-     |       v                       v           pipeline 0    | scrub       |
-     | +-----------------------------+---+                     |             |
-     | | intake, source arbiter          |<--------------------+             |
-     | +----------------+----------------+                                   |
-     |                  | acc_*                                              |
-     | +----------------v----------------+  rd cmd  +------------+           |
-     | | hazard tracker, 128 entries     +--------->|  sched_if  |<===========> sch0_*
-     | +----+-------------------+--------+          |  credits   |           |
-     |      |                   |                   +--+------^--+           |
-     | +----v-------+   +-------v------+         fill  |      | wr cmd       |
-     | | op pool,   |   | line buffer, |       +-------v----+ |              |
-     | | data store |   | 2 x 32 lines |       | ecc_decoder| |              |
-     | +----+-------+   +--+-------^---+       +-------+----+ |              |
-     |      |              |       |                   |      |              |
-     | +----v--------------v-------+-----+             |      |              |
-     | | replay sequencer, 4 contexts,   |<------------+      |              |
-     | | amo_alu, fp_add, merge          |       +------------+-+            |
-     | |                                 +------>| ecc_encoder  |            |
-     | +--+------------+-------------+---+       +--------------+            |
-     |    |            |             |                                       |
-     +----|------------|-------------|---------------------------------------+
-          v            v             v
-      read lines     err_*     +--------------------+
-      to axi_front   to the    |    resp_return     +----> atomic response
-                     error log | (both pipelines,   |
-                               |  DECERR from port) |
-                               +--------------------+
+       AXI4 slave          atomic request            atomic response
+           |                     |                          ^
+   +-------v--------+    +-------v-------+  DECERR  +-------+-------+
+   |   axi_front    |    |   amo_port    +--------->|  resp_return  |
+   | bursts, B,     |    | decode, route |          |  round-robin  |
+   | reorder slots  |    +-------+-------+          +-------^-------+
+   +--+---------^---+            |                          |
+      | beats   | read lines     | legal atomics            | responses
+   +--v---------+----------------v--------------------------+---+
+   |  snd_pipe u_pipe0 (addr[6] = 0)                             |<==> sch0_*
+   |  snd_pipe u_pipe1 (addr[6] = 1)                             |<==> sch1_*
+   +--^-------------------------^---------------------+----------+
+      | cfg_*, marks            | scrub requests      | err_*
+      |                  +------+-------+      +------v------+
+      |                  |   scrubber   |      |  error_log  +----> irq
+      |                  +------^-------+      +------^------+
+      |                         | patrol              | log settings
+      |                         | settings            | and state
+      |                         v and position        v
+   +--+-----------------------------------------------------------+
+   |                             regs                             |
+   +------------------------------^-------------------------------+
+                                  |
+                                 APB4
+
+The diagram below shows one pipeline. The accept interface ``acc_*`` and
+the error events ``err_*`` leave the tracker.
+
+::
+
+       atomics   AXI reads   AXI writes   scrub
+          |          |           |          |
+   +------v----------v-----------v----------v-----+
+   |    intake FIFOs, round-robin source pick     |
+   +----------------------+-----------------------+
+                          | request
+   +----------------------v-----------------------+ read +----------+
+   | hazard tracker: 128-entry CAM, entry states, +----->| sched_if |
+   | buffers, accept (acc_*), errors (err_*)      |<-----+ credits, |<==> sch_*
+   +---+----------------+---------------------+---+ fill,| queues   |
+       | enqueue        | allocate,           |    done  +-+-----^--+
+       |                | merge               | load,      |     |
+   +---v---------+  +---v-----------+         | end   fill |     |
+   | op pool,    |  | line buffer,  |         |   codeword |     |
+   | data store  |  | 2 x 32 lines  |         |    +-------v--+  |
+   +---+---------+  +--+---------^--+         |    | decoder  |  |
+       | walk          | load    | save       |    +----+-----+  |
+   +---v---------------v---------+------------v--+      |        |
+   | replay sequencer: 4 contexts, amo_alu,      |<-----+        |
+   | fp_add, merge, response queue               | fill line     |
+   +---+-------------+---------------+-----------+  +---------+  |
+       | read lines  | responses     | write-back   | encoder +--+
+       v rob_wr_*    v rsp_*         +------------->|         |
+                                       line         +---------+
+
+The decoder output also goes to the line buffer (a fill that finds no
+context) and to the reorder slots (a lone read), and the line buffer feeds
+the encoder for idle lines. These paths are not drawn.
 
 2 Unit Interfaces
 =================
@@ -167,8 +194,8 @@ named valid and ready transfer in a cycle where both are high.
 ---------------------------
 
 ``snd_amo_port`` drives one request interface per pipeline (prefix ``amo0_``
-and ``amo1_``, or ``amo_`` at ``snd_pipe``). Only legal requests appear here, in
-handshake order.
+and ``amo1_``, or ``amo_`` at ``snd_pipe``). Only legal requests appear
+here, in handshake order.
 
 =============  =====  ===  ===================================================
 Signal         Width  Dir  Meaning
@@ -203,8 +230,7 @@ Signal             Width  Dir  Meaning
 
 ``snd_axi_front`` drives read beats and write beats to each pipeline
 (prefixes ``rd0_``, ``rd1_``, ``wr0_`` and ``wr1_``, or ``rd_`` and ``wr_``
-at ``snd_pipe``). A read beat is sent only after it holds a reorder buffer
-slot.
+at ``snd_pipe``). A read beat is sent only after it holds a reorder slot.
 
 =============  =====  ===  ===================================================
 Signal         Width  Dir  Meaning
@@ -212,7 +238,7 @@ Signal         Width  Dir  Meaning
 ``rd_valid``   1      out  Read beat valid
 ``rd_ready``   1      in   Pipeline intake ready
 ``rd_line``    33     out  Subchannel line address of the beat
-``rd_rob``     7      out  Reorder buffer slot of the beat (0 to 79)
+``rd_rob``     7      out  Reorder slot of the beat (0 to 79)
 ``wr_valid``   1      out  Write beat valid
 ``wr_ready``   1      in   Pipeline intake ready
 ``wr_line``    33     out  Subchannel line address of the beat
@@ -223,32 +249,73 @@ Signal         Width  Dir  Meaning
 =============  =====  ===  ===================================================
 
 The front end counts ``wr_accept`` pulses per pipeline and sends the B of a
-burst once every beat of it has been accepted.
+burst once every beat of it has been accepted. AWLOCK and ARLOCK are taken
+and not used, and WLAST is implied by AWLEN.
 
 2.4 Pipeline to reorder buffer
 ------------------------------
 
-Each pipeline writes read results into its bank of the reorder buffer
-(prefix ``rob0_`` and ``rob1_`` at ``snd_axi_front``, ``rob_`` at
-``snd_pipe``). There is no backpressure, because the slot was reserved
-before the beat was sent.
+Each pipeline writes read results into its bank of reorder slots (prefix
+``rob0_`` and ``rob1_`` at ``snd_axi_front``, ``rob_`` at ``snd_pipe``).
+There is no backpressure, because the slot was reserved before the beat was
+sent.
 
 ==================  =====  ===  ==============================================
 Signal              Width  Dir  Meaning
 ==================  =====  ===  ==============================================
 ``rob_wr_valid``    1      out  Line data for one read beat
-``rob_wr_slot``     7      out  Reorder buffer slot
+``rob_wr_slot``     7      out  Reorder slot
 ``rob_wr_data``     512    out  The line
 ``rob_wr_poison``   1      out  Line poisoned, POISON mode (RUSER 1)
 ``rob_wr_error``    1      out  Line poisoned, ERROR mode (RRESP SLVERR)
 ==================  =====  ===  ==============================================
 
-2.5 Pipeline to response return
+2.5 Reorder slot bank
+---------------------
+
+Inside the front end, ``snd_axi_read`` drives two ``snd_axi_rob`` banks,
+one per pipeline, on the interface below. The slot state is held in flops
+and the lines in a RAM. A reference names a slot of either bank as {bank,
+slot}, 8 bits.
+
+====================  =====  ===  ============================================
+Signal                Width  Dir  Meaning
+====================  =====  ===  ============================================
+``rob_free_valid``    1      out  A slot is free
+``rob_free_slot``     7      out  Lowest free slot
+``rob_alloc``         1      in   Take the free slot for a new beat
+``rob_alloc_id``      8      in   ARID of the beat
+``rob_alloc_last``    1      in   The beat ends its burst
+``rob_alloc_head``    1      in   The beat is the oldest held beat of its ID
+``rob_tail_id``       8      in   ID whose youngest held beat is looked up
+``rob_tail_hit``      1      out  A slot of this bank is that youngest beat
+``rob_tail_leaving``  1      out  That slot is read out in this cycle
+``rob_link_wr``       1      in   Link the youngest beat to the new beat
+``rob_link_next``     8      in   Reference of the new beat
+``rob_head_set``      1      in   Make a slot the head of its chain
+``rob_head_slot``     7      in   That slot
+``rob_fill_valid``    1      in   Line from the pipeline (``rob_wr_*``)
+``rob_fill_slot``     7      in   Its slot
+``rob_fill_data``     512    in   The line
+``rob_fill_poison``   1      in   RUSER of the beat
+``rob_fill_error``    1      in   SLVERR for the beat
+``rob_issue_valid``   1      out  A filled head slot is ready for R
+``rob_issue_go``      1      in   Read it out in this cycle
+``rob_issue_id``      8      out  ID of the granted slot
+``rob_issue_last``    1      out  RLAST of the granted slot
+``rob_issue_poison``  1      out  RUSER of the granted slot
+``rob_issue_error``   1      out  SLVERR for the granted slot
+``rob_issue_linked``  1      out  A younger beat of the ID follows it
+``rob_issue_next``    8      out  Reference of that beat
+``rob_rd_data``       512    out  Line of the slot read out, one cycle later
+====================  =====  ===  ============================================
+
+2.6 Pipeline to response return
 -------------------------------
 
-Each pipeline hands atomic responses to ``snd_resp_return`` (prefix ``rsp0_``
-and ``rsp1_``, ``rsp_`` at ``snd_pipe``). The response return takes its three
-sources round-robin, one response per cycle.
+Each pipeline hands atomic responses to ``snd_resp_return`` (prefix
+``rsp0_`` and ``rsp1_``, ``rsp_`` at ``snd_pipe``). The response return
+takes its three sources round-robin, one response per cycle.
 
 ===============  =====  ===  =================================================
 Signal           Width  Dir  Meaning
@@ -260,7 +327,7 @@ Signal           Width  Dir  Meaning
 ``rsp_status``   2      out  OKAY, POISON or SLVERR
 ===============  =====  ===  =================================================
 
-2.6 Configuration
+2.7 Configuration
 -----------------
 
 ``snd_regs`` drives the mode settings to both pipelines, and the mark of
@@ -279,36 +346,40 @@ Signal                  Width  Dir  Meaning
 ``cfg_mark_device``     4      in   MARKn.DEVICE
 ======================  =====  ===  ==========================================
 
-2.7 Scrub requests
+2.8 Scrub requests
 ------------------
 
-The patrol scrubber sends scrub requests to each pipeline on the interface
-below. Until the scrubber is built, ``scrub_valid`` is tied low.
+``snd_scrubber`` presents scrub requests to the pipelines on the interface
+below (prefix ``scrub0_`` and ``scrub1_``, ``scrub_`` at ``snd_pipe``). At
+most one request is presented at a time, to the pipeline that bit 0 of its
+channel line index selects, and it is held until taken.
 
 =================  =====  ===  ===============================================
 Signal             Width  Dir  Meaning
 =================  =====  ===  ===============================================
 ``scrub_valid``    1      in   Scrub request
 ``scrub_ready``    1      out  Accepted into the intake
-``scrub_line``     33     in   Subchannel line address
+``scrub_line``     33     in   Subchannel line address, index bits 33:1
 =================  =====  ===  ===============================================
 
-2.8 Error events and accept interface
+2.9 Error events and accept interface
 -------------------------------------
 
-The error event outputs ``err_*`` and the tracker accept interface ``acc_*``
-of ``snd_pipe`` are specified in the Interface Specification, sections 9.5
-and 6.2, because tests observe them.
+Each pipeline drives the error event outputs ``err_*`` of the Interface
+Specification, section 9.5, into ``snd_error_log`` (prefix ``err0_`` and
+``err1_`` there). The tracker accept interface ``acc_*`` of ``snd_pipe``
+(Interface Specification, section 6.2) is left unconnected in ``snd_top``
+and is reached by tests inside the pipeline instances.
 
-2.9 Scheduler interface unit
-----------------------------
+2.10 Scheduler interface unit
+-----------------------------
 
 ``snd_sched_if`` sits between the tracker and encoder on one side and the
 scheduler ports on the other. It holds the two 8-bit credit counters, a read
-command queue and the write-out queue of ``WRQ_DEPTH`` = 4 codewords, so a
-lack of write credits never holds a line buffer. The scheduler-side ports are
-those of the Interface Specification, section 2.4. The engine-side ports are
-listed below.
+command queue of 4 and the write-out queue of ``WRQ_DEPTH`` = 4 codewords,
+so a lack of write credits never holds a line buffer. The scheduler-side
+ports are those of the Interface Specification, section 2.4. The
+engine-side ports are listed below.
 
 =================  =====  ===  ===============================================
 Signal             Width  Dir  Meaning
@@ -329,7 +400,7 @@ Signal             Width  Dir  Meaning
 ``done_id``        7      out  Tracker entry
 =================  =====  ===  ===============================================
 
-2.10 Decoder
+2.11 Decoder
 ------------
 
 ``snd_ecc_decoder`` takes one codeword per cycle and delivers its result
@@ -346,14 +417,15 @@ Signal             Width   Dir  Meaning
 ``mark_valid``     1       in   A device is marked, sampled with in_valid
 ``mark_device``    4       in   Marked device
 ``out_valid``      1       out  in_valid delayed by 3 cycles
-``out_line``       512     out  Corrected line, or raw data
+``out_line``       512     out  Corrected line, raw data, or for POISON the
+                                raw data without the device 0 share
 ``out_status``     2       out  DEC_CLEAN, DEC_CORRECTED, DEC_UE, DEC_POISON
 ``out_device``     4       out  Device corrected
 ``out_marked``     1       out  The correction was on the marked device
 ``out_meta``       META_W  out  in_meta delayed by 3 cycles
 =================  ======  ===  ==============================================
 
-2.11 Encoder
+2.12 Encoder
 ------------
 
 ``snd_ecc_encoder`` encodes one line per cycle with a fixed latency of one
@@ -371,7 +443,7 @@ Signal             Width   Dir  Meaning
 ``out_meta``       META_W  out  in_meta with the codeword
 =================  ======  ===  ==============================================
 
-2.12 Atomic ALU and FP adder
+2.13 Atomic ALU and FP adder
 ----------------------------
 
 ``snd_amo_alu`` is combinational. Values are right-aligned in 128 bits and
@@ -410,14 +482,59 @@ Signal            Width   Dir  Meaning
 ``out_meta``      META_W  out  in_meta with the result
 ================  ======  ===  ===============================================
 
-2.13 Register file
+2.14 Register file
 ------------------
 
 ``snd_regs`` has the APB4 ports of the Interface Specification, section 2.5,
-without PPROT, and the configuration outputs of section 2.6. It decodes the
-address in the setup phase and drives PRDATA and PSLVERR from flops in the
-access phase. At the top level every ready output, PREADY included, is gated
-with ``rst_n`` so that it is low in reset.
+without PPROT, the configuration outputs of section 2.7 and the patrol and
+error log links below. It decodes the address in the setup phase and drives
+PRDATA and PSLVERR from flops in the access phase. ``snd_top`` gates PREADY,
+like every other ready output, with ``rst_n``.
+
+The patrol links between ``snd_regs`` and ``snd_scrubber`` are listed
+below, with the direction seen from the scrubber. The two commands are
+pulses in the access phase of the register write.
+
+========================  =====  ===  ========================================
+Signal                    Width  Dir  Meaning
+========================  =====  ===  ========================================
+``cfg_patrol_enable``     1      in   PATROL_CTRL.ENABLE
+``cfg_patrol_interval``   24     in   PATROL_IVL
+``cfg_patrol_base``       34     in   PATROL_BASE, channel line index
+``cfg_patrol_limit``      34     in   PATROL_LIM, channel line index
+``cmd_patrol_restart``    1      in   Write to a base or limit register
+``cmd_passes_clear``      1      in   Write to PATROL_PASSES
+``scr_pos``               34     out  PATROL_POS, the next line
+``scr_passes``            32     out  PATROL_PASSES
+========================  =====  ===  ========================================
+
+The error log links between ``snd_regs`` and ``snd_error_log`` are listed
+below, with the direction seen from the error log. Counter 10s + d is
+device d of subchannel s. The ``cmd_*`` inputs are pulses in the access
+phase of the register write.
+
+========================  =====  ===  ========================================
+Signal                    Width  Dir  Meaning
+========================  =====  ===  ========================================
+``cfg_ce_threshold``      16     in   CE_THRESHOLD
+``cfg_irq_enable``        2      in   IRQ_ENABLE
+``cmd_irq_clear``         2      in   IRQ_STATUS bits written as 1
+``cmd_ce_clear``          20     in   Clear of counter 10s + d
+``cmd_ue_clear``          2      in   Clear of UE_COUNT0 and UE_COUNT1
+``cmd_log_pop``           1      in   Write to LOG_POP
+``cmd_overflow_clear``    1      in   Write to LOG_STATUS
+``log_irq_status``        2      out  IRQ_STATUS
+``log_ce_count``          320    out  Counter 10s + d in bits
+                                      [16(10s + d) + 15 : 16(10s + d)]
+``log_ue_count``          32     out  {UE_COUNT1, UE_COUNT0}
+``log_count``             5      out  LOG_STATUS.COUNT
+``log_overflow``          16     out  LOG_STATUS.OVERFLOW
+``log_head_valid``        1      out  A record is held
+``log_head_line``         34     out  Channel line index of the head record
+``log_head_device``       4      out  Device of the head record
+``log_head_ue``           1      out  The head record is uncorrectable
+``log_head_patrol``       1      out  The head record came from the patrol
+========================  =====  ===  ========================================
 
 3 Request Flow
 ==============
@@ -431,23 +548,24 @@ response return as DECERR and never reaches a pipeline. A legal request
 goes to the intake of its pipeline.
 
 The AXI front end splits each burst into beats, one line each. A read beat
-first reserves a reorder buffer slot. A write beat whose 64 strobes are all
-set is a full write, and any other is a partial write. Beats go to their
+first reserves a reorder slot. A write beat whose 64 strobes are all set is
+a full write, and any other is a partial write. Beats go to their
 pipeline's intake in burst order.
 
 Accepted read bursts wait in the AR queue, and beats are generated from the
 burst at its head at one beat per cycle. The reorder slot of a beat records
 its ID and whether it ends its burst. The held beats of one ID form a chain
-through their slots in AR order. A new beat is linked behind the youngest held
-beat of its ID, which is found by comparing the ID with every held slot of
-both banks, and it starts a new chain when there is none. The first beat of a
-chain may go out on R once its line is filled. Each bank picks among its
-ready beats round-robin, the two banks take turns, and a slot is freed as its
-line is read out, which passes the head of the chain to the next beat. No
-table of outstanding bursts is kept, so the reads in flight are bounded by
-the reorder slots alone. At 0.5 beats per cycle per pipeline the 80 slots of
-a bank cover a hold of 160 cycles, which is above the hold of a lone read at
-a 120-cycle read latency, so AR takes one single-beat burst per cycle
+through their slots in AR order. A new beat is linked behind the youngest
+held beat of its ID, which is found by comparing the ID with every held slot
+of both banks, and it starts a new chain when there is none or when that
+beat leaves for R in the same cycle. The first beat of a chain may go out on
+R once its line is filled. Each bank picks among its ready beats
+round-robin, the two banks take turns, and a slot is freed as its line is
+read out, which passes the head of the chain to the next beat. No table of
+outstanding bursts is kept, so the reads in flight are bounded by the
+reorder slots alone. At 0.5 beats per cycle per pipeline the 80 slots of a
+bank cover a hold of 160 cycles, which is above the hold of a lone read at a
+120-cycle read latency, so AR takes one single-beat burst per cycle
 (``make test``, tests ``meas_axi_ports`` and ``axi_ar_rate``).
 
 The read side holds the structures listed below.
@@ -459,16 +577,25 @@ AR queue                 4 bursts  From AR handshake until the burst's last
                                    beat is generated
 Dispatch queue           2 beats   Per pipeline, until the intake takes the
                                    beat
-Reorder buffer bank      80 slots  Per pipeline, from beat generation until
+Reorder slot bank        80 slots  Per pipeline, from beat generation until
                                    the line is read out for R
 R output queue           2 beats   From read-out to the R handshake
 =======================  ========  ==========================================
+
+Accepted write bursts wait in a ring of 16 bursts in AW order. W beats are
+taken only for a burst whose AW is in the ring, and each beat is pushed into
+its pipeline's dispatch queue together with the ring index of its burst,
+which goes into an accept queue of 16 for that pipeline. Each ``wr_accept``
+pulse pops that queue and counts down the beats left in the burst. B is sent
+for the oldest burst of the ring once its count reaches zero, so B responses
+leave in AW order.
 
 Each pipeline takes its four sources (atomics, AXI reads, AXI writes, scrub)
 round-robin into the tracker, at one request per cycle. Within a source,
 order is kept. A source whose next request needs a resource that is
 exhausted, a write data store entry for example, is skipped while the
-others go on. Scrub requests have the lowest weight but are never starved.
+others go on. The scrub source takes part only when no other source has a
+request, or once it has waited 15 cycles, so it is never starved.
 
 3.2 Tracker
 -----------
@@ -476,7 +603,7 @@ others go on. Scrub requests have the lowest weight but are never starved.
 The tracker looks the line up in its CAM and acts on the entry state
 (section 4). It alone changes entry state. The sequencer and the write-back
 path ask it to release an entry or to start a write-back, and it grants the
-request only in a cycle where no request for the same line is accepted. A
+request only in a cycle where no request for the same line is presented. A
 release therefore never leaves a newly queued op behind.
 
 Every resource an accepted request needs is reserved at acceptance: the pool
@@ -499,7 +626,7 @@ still sees every write ahead of it.
 --------
 
 A fill is decoded in 3 cycles. A fill of a line that has no buffer (a lone
-read) goes straight to the reorder buffer slot of its read. The entry is then
+read) goes straight to the reorder slot of its read. The entry is then
 freed, unless the fill was corrected on an unmarked device with demand scrub
 on. In that case the corrected line is treated like a dirty line whose
 context has ended (section 5.3), so it is written back.
@@ -522,7 +649,7 @@ have an op ready. The effect of each op on the working line is listed below.
 Op               Working line                    Result
 ===============  ==============================  ==============================
 AXI read         none                            Line and poison flag to the
-                                                 reorder buffer slot
+                                                 reorder slot
 Partial write    Strobed bytes merged from the   none
                  store
 Full write       Line replaced, poison cleared   none
@@ -541,8 +668,34 @@ A dirty line leaves through the encoder, from its context or from its
 buffer, into the write-out queue of the scheduler interface. The entry enters
 WB_WAIT the moment the write-back is decided, so requests that arrive from
 then on queue behind it and are replayed on a fresh read after the write
-completes. A line buffer that held the line is released when the encoder has
-captured it.
+completes. A line buffer that held the line is released when the line is
+read for the encoder.
+
+3.6 Patrol scrub
+----------------
+
+The scrubber holds an interval timer, the walk position and one request
+register. The timer counts the cycles since the last request was first
+presented and is held at 1 while the walk is off. A request is raised when
+the walk is on, the timer has reached the interval and no request waits.
+The line of the request is the walk position, or the base in the cycle
+after a base or limit register was written. The position then moves to the
+next line, or wraps to the base, and a wrap adds one to the pass count. The
+rules are those of the Interface Specification, section 9.6. A scrub request
+enters its pipeline's tracker like any other request. An error in a fill
+whose read the scrub request caused is logged with the patrol source.
+
+3.7 Error log
+-------------
+
+Each pipeline sends at most one error event per cycle, so the error log
+updates at most one corrected-error counter of each subchannel per cycle,
+with a clear in the same cycle applied first. The record FIFO holds 16
+records of 40 bits in flops. In each cycle a pop frees its entry first, then
+the events of subchannel 0 and subchannel 1 are written, and a record with
+no room left is counted in the overflow count. ``irq`` is the AND of the
+status and enable bits. The rules are those of the Interface Specification,
+sections 9.7 and 9.8.
 
 4 Entry States
 ==============
@@ -589,7 +742,7 @@ A request that misses allocates an entry as follows:
 ---------------
 
 The transitions are listed below. Every release and every write-back
-decision is taken by the tracker, and only in a cycle without an accept for
+decision is taken by the tracker, and only in a cycle without a request for
 the same line.
 
 .. list-table::
@@ -608,7 +761,8 @@ the same line.
      - Miss of a full write, merged into a new buffer
    * - FILL
      - FREE
-     - Fill of a lone read, unless it is kept for demand scrub
+     - Fill of a lone read, unless it is kept for demand scrub, or a clean
+       fill with no op queued
    * - FILL
      - RUN
      - Fill with ops queued, a context free and no READY line waiting for
@@ -635,8 +789,8 @@ the same line.
    * - RUN
      - IDLE
      - Context ends with an empty queue and a dirty line, while WB_DELAY is
-       not 0, the line is in folding mode, at least 8 buffers are free and
-       one can take the line
+       not 0, the line is in folding mode, at least 8 buffers and at least
+       8 tracker entries are free, and one buffer can take the line
    * - RUN
      - WB_WAIT
      - Context ends with a dirty line in any other case, or yields with a
@@ -646,7 +800,8 @@ the same line.
      - Context yields after 64 ops, and the line is saved to a free buffer
    * - RUN
      - REREAD
-     - Context yields with a clean line and no free buffer
+     - Context ends in strict mode with ops queued and a clean line, or
+       yields with a clean line and no free buffer
    * - IDLE
      - RUN
      - A request other than a write arrives and a context is free
@@ -656,7 +811,7 @@ the same line.
    * - IDLE
      - WB_WAIT
      - WB_DELAY idle cycles pass, WB_DELAY is 0, STRICT is set, or fewer
-       than 8 buffers are free
+       than 8 buffers or fewer than 8 tracker entries are free
    * - WB_WAIT
      - FREE
      - Write completes with an empty queue
@@ -676,8 +831,9 @@ the same line.
 Each pipeline has four contexts. A context holds one line in a 512-bit
 working register, with its dirty bit, its poison bit, a flag for a fill
 corrected on an unmarked device, the tracker entry, the number of ops issued
-since the line entered, and the number of ops in flight. The STRICT setting
-is sampled into the context when the line enters it.
+since the line entered, the number of ops in flight, and up to three ops
+fetched ahead. The STRICT setting is sampled into the context when the line
+enters it.
 
 5.2 Issue rules
 ---------------
@@ -693,8 +849,8 @@ is sampled into the context when the line enters it.
   Dependent FP adds therefore issue one every 3 cycles, and independent ones
   every cycle.
 * FP results carry their context, so a result always lands in its own line.
-* Issue stops while the atomic response queue of the pipeline cannot take
-  another response.
+* An atomic issues only while the response queue of the pipeline has room
+  for it and for every response already in flight.
 * In strict mode a context issues at most one op.
 
 5.3 End of a context
@@ -702,15 +858,17 @@ is sampled into the context when the line enters it.
 
 A context ends when its queue is empty and every op it issued has retired.
 It also yields, after its ops retire, when it has issued 64 ops while a
-READY line waits for a context. When a context ends with an empty queue, the
-tracker decides:
+READY line waits for a context. In strict mode it ends once its one op has
+retired, and with ops still queued a dirty line is written back and a clean
+one released, and the entry reads the line again. When a context ends with
+an empty queue, the tracker decides:
 
 * A clean line is released.
 * A dirty line is written back at once when WB_DELAY is 0, when fewer than 8
-  buffers are free, or in strict mode. The working line goes straight to the
-  encoder.
+  buffers or fewer than 8 tracker entries are free, or in strict mode. The
+  working line goes straight to the encoder.
 * Otherwise the dirty line is saved to a free buffer as IDLE and written back
-  after WB_DELAY idle cycles, or earlier when fewer than 8 buffers are free.
+  after WB_DELAY idle cycles, or earlier when a watermark is crossed.
 * A line that must be saved and finds no free buffer is written back (dirty)
   or released (clean).
 
@@ -718,48 +876,125 @@ A yielding context saves its line to a free buffer and puts it back on the
 ready list. With no free buffer, a dirty line is written back and a clean
 one released, and the entry reads the line again for the ops still queued.
 
-6 Memories
+The entry watermark is not part of the Interface Specification, section
+11.2, which names only the buffer watermark. It writes idle lines back
+earlier than that section says, so that lines waiting out WB_DELAY do not
+hold off new misses, because an entry is held until its write completes. It
+changes the timing of write-backs, never their content.
+
+6 ECC and Poison
+================
+
+The encoder computes the two check symbols of each of the eight codewords
+as linear maps of the data symbols and registers the codeword, one line per
+cycle. For a poisoned line it adds the poison shares to devices 0, 8 and 9
+of every codeword (Interface Specification, section 8.5). The shares are the
+constants ``POISON_DEV0``, ``POISON_DEV8`` and ``POISON_DEV9`` of
+``snd_ecc.vh``, and ``POISON_S0`` holds the eight values K_j.
+
+The decoder has three stages:
+
+* Stage 0 computes both syndromes of every codeword.
+* Stage 1 finds, per codeword, the positions it points at, the check under
+  the mark, and the poison signature with and without the mark, and
+  cross-checks the position across the eight codewords.
+* Stage 2 sets the line status and corrects the symbols of the agreed
+  device. For POISON it removes the device 0 share from the data, so the
+  line enters the engine as it was encoded.
+
+A line that is poisoned in the engine is written back with the pattern
+whenever it is dirty. The pattern was moved from two devices to three when
+a check device stuck at its unpoisoned symbol was found to strip a
+two-device pattern (Soundings-AMO Design Review, DR-13).
+
+7 Memories
 ==========
 
-The memories are listed below, per pipeline unless noted. Each sits behind
-``ram_1r1w``, which has one write port with a mask and one read port with a
-registered output. Callers never rely on a read and a write of one address
-in the same cycle, and bypass such cases themselves.
+Every RAM sits behind ``ram_1r1w``, which has one write port with a mask
+and one read port with a registered output. Callers never rely on a read and
+a write of one address in the same cycle, and bypass such cases themselves.
+In synthesis the wrapper puts an array above 4,096 bits onto the platform's
+register-file macros (32 x 46, 64 x 64 or 128 x 64 bits), tiled by depth and
+width, and keeps a smaller array in flops. In simulation it is one
+behavioral array. The arrays behind the wrapper are listed below, per
+pipeline unless noted.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 24 52
+   :widths: 22 20 20 38
 
    * - Memory
      - Size
+     - Built from
      - Accesses
    * - Line buffer, two banks by buffer index parity
      - 2 x 32 x 512 bits, byte mask
-     - Write: immediate merges, fills with no free context, saves. Read:
-       fill merges of lines with byte-valid bytes, context loads, write-backs
-       of idle lines. A fill has priority in its bank.
+     - 12 macros of 32 x 46 per bank
+     - Write: fills (first), immediate merges, saves. Read: fill merges
+       (first), context loads, write-backs of idle lines.
    * - Pool payload
-     - 512 x about 290 bits
-     - Write: enqueue. Read: replay.
-   * - Pool next pointers
-     - 512 x 9 bits
-     - One write (link) and one read (follow) per cycle
-   * - Pool free list
-     - 512 x 9 bits
-     - Counts up after reset, then recycles freed slots
+     - 512 x 288 bits
+     - 20 macros of 128 x 64 (4 deep, 5 wide)
+     - Write: enqueue. Read: queue walk.
    * - Write data store
      - 64 x 576 bits (data and strobes)
-     - Write: queued writes. Read: replay.
-   * - Read reorder buffer, shared, one bank per pipeline
-     - 2 x 80 x 514 bits (line, poison, error)
-     - Write: read results of the bank's pipeline. Read: R channel.
+     - 9 macros of 64 x 64
+     - Write: queued writes. Read: issue.
+   * - Pool slot free queue
+     - 512 x 9 bits
+     - 4 macros of 128 x 64
+     - Write: returned slots. Read: prefetch.
+   * - Store free queue
+     - 64 x 6 bits
+     - Flops
+     - Write: returned entries. Read: prefetch.
+   * - Reorder slot lines, in the AXI front end, one bank per pipeline
+     - 80 x 512 bits per bank
+     - 8 macros of 128 x 64 per bank
+     - Write: read results of the bank's pipeline. Read: R issue.
 
-The byte-valid masks (64 bits per buffer), the poison bits, the contexts, the
-tracker CAM and the entry state are flops. The free lists of pool slots and
-store entries count up after reset and recycle afterwards, so no memory is
+This gives 57 macros per pipeline and 16 for the reorder slots, 130 in all.
+
+The structures below are flops outside the wrapper.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Structure
+     - Size
+     - Reason
+   * - Pool next pointers
+     - 512 x 9 bits
+     - A queue is walked at one slot per cycle, so the next read address
+       must not come from a RAM output
+   * - Tracker entries
+     - 128 entries
+     - CAM compare on every request, and per-entry state
+   * - Byte-valid masks, buffer flags, idle counters
+     - 64 buffers
+     - Read as whole vectors by the tracker and the buffer control
+   * - Contexts
+     - 4 working lines and 3 fetched ops each
+     - Read and written by the execute stage in every cycle
+   * - Cancel marks
+     - 64 store entries
+     - Compared with the entry of a full write in one cycle
+   * - Reorder slot state
+     - 80 slots per bank
+     - ID compare of the tail search and round-robin pick over every slot
+   * - Write burst ring
+     - 16 bursts
+     - The beat counts of two bursts can change in one cycle
+   * - Error log counters and record FIFO
+     - 22 counters, 16 x 40 bits
+     - Small, and every counter is read by the registers
+
+The free lists of pool slots and store entries hand out their indices in
+order after reset and recycle returned ones afterwards, so no memory is
 initialised by a loop.
 
-7 Reset
+8 Reset
 =======
 
 The engine has one reset domain, and the scheduler shares it. ``rst_n`` is

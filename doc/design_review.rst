@@ -13,17 +13,29 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the architecture. Each finding below was shown with a
 concrete failing case, and the architecture was changed as the fix column
 says. Section numbers refer to the Soundings-AMO Interface Specification
-(Interface) and the Soundings-AMO Design chapter (Design).
+(Interface) and the Soundings-AMO Design document (Design).
+
+Every test named in the tables runs in ``make test``. Top-level tests run
+against the reference model, which predicts every response and the final
+DRAM content, and each of them runs a second time from a random initial
+state of the engine under its name with the suffix ``_ri``. Unit tests of
+the line pipeline carry the prefix ``pipe_``. The checks named ``a_*`` are
+assertions of the bound checkers, which are active in the unit and
+top-level tests alike, and the other checks named are procedural checks of
+the same checkers. Figures are those printed by the named test. A failing
+test is listed in the Soundings-AMO Known Issues document, runs in every
+``make test`` and does not fail it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 34 8 32 20
+   :widths: 6 26 7 24 25 12
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result
    * - DR-1
      - A dirty idle line starts its write-back, and its codeword waits for a
        write credit while the line still counts as resident. An ADD hits the
@@ -33,18 +45,26 @@ says. Section numbers refer to the Soundings-AMO Interface Specification
      - The entry enters WB_WAIT when the write-back is decided. Later
        requests queue and replay on a new read after the write completes
        (Design 3.5 and 4.3, Interface 6.3).
-     - Not yet written. Needs ops at every cycle offset around a write-back
-       with write credits withheld.
+     - ``wb_inflight``: a second ADD 0 to 31 cycles after the first one's
+       response, across the write-back decision with write credits
+       withheld, and a third during the re-read. ``wr_credit_hold``,
+       ``pipe_wb_race``, ``pipe_wb_race_chk``. The check of
+       ``snd_pipe_chk`` that no line has two DRAM operations outstanding,
+       ``a_wb_target`` and ``a_done_target``.
+     - Passes
    * - DR-2
      - The sequencer releases a clean line in the same cycle as the tracker
        queues an atomic to it. The atomic is never answered and its pool
        slot leaks.
      - high
      - Only the tracker changes entry state. Release and write-back are
-       requests that it grants only without a same-cycle accept for the line
-       (Design 3.2).
-     - Not yet written. Needs an atomic swept cycle by cycle against the last
-       op of a clean line, and the protocol model.
+       requests that it grants only without a same-cycle request for the
+       line (Design 3.2).
+     - ``release_race``: an ADD 0 to 39 cycles after a failing CAS or a
+       read of a clean line. ``pipe_release_race``. The check of
+       ``snd_pipe_chk`` that every accepted read and atomic leaves exactly
+       once, and ``a_end_target``.
+     - Passes
    * - DR-3
      - A context ends while an FP add is in its three stages. The next line
        is loaded into the working register and the FP result is merged into
@@ -52,9 +72,11 @@ says. Section numbers refer to the Soundings-AMO Interface Specification
      - high
      - A context ends only after all its ops retire, and FP results carry
        their context (Design 5.2, 5.3).
-     - Not yet written. Needs an FP add as the last op of a line while
-       another line is READY, and a checker that results land in their own
-       context.
+     - ``fadd_last_ready``: 16 rounds of 6 to 9 lines, each ending on an FP
+       add, with 20 lines waiting READY for a context. The check of
+       ``snd_pipe_chk`` that an FP result lands in the context and entry
+       that issued it, and ``a_load_free``.
+     - Passes
    * - DR-4
      - In strict mode a line made dirty by a folded ADD, an immediate merge
        or a demand-scrub correction gets a turn for a read and is released
@@ -62,9 +84,11 @@ says. Section numbers refer to the Soundings-AMO Interface Specification
      - high
      - Strict mode decides on the line's dirty bit, not on the op
        (Interface 11.1).
-     - Not yet written. Needs a change from folding to strict with a dirty
-       idle line, a partial write then a read in strict mode, and a corrected
-       fill then a read.
+     - ``strict_dirty``: a dirty idle line then a strict read, a strict
+       partial write then a read, a corrected fill then a read, each
+       checked for its write command. ``strict_corrected``,
+       ``pipe_strict_dirty``.
+     - Passes
    * - DR-5
      - The engine resets and the scheduler does not. Read data for an old
        command returns under an entry ID that a new line has taken, and
@@ -72,8 +96,14 @@ says. Section numbers refer to the Soundings-AMO Interface Specification
      - high
      - The scheduler shares the engine's reset, drops every earlier command
        and grants its credits afresh (Interface 13).
-     - Not yet written. Needs a reset in mid-traffic with reads and writes
-       outstanding, then an access in the first cycle after reset.
+     - ``reset_mid``, ``reset_mid_s2``: four resets in random traffic with
+       errors, an AXI read, an AXI write and an atomic presented in the
+       first cycle after each. ``regs_reset``: an APB access in that cycle.
+       ``pipe_reset_mid``. The testbench checks every ready and valid
+       output low in reset and every ready high in the first cycle after
+       it. ``a_reset_quiet``, and the check of ``snd_pipe_chk`` that no
+       return names an idle ID.
+     - Passes
    * - DR-6
      - Two partial writes together cover a line whose fill is uncorrectable.
        If both merge before the fill the line ends clean, if the fill lands
@@ -81,16 +111,22 @@ says. Section numbers refer to the Soundings-AMO Interface Specification
      - medium
      - Only a full write keeps fill poison off a line or clears it
        (Interface 9.1).
-     - Not yet written. Needs both timings with the same arrival order.
+     - ``poison_cover``: both writes before the fill, and one on each side
+       of it, the line read back poisoned. ``pipe_poison_timing``, which
+       also merges a full write ahead of an uncorrectable fill.
+     - Passes
    * - DR-7
      - Immediate merges, fills and saves share one write port of the line
        buffer. Narrow writes need 1.5 buffer writes per line, which caps a
        pipeline at a third of a line per cycle.
      - high
      - Fills go straight into contexts, write-backs encode from the context,
-       and the buffer has two banks by index parity (Design 3.3, 6).
-     - Not yet written. Needs the 0.5 lines per cycle measurement with
-       narrow partial writes and with atomics.
+       and the buffer has two banks by index parity (Design 3.3, 7).
+     - At R = W = 120: ``rmw_byte_writes`` 0.51, ``rmw_narrow_writes``
+       0.51, ``rmw_writes_amo`` 0.50, ``meas_rmw_pwrite`` 0.51 lines per
+       cycle. ``pipe_rmw_pwrite``, ``pipe_rmw_amo``. ``a_fill_merge_bank``,
+       ``a_fill_save_bank``, ``a_merge_save_bank``.
+     - Passes
    * - DR-8
      - Buffer hold from allocation to release adds up to 129 to 132 cycles
        at a 120-cycle read, more than the 128 that 64 buffers allow at 0.5
@@ -99,15 +135,25 @@ says. Section numbers refer to the Soundings-AMO Interface Specification
      - Fills go straight into contexts, and the buffer is released at the
        encoder's capture instead of at write completion. DR-15 later moved
        the release to the line's entry into a context.
-     - Not yet written. Needs the throughput measurement at a fixed
-       120-cycle read, with buffer hold recorded.
+     - ``rmw_byte_writes``, ``rmw_narrow_writes`` and ``rmw_writes_amo``
+       record the buffer hold: 126 cycles for every line, from acceptance
+       to read data return + 4.
+     - Passes
    * - DR-9
      - Every read miss holds a buffer for about 126 cycles, so a 2:1 mix of
        reads and writes runs out of buffers below the pipeline's line rate.
      - medium
-     - A lone read takes no buffer. Its fill goes to its reorder buffer
-       slot, 80 per pipeline (Design 4.2, Interface 12.4).
-     - Not yet written. Needs a mixed read and RMW throughput measurement.
+     - A lone read takes no buffer. Its fill goes to its reorder slot, 80
+       per pipeline (Design 4.2, Interface 12.4).
+     - ``mixed_read_rmw``: two lone reads per partial write, 0.76 lines
+       per cycle together, above the 0.512 that buffers held by reads would
+       allow. ``meas_rmw_reads``: lone reads offered as fast as AR takes
+       them beside the RMW stream, 0.26 RMW lines per cycle against 0.5.
+       ``pipe_rmw_mixed``: one read miss per cycle between RMW lines, 0.427
+       RMW lines per cycle.
+     - ``mixed_read_rmw`` passes. ``meas_rmw_reads`` and
+       ``pipe_rmw_mixed`` fail, known issue: lone reads take the tracker
+       entries that RMW lines need.
    * - DR-10
      - A hit waits behind another line's 32-op turn, about 41 cycles, so
        the 6-cycle hit holds only when the sequencer is idle.
@@ -115,8 +161,11 @@ says. Section numbers refer to the Soundings-AMO Interface Specification
      - Four contexts issue round-robin at one op per cycle, so a hit waits
        at most three issue cycles behind other lines. The worst case under
        contention is stated (Interface 12.2).
-     - Not yet written. Needs hit latency alone and with a hot line
-       replaying in the same pipeline.
+     - ``meas_hit_latency``: 6 cycles in an idle engine.
+       ``pipe_hit_latency``. ``hit_while_hot``: 240 hits beside 1 to 3 hot
+       lines replaying, 25 of them late against the bound of Interface 12.2,
+       24 by one cycle and one by two, each beside FP adds.
+     - ``meas_hit_latency`` passes. ``hit_while_hot`` fails, known issue.
    * - DR-11
      - With a 32-op turn limit, op 33 of 64 folded adds waits for another
        line's turn and misses k+8.
@@ -124,32 +173,40 @@ says. Section numbers refer to the Soundings-AMO Interface Specification
      - No turn limit while contexts are free. A context yields after 64 ops
        only while a READY line waits. The bound with both pipelines
        replaying is stated (Interface 12.2).
-     - Not yet written. Needs folding with 64 requesters and unrelated
-       traffic in the same pipeline.
+     - ``fold_busy``: 64 adds to one word beside a hot line, then beside
+       hot lines in both pipelines and writes and reads of a third line,
+       4 cycles inside the bound of Interface 12.2. ``meas_fold``: 3 cycles
+       inside k+8 in an idle engine. ``pipe_fold``.
+     - Passes
    * - DR-12
      - Writes queued behind fills hold a 32-entry write data store for about
        126 cycles. Queued writes are capped at a quarter per cycle, and a
        full store stalls atomics and reads as well.
      - medium
      - The store has 64 entries per pipeline, and a full store holds back
-       only the AXI write source (Design 3.1, 6).
-     - Not yet written. Needs the store kept full while atomics keep
-       flowing.
+       only the AXI write source (Design 3.1, 7).
+     - ``store_full``: the store filled behind 600-cycle reads while 16
+       hits on buffered lines answer within 60 cycles.
+       ``pipe_store_full``.
+     - Passes
 
 2 Second Review
 ===============
 
-A second pass over the fixed architecture found the cases below.
+A second pass over the fixed architecture found the cases below. The case
+of DR-13 with the pattern on two devices was found by a test after the
+first fix.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 34 8 32 20
+   :widths: 6 26 7 24 25 12
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result
    * - DR-13
      - With the same poison constant K in all eight codewords (S0 = K,
        S1 = 0), one device error repeated in every codeword, of value
@@ -158,23 +215,23 @@ A second pass over the fixed architecture found the cases below.
        lost. With K_j per codeword but the pattern on devices 8 and 9 only,
        a poisoned line of zeros read with device 8 stuck at 0 still decodes
        as CORRECTED on device 9, because the stuck device returns exactly
-       its unpoisoned symbol (device 9 stuck likewise shows as device 8).
+       its unpoisoned symbol.
      - high
-     - Each codeword has its own constant K_j = alpha^j + alpha^(j+1), so no
-       error that repeats one value on one device can make all eight
-       codewords point at one position. The pattern is carried as three
-       shares on devices 0, 8 and 9, chosen so that losing any one share,
-       or any stuck DQs on a line of repeated data, never leaves a
-       correctable line, and the decoder removes the device 0 share from
-       the data of a poisoned line (Interface 8.5).
-     - Top-level tests ``poison_uniform`` (every uniform value on every
-       device) and ``poison_stuck_marked`` (stuck DQs, then errors under a
-       mark on each device). ECC vector classes poison_uniform,
-       poison_uniform_marked, poison_review, poison_share_lost,
-       poison_stuck and poison_stuck_marked (every DQ subset of every device
-       stuck at 0 and at 1 on poisoned lines of zeros, ones and repeated
-       data, with and without a mark). The vector generator also checks the
-       shares against every mark and every repeated line.
+     - Each codeword has its own constant K_j = alpha^j + alpha^(j+1). The
+       pattern was moved from devices 8 and 9 to three shares on devices
+       0, 8 and 9 after ``poison_stuck_marked`` found that a stuck check
+       device on a line of zeros stripped the two-device pattern. The
+       decoder removes the device 0 share from the data of a poisoned line
+       (Interface 8.5, Design 6).
+     - ``poison_uniform``: 2,550 poisoned lines with every nonzero uniform
+       value on every device. ``poison_stuck_marked``: 2,800 poisoned
+       lines with stuck DQs on every device, then errors under a mark on
+       each device. None decodes CLEAN or CORRECTED. ECC vector classes
+       poison_uniform, poison_uniform_marked, poison_review,
+       poison_share_lost, poison_stuck and poison_stuck_marked, run by
+       ``ecc_vectors_b2b``, ``ecc_vectors_shuffled``, ``ecc_vectors_gaps``,
+       ``ecc_vectors_reset``, ``ecc_random_init`` and ``model_ecc``.
+     - Passes
    * - DR-14
      - A line read by a lone AXI read was never repaired by demand scrub,
        because its fill went straight to the reorder buffer and the entry
@@ -183,8 +240,11 @@ A second pass over the fixed architecture found the cases below.
      - medium
      - The read data is returned at once and the corrected line is still
        written back (Interface 9.3, Design 3.3).
-     - Not yet written. Needs a lone read of a line with a single-device
-       error, checking the response and the codeword written.
+     - ``demand_scrub_lone``: 24 corrected lone reads answered at the
+       latency of a clean read, each line written back once with its clean
+       encoding. 48 lines with demand scrub off or the error on a marked
+       device are never written back.
+     - Passes
    * - DR-15
      - The buffer budget left out pipeline stages. With one FP add per line
        at a 120-cycle read, a buffer is held about 130 cycles, and 64 / 130
@@ -192,11 +252,15 @@ A second pass over the fixed architecture found the cases below.
      - high
      - A line's buffer is released when the line enters a context, so the
        hold is about 125 cycles (Design 3.3 and 5.3, Interface 12.4).
-     - Not yet written. Needs the throughput measurement with one FP add per
-       line at a 120-cycle read.
+     - ``rmw_fadd``: one FP64 add per line at R = W = 120, 0.40 lines per
+       cycle against 0.5. The buffer hold is 126 cycles as intended, but
+       the tracker entry is held until the write completes, 289 cycles on
+       average.
+     - Fails, known issue. The release of the tracker entry is being
+       changed.
 
 3 Protocol Model Findings
 =========================
 
 The findings of the protocol models are listed in the Protocol Models
-chapter until they are entered in this table.
+document until they are entered in this table.
