@@ -158,3 +158,16 @@ synth-units:
 	  fi; \
 	done; \
 	exit $$status
+
+# ============================================================================
+# Mutants: deliberate one-line faults, each applied to a copy of the RTL
+# ============================================================================
+
+MUTANT_TABLE   ?= dv/mutants/mutants.tsv
+MUTANT_ENABLED ?= dv/mutants/enabled.txt
+MUTANT_OPEN    ?= dv/mutants/open.txt
+
+.PHONY: mutants
+mutants:
+	SIM_CMD='$(SIM) $(SIM_FLAGS)' SIM_ARGS='$(SIM_ARGS)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' \
+	    BUILD=$(abspath $(BUILD))/mutants python3 scripts/run_mutants.py $(MUTANT_TABLE) $(MUTANT_ENABLED) $(MUTANT_OPEN)

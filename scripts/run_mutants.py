@@ -2,7 +2,11 @@
 # ============================================================================
 # run_mutants.py : apply each mutant to a copy and run its test
 # ============================================================================
-"""Usage: run_mutants.py TABLE ENABLED_UNITS_FILE
+"""Usage: run_mutants.py TABLE ENABLED_UNITS_FILE [OPEN_FILE]
+
+OPEN_FILE lists survivors that still wait for a test or a proof, one id and
+its reason a line. They are reported as open and listed with the known
+issues; any other survivor fails the run.
 
 Only rows whose file is listed in the enabled file run; the others are
 reported as not yet run. A mutant is killed when its test reports a failure
@@ -98,10 +102,16 @@ def main():
         for ident, verdict, test in pool.map(lambda r: run_one(r, tests, sim, build, timeout), active):
             print(f"{ident:4s} {verdict:20s} {test}", flush=True)
             results.append(verdict)
-    killed = results.count("killed")
-    bad = len(results) - killed
-    print(f"mutants: {killed} killed, {bad} not killed, {len(rows) - len(active)} not yet run")
-    return 1 if bad else 0
+    open_ids = set()
+    if len(sys.argv) > 3 and os.path.exists(sys.argv[3]):
+        with open(sys.argv[3]) as handle:
+            open_ids = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    killed = sum(1 for verdict in results if verdict == "killed")
+    survived = [row[0] for row, verdict in zip(active, results) if verdict != "killed"]
+    unexpected = [ident for ident in survived if ident not in open_ids]
+    print(f"mutants: {killed} killed, {len(survived)} not killed ({len(survived) - len(unexpected)} listed as open), "
+          f"{len(rows) - len(active)} not yet run")
+    return 1 if unexpected else 0
 
 
 if __name__ == "__main__":
