@@ -1,0 +1,1308 @@
+-- ============================================================================
+-- snd_cycle.m : tracker and sequencer, cycle by cycle
+-- ============================================================================
+
+-- ----------------------------------------------------------------------------
+-- Sizes, latencies and rules
+-- ----------------------------------------------------------------------------
+
+const
+  LINES       : 2;
+  DATA_LINES  : 1;      -- lines whose values are tracked
+  FULL_LINES  : 1;      -- lines that see every request and fill kind
+  REQS        : 2;      -- requests in flight, all lines
+  SLOTS       : 2;      -- op pool slots
+  BUFFERS     : 1;
+  CONTEXTS    : 1;
+  WORDS       : 2;
+  YIELD_OPS   : 1;      -- ops before a context yields to a waiting line
+  WB_DELAY    : 1;      -- idle cycles before an idle dirty line is written
+  LOW_MARK    : 1;      -- write back early below this many free buffers
+  RD_LAT      : 1;      -- read command to read data
+  WR_LAT      : 1;      -- write command to completion
+  DEC_LAT     : 3;      -- read data to decoder output
+  FP_LAT      : 3;      -- FP add issue to result
+  STALL_CHECK : false;  -- count cycles without progress
+  MAX_STALL   : 11;     -- cycles with a request pending and none applied
+
+  -- Rules found by the models. Each false brings back its counterexample.
+  RULE_LONE_READ_AHEAD : true;   -- a lone read counts as an op ahead
+  RULE_FULL_BEATS_FILL : true;   -- a full write in the buffer beats any poisoned fill
+  RULE_QUEUE_AT_RETURN : true;   -- no merge at once once the codeword has returned
+  RULE_FREE_SEES_ACCEPT: true;   -- an entry is never freed beside an accept
+  RULE_LONE_GIVES_BUF  : true;   -- a lone read written back gives back a buffer
+                                 -- an accept took in the same cycle
+
+  -- Rules of the design review. Each false shows the fault the rule fixes.
+  RULE_DR2_REFUSE      : true;   -- no grant beside an accept for the line
+  RULE_DR3_RETIRE      : true;   -- a context ends with its ops retired
+  RULE_FORWARD         : true;   -- an enqueue reaches a draining context next cycle
+
+type
+  line_t   : 0..LINES-1;
+  req_t    : 0..REQS-1;
+  pos_t    : 0..REQS-1;
+  count_t  : 0..REQS;
+  word_t   : 0..WORDS-1;
+  value_t  : 0..3;      -- adds modulo 4, a write of request r sets r+1
+  data_t   : array[word_t] of value_t;
+  valid_t  : array[word_t] of boolean;
+  issued_t : 0..YIELD_OPS;
+  slots_t  : 0..SLOTS;
+  bufs_t   : 0..BUFFERS;
+  ctx_t    : 0..CONTEXTS-1;
+  lines_t  : 0..LINES;
+  stall_t  : 0..MAX_STALL;
+
+  kind_t  : enum {K_READ, K_PWRITE, K_FWRITE, K_ADD, K_FADD, K_SCRUB};
+  fill_t  : enum {F_CLEAN, F_CORRECTED, F_UE, F_POISON};
+  state_t : enum {E_MISS, E_FILL, E_READY, E_RUN, E_IDLE, E_WB_WAIT};
+  end_t   : enum {END_NONE, END_EMPTY, END_YIELD, END_STRICT};
+  decide_t: enum {D_NONE, D_RELEASE, D_WB, D_SAVE_IDLE, D_SAVE_READY, D_REREAD,
+                  D_IDLE_WB};
+
+  request_t : record
+    busy     : boolean;
+    kind     : kind_t;
+    line     : line_t;
+    word     : word_t;
+    applied  : boolean;
+    answered : boolean;
+    cancel   : boolean;
+  end;
+
+  entry_t : record
+    state     : state_t;
+    queue     : array[pos_t] of req_t;
+    length    : count_t;
+    lone      : boolean;
+    lone_id   : req_t;
+    has_buf   : boolean;
+    buf_data  : data_t;
+    buf_valid : valid_t;
+    buf_full  : boolean;
+    poison    : boolean;
+    dirty     : boolean;
+    corrected : boolean;
+    ctx       : ctx_t;
+    wb_out    : boolean;
+    idle_left : 0..WB_DELAY;
+    fresh     : boolean;      -- tail op not yet linked for the sequencer
+    dec_left  : 0..DEC_LAT;   -- codeword in the decoder, 1 is the output cycle
+    snap_data : data_t;       -- buffer as read for the fill merge
+    snap_valid: valid_t;
+    snap_full : boolean;
+  end;
+
+  context_t : record
+    valid     : boolean;
+    line      : line_t;
+    data      : data_t;
+    poison    : boolean;
+    dirty     : boolean;
+    corrected : boolean;
+    strict    : boolean;
+    issued    : issued_t;
+    fp_left   : 0..FP_LAT-1;  -- FP add in flight, 1 is the result cycle
+    fp_req    : req_t;
+    fp_old    : value_t;
+    fp_poison : boolean;
+  end;
+
+  dram_t : record
+    current  : boolean;   -- DRAM holds the reference line
+    poison   : boolean;
+    rd_left  : 0..RD_LAT; -- read in flight, 1 is the return cycle
+    wr_left  : 0..WR_LAT;
+    wr_poison: boolean;
+  end;
+
+  ghost_t : record
+    data     : data_t;
+    poison   : boolean;
+    pend     : array[pos_t] of req_t;
+    count    : count_t;
+    fill_due : boolean;
+  end;
+
+  choice_t : enum {N_NONE, N_READ, N_PWRITE0, N_PWRITE1, N_FWRITE, N_ADD,
+                   N_FADD, N_SCRUB};
+
+var
+  req        : array[req_t] of request_t;
+  entry      : array[line_t] of entry_t;
+  ctx        : array[ctx_t] of context_t;
+  dram       : array[line_t] of dram_t;
+  ghost      : array[line_t] of ghost_t;
+  ready      : array[line_t] of line_t;   -- ready list, oldest first
+  ready_n    : lines_t;
+  rr         : ctx_t;
+  free_slots : slots_t;
+  free_bufs  : bufs_t;
+  stall      : stall_t;                   -- cycles without progress
+
+-- ----------------------------------------------------------------------------
+-- Values and reference memory
+-- ----------------------------------------------------------------------------
+
+-- Values are tracked on the first DATA_LINES lines. The others keep 0, so
+-- they take part in every protocol step without multiplying the states.
+-- Lines from FULL_LINES on see reads, partial writes of word 0, full writes
+-- and adds, with clean or corrected fills, which is enough for them to hold
+-- buffers, contexts and the tracker.
+function written(r: req_t): value_t;
+begin
+  if req[r].line >= DATA_LINES then return 0; end;
+  return (r + 1) % 4;
+end;
+
+function added(r: req_t; v: value_t): value_t;
+begin
+  if req[r].line >= DATA_LINES then return v; end;
+  return (v + 1) % 4;
+end;
+
+procedure apply_ref(var d: data_t; var p: boolean; r: req_t);
+begin
+  switch req[r].kind
+  case K_PWRITE:
+    if !req[r].cancel then d[req[r].word] := written(r); end;
+  case K_FWRITE:
+    for w: word_t do d[w] := written(r); end;
+    p := false;
+  case K_ADD, K_FADD:
+    if !p then d[req[r].word] := added(r, d[req[r].word]); end;
+  else
+  end;
+end;
+
+procedure ref_before(l: line_t; r: req_t; var d: data_t; var p: boolean);
+var found: boolean;
+begin
+  assert !ghost[l].fill_due "answer before the fill of its line";
+  d := ghost[l].data;
+  p := ghost[l].poison;
+  found := false;
+  for i: pos_t do
+    if i < ghost[l].count & !found then
+      if ghost[l].pend[i] = r then
+        found := true;
+      else
+        apply_ref(d, p, ghost[l].pend[i]);
+      end;
+    end;
+  end;
+  assert found "answered request not pending";
+end;
+
+procedure release_req(r: req_t);
+begin
+  undefine req[r];
+  req[r].busy := false;
+end;
+
+procedure fold(l: line_t);
+var r: req_t; done: boolean; before: data_t;
+begin
+  done := false;
+  while !done do
+    if ghost[l].count = 0 | ghost[l].fill_due then
+      done := true;
+    else
+      r := ghost[l].pend[0];
+      if !req[r].applied then
+        done := true;
+      else
+        before := ghost[l].data;
+        apply_ref(ghost[l].data, ghost[l].poison, r);
+        if ghost[l].data != before then
+          dram[l].current := false;
+        end;
+        for i: pos_t do
+          if i + 1 < ghost[l].count then
+            ghost[l].pend[i] := ghost[l].pend[i + 1];
+          end;
+        end;
+        ghost[l].count := ghost[l].count - 1;
+        undefine ghost[l].pend[ghost[l].count];
+        release_req(r);
+      end;
+    end;
+  end;
+end;
+
+procedure answer_read(r: req_t; d: data_t; p: boolean);
+var rd: data_t; rp: boolean;
+begin
+  assert req[r].busy & req[r].kind = K_READ "read answer to no read";
+  assert !req[r].answered "second read answer";
+  ref_before(req[r].line, r, rd, rp);
+  assert rp = p "read poison differs from reference";
+  if !p then
+    assert rd = d "read data differs from reference";
+  end;
+  req[r].answered := true;
+  req[r].applied := true;
+end;
+
+procedure answer_atomic(r: req_t; v: value_t; p: boolean);
+var rd: data_t; rp: boolean;
+begin
+  assert req[r].busy & (req[r].kind = K_ADD | req[r].kind = K_FADD)
+    "atomic answer to no atomic";
+  assert !req[r].answered "second atomic answer";
+  ref_before(req[r].line, r, rd, rp);
+  assert rp = p "atomic status differs from reference";
+  assert rd[req[r].word] = v "atomic old value differs from reference";
+  req[r].answered := true;
+  req[r].applied := true;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Tables
+-- ----------------------------------------------------------------------------
+
+procedure enqueue(l: line_t; r: req_t);
+var stop: boolean; q: req_t;
+begin
+  assert free_slots > 0 "enqueue with no pool slot";
+  free_slots := free_slots - 1;
+  if req[r].kind = K_FWRITE then
+    stop := false;
+    for i := REQS-1 to 0 by -1 do
+      if i < entry[l].length & !stop then
+        q := entry[l].queue[i];
+        if req[q].kind = K_READ | req[q].kind = K_ADD | req[q].kind = K_FADD
+           | req[q].kind = K_SCRUB then
+          stop := true;
+        elsif req[q].kind = K_PWRITE then
+          req[q].cancel := true;
+        end;
+      end;
+    end;
+  end;
+  entry[l].queue[entry[l].length] := r;
+  entry[l].length := entry[l].length + 1;
+end;
+
+-- Pool slots freed in a cycle are free from the next cycle
+function dequeue(l: line_t; var slots_back: slots_t): req_t;
+var r: req_t;
+begin
+  assert entry[l].length > 0 "dequeue of an empty queue";
+  r := entry[l].queue[0];
+  for i: pos_t do
+    if i + 1 < entry[l].length then
+      entry[l].queue[i] := entry[l].queue[i + 1];
+    end;
+  end;
+  entry[l].length := entry[l].length - 1;
+  undefine entry[l].queue[entry[l].length];
+  slots_back := slots_back + 1;
+  return r;
+end;
+
+procedure ready_push(l: line_t);
+begin
+  assert ready_n < LINES "ready list overflow";
+  ready[ready_n] := l;
+  ready_n := ready_n + 1;
+end;
+
+procedure ready_pop();
+begin
+  for i: line_t do
+    if i + 1 < ready_n then ready[i] := ready[i + 1]; end;
+  end;
+  ready_n := ready_n - 1;
+  undefine ready[ready_n];
+end;
+
+procedure issue_read(l: line_t);
+begin
+  assert dram[l].rd_left = 0 & dram[l].wr_left = 0
+    "second DRAM operation on a line";
+  dram[l].rd_left := RD_LAT;
+end;
+
+procedure issue_write(l: line_t; d: data_t; p: boolean);
+begin
+  assert dram[l].rd_left = 0 & dram[l].wr_left = 0
+    "second DRAM operation on a line";
+  assert !ghost[l].fill_due "write-back of a line never filled";
+  assert ghost[l].poison = p "written poison differs from reference";
+  assert ghost[l].data = d "written data differs from reference";
+  dram[l].wr_left := WR_LAT;
+  dram[l].wr_poison := p;
+end;
+
+procedure clear_buf(l: line_t);
+begin
+  entry[l].has_buf := false;
+  undefine entry[l].buf_data;
+  undefine entry[l].buf_valid;
+  undefine entry[l].buf_full;
+end;
+
+procedure new_buf(l: line_t);
+begin
+  entry[l].has_buf := true;
+  for w: word_t do entry[l].buf_valid[w] := false; end;
+  entry[l].buf_full := false;
+end;
+
+procedure line_gone(l: line_t);
+begin
+  ghost[l].fill_due := true;
+  undefine ghost[l].poison;
+  entry[l].lone := false;
+  undefine entry[l].lone_id;
+  undefine entry[l].poison;
+  undefine entry[l].dirty;
+  undefine entry[l].corrected;
+  undefine entry[l].ctx;
+  undefine entry[l].idle_left;
+end;
+
+procedure free_entry(l: line_t);
+begin
+  assert entry[l].length = 0 "entry freed with ops queued";
+  assert !entry[l].lone "entry freed with a lone read";
+  assert !entry[l].has_buf "entry freed with a buffer";
+  undefine entry[l];
+  entry[l].state := E_MISS;
+  entry[l].length := 0;
+  entry[l].lone := false;
+  entry[l].has_buf := false;
+  entry[l].dec_left := 0;
+  entry[l].fresh := false;
+  -- a quiet line restarts from the initial value
+  if ghost[l].count = 0 & dram[l].rd_left = 0 & dram[l].wr_left = 0
+     & dram[l].current then
+    for w: word_t do ghost[l].data[w] := 0; end;
+  end;
+end;
+
+procedure start_wb(l: line_t; d: data_t; p: boolean);
+begin
+  issue_write(l, d, p);
+  entry[l].state := E_WB_WAIT;
+  entry[l].wb_out := true;
+  line_gone(l);
+end;
+
+procedure start_reread(l: line_t);
+begin
+  entry[l].state := E_WB_WAIT;
+  entry[l].wb_out := false;
+  line_gone(l);
+end;
+
+procedure free_ctx(c: ctx_t);
+begin
+  undefine ctx[c];
+  ctx[c].valid := false;
+  ctx[c].fp_left := 0;
+end;
+
+-- The context holds the line from the next cycle
+procedure load_ctx(c: ctx_t; l: line_t; d: data_t; strict: boolean);
+begin
+  assert !ctx[c].valid "load into a busy context";
+  ctx[c].valid := true;
+  ctx[c].line := l;
+  ctx[c].data := d;
+  ctx[c].poison := entry[l].poison;
+  ctx[c].dirty := entry[l].dirty;
+  ctx[c].corrected := entry[l].corrected;
+  ctx[c].strict := strict;
+  ctx[c].issued := 0;
+  ctx[c].fp_left := 0;
+  entry[l].state := E_RUN;
+  entry[l].ctx := c;
+end;
+
+procedure save_line(c: ctx_t; s: state_t);
+var l: line_t;
+begin
+  l := ctx[c].line;
+  assert free_bufs > 0 "save with no free buffer";
+  free_bufs := free_bufs - 1;
+  entry[l].has_buf := true;
+  entry[l].buf_data := ctx[c].data;
+  for w: word_t do entry[l].buf_valid[w] := true; end;
+  entry[l].buf_full := false;
+  entry[l].poison := ctx[c].poison;
+  entry[l].dirty := ctx[c].dirty;
+  entry[l].corrected := ctx[c].corrected;
+  entry[l].state := s;
+  undefine entry[l].ctx;
+  if s = E_IDLE then
+    entry[l].idle_left := WB_DELAY;
+  else
+    ready_push(l);
+  end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Start
+-- ----------------------------------------------------------------------------
+
+startstate "reset"
+begin
+  for r: req_t do undefine req[r]; req[r].busy := false; end;
+  for l: line_t do
+    undefine entry[l];
+    entry[l].state := E_MISS;
+    entry[l].length := 0;
+    entry[l].lone := false;
+    entry[l].has_buf := false;
+    entry[l].dec_left := 0;
+    entry[l].fresh := false;
+    dram[l].current := true;
+    dram[l].poison := false;
+    dram[l].rd_left := 0;
+    dram[l].wr_left := 0;
+    undefine dram[l].wr_poison;
+    for w: word_t do ghost[l].data[w] := 0; end;
+    undefine ghost[l].poison;
+    undefine ghost[l].pend;
+    ghost[l].count := 0;
+    ghost[l].fill_due := true;
+  end;
+  for c: ctx_t do free_ctx(c); end;
+  undefine ready;
+  ready_n := 0;
+  rr := 0;
+  free_slots := SLOTS;
+  free_bufs := BUFFERS;
+  stall := 0;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Decisions, all from the state at the start of the cycle
+-- ----------------------------------------------------------------------------
+
+function unapplied(): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for r: req_t do
+    if req[r].busy & !req[r].applied then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function queued_ops(): slots_t;
+var n: slots_t;
+begin
+  n := 0;
+  for l: line_t do n := n + entry[l].length; end;
+  return n;
+end;
+
+function sum_bufs(): bufs_t;
+var n: bufs_t;
+begin
+  n := 0;
+  for l: line_t do
+    if entry[l].has_buf then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function free_id(): boolean;
+begin
+  return exists r: req_t do !req[r].busy end;
+end;
+
+function lowest_free_id(): req_t;
+var r: req_t;
+begin
+  r := 0;
+  for i := REQS-1 to 0 by -1 do
+    if !req[i].busy then r := i; end;
+  end;
+  return r;
+end;
+
+function free_context(): boolean;
+begin
+  return exists c: ctx_t do !ctx[c].valid end;
+end;
+
+-- A READY line waits for a context
+function line_waits(): boolean;
+begin
+  return ready_n > 0 & !free_context();
+end;
+
+-- The head op waits for an FP add in flight when their bytes overlap
+function fp_blocks(c: ctx_t; r: req_t): boolean;
+begin
+  if ctx[c].fp_left = 0 then return false; end;
+  switch req[r].kind
+  case K_PWRITE:
+    return req[r].word = req[ctx[c].fp_req].word;
+  case K_SCRUB:
+    return false;
+  else
+    return true;
+  end;
+end;
+
+-- Queue length as the sequencer sees it
+function seen_length(l: line_t): count_t;
+begin
+  if entry[l].fresh then return entry[l].length - 1; end;
+  return entry[l].length;
+end;
+
+function may_issue(c: ctx_t): boolean;
+var l: line_t;
+begin
+  if !ctx[c].valid then return false; end;
+  l := ctx[c].line;
+  return seen_length(l) > 0
+         & !(ctx[c].strict & ctx[c].issued > 0)
+         & !(ctx[c].issued = YIELD_OPS & line_waits())
+         & !fp_blocks(c, entry[l].queue[0]);
+end;
+
+-- A context ends only with its ops retired
+function end_reason(c: ctx_t): end_t;
+var l: line_t;
+begin
+  if !ctx[c].valid | (RULE_DR3_RETIRE & ctx[c].fp_left > 0) then
+    return END_NONE;
+  end;
+  l := ctx[c].line;
+  if seen_length(l) = 0 then return END_EMPTY; end;
+  if ctx[c].strict & ctx[c].issued > 0 then return END_STRICT; end;
+  if ctx[c].issued = YIELD_OPS & line_waits() then return END_YIELD; end;
+  return END_NONE;
+end;
+
+function idle_wants_wb(l: line_t): boolean;
+begin
+  return entry[l].state = E_IDLE
+         & (entry[l].idle_left = 0 | free_bufs < LOW_MARK);
+end;
+
+-- What the tracker does with the end of context c
+function decide(c: ctx_t): decide_t;
+begin
+  switch end_reason(c)
+  case END_EMPTY:
+    if !ctx[c].dirty then return D_RELEASE; end;
+    if ctx[c].strict | WB_DELAY = 0 | free_bufs < LOW_MARK | free_bufs = 0 then
+      return D_WB;
+    end;
+    return D_SAVE_IDLE;
+  case END_YIELD:
+    if free_bufs > 0 then return D_SAVE_READY; end;
+    if ctx[c].dirty then return D_WB; end;
+    return D_REREAD;
+  case END_STRICT:
+    if ctx[c].dirty then return D_WB; end;
+    return D_REREAD;
+  else
+    return D_NONE;
+  end;
+end;
+
+-- One release or write-back request reaches the tracker per cycle:
+-- contexts first, then idle lines
+procedure port_pick(var kind: decide_t; var pc: ctx_t; var pl: line_t);
+var c: ctx_t;
+begin
+  kind := D_NONE;
+  for i: ctx_t do
+    c := (rr + i) % CONTEXTS;
+    if kind = D_NONE & decide(c) != D_NONE then
+      kind := decide(c);
+      pc := c;
+      pl := ctx[c].line;
+    end;
+  end;
+  if kind = D_NONE then
+    for l: line_t do
+      if kind = D_NONE & idle_wants_wb(l) then
+        kind := D_IDLE_WB;
+        pl := l;
+      end;
+    end;
+  end;
+end;
+
+function port_saves(): boolean;
+var kind: decide_t; pc: ctx_t; pl: line_t;
+begin
+  port_pick(kind, pc, pl);
+  return kind = D_SAVE_IDLE | kind = D_SAVE_READY;
+end;
+
+function wants_reread(l: line_t): boolean;
+begin
+  return entry[l].state = E_WB_WAIT & !entry[l].wb_out & entry[l].length > 0;
+end;
+
+-- Buffers left for the accept after saves and re-reads, which go first
+function bufs_for_accept(): bufs_t;
+var n: 0..BUFFERS;
+begin
+  n := free_bufs;
+  if port_saves() then n := n - 1; end;
+  for l: line_t do
+    if wants_reread(l) & n > 0 then n := n - 1; end;
+  end;
+  return n;
+end;
+
+function codeword_back(l: line_t): boolean;
+begin
+  return entry[l].dec_left > 0;
+end;
+
+function merges_now(l: line_t; k: kind_t): boolean;
+begin
+  return entry[l].state = E_FILL
+         & (k = K_PWRITE | k = K_FWRITE) & entry[l].length = 0
+         & !(RULE_LONE_READ_AHEAD & entry[l].lone)
+         & !(RULE_QUEUE_AT_RETURN & codeword_back(l));
+end;
+
+function choice_kind(nc: choice_t): kind_t;
+begin
+  switch nc
+  case N_READ:             return K_READ;
+  case N_PWRITE0, N_PWRITE1: return K_PWRITE;
+  case N_FWRITE:           return K_FWRITE;
+  case N_ADD:              return K_ADD;
+  case N_FADD:             return K_FADD;
+  else                     return K_SCRUB;
+  end;
+end;
+
+-- A request that would stall is not offered, which is the same as a source
+-- holding it at the tracker input
+function accepts_now(nc: choice_t; l: line_t): boolean;
+var k: kind_t; needs_slot, needs_buf: boolean;
+begin
+  if nc = N_NONE | !free_id() then return false; end;
+  k := choice_kind(nc);
+  switch entry[l].state
+  case E_MISS:
+    needs_buf := k != K_READ;
+    needs_slot := k = K_ADD | k = K_FADD | k = K_SCRUB;
+  case E_FILL:
+    needs_buf := !entry[l].has_buf;
+    needs_slot := !merges_now(l, k);
+  else
+    needs_buf := false;
+    needs_slot := true;
+  end;
+  return !(needs_buf & bufs_for_accept() = 0) & !(needs_slot & free_slots = 0);
+end;
+
+function decoding_line(var l: line_t): boolean;
+var found: boolean;
+begin
+  found := false;
+  for i: line_t do
+    if !found & entry[i].dec_left = 1 then found := true; l := i; end;
+  end;
+  return found;
+end;
+
+-- ----------------------------------------------------------------------------
+-- One clock cycle. The ruleset picks the inputs of the cycle: the request
+-- accepted, the kind of a fill leaving the decoder and the mode bits as
+-- sampled.
+-- ----------------------------------------------------------------------------
+
+ruleset nc: choice_t; nl: line_t; fk: fill_t; strict: boolean;
+        demand: boolean do
+rule "cycle"
+  (nc != N_NONE | nl = 0)
+  & (nl < FULL_LINES
+     | nc = N_NONE | nc = N_READ | nc = N_PWRITE0 | nc = N_FWRITE | nc = N_ADD)
+  & (fk = F_CLEAN | fk = F_CORRECTED
+     | exists l: line_t do entry[l].dec_left = 1 & l < FULL_LINES end)
+  & (exists l: line_t do entry[l].dec_left = 1
+       & ((fk = F_POISON) = dram[l].poison) end
+     | (fk = F_CLEAN & forall l: line_t do entry[l].dec_left != 1 end))
+  & (!demand | exists l: line_t do entry[l].dec_left = 1 end)
+  & (!strict | (free_context()
+                & (ready_n > 0 | exists l: line_t do entry[l].dec_left = 1 end)))
+  & (nc = N_NONE | accepts_now(nc, nl))
+==>
+var
+  E          : array[line_t] of entry_t;   -- state at the start of the cycle
+  C          : array[ctx_t] of context_t;
+  D          : array[line_t] of dram_t;
+  free0      : bufs_t;
+  ready0     : lines_t;
+  acc        : boolean;
+  al         : line_t;
+  ar         : req_t;
+  ak         : kind_t;
+  issue_c    : ctx_t;
+  issuing    : boolean;
+  pk         : decide_t;
+  pc         : ctx_t;
+  pl         : line_t;
+  granted    : boolean;
+  out_any    : boolean;
+  ol         : line_t;
+  ret_any    : boolean;
+  ret_l      : line_t;
+  load_c     : ctx_t;
+  load_ready : boolean;
+  fill_c     : ctx_t;
+  fill_ctx   : boolean;
+  rl         : line_t;
+  slots_back : slots_t;
+  bufs_back  : bufs_t;
+  r          : req_t;
+  w          : word_t;
+  q_now      : count_t;
+  bad, p     : boolean;
+  d, fill    : data_t;
+  waiting0   : count_t;
+  aw         : word_t;
+begin
+  -- ------------------------------------------------------------------
+  -- Everything decided from the start of the cycle
+  -- ------------------------------------------------------------------
+
+  E := entry;
+  C := ctx;
+  D := dram;
+  free0 := free_bufs;
+  ready0 := ready_n;
+  slots_back := 0;
+  bufs_back := 0;
+  waiting0 := unapplied();
+
+  acc := nc != N_NONE;
+  if acc then
+    al := nl;
+    ak := choice_kind(nc);
+    ar := lowest_free_id();
+    aw := (nc = N_PWRITE1 ? 1 : 0);
+  end;
+
+  issuing := false;
+  for i: ctx_t do
+    if !issuing & may_issue((rr + i) % CONTEXTS) then
+      issuing := true;
+      issue_c := (rr + i) % CONTEXTS;
+    end;
+  end;
+
+  port_pick(pk, pc, pl);
+  granted := pk != D_NONE & !(RULE_DR2_REFUSE & acc & al = pl);
+  cover "a release or write-back refused beside an accept" pk != D_NONE & acc & al = pl;
+
+  out_any := decoding_line(ol);
+
+  ret_any := false;
+  for l: line_t do
+    if !ret_any & D[l].rd_left = 1 then ret_any := true; ret_l := l; end;
+  end;
+
+  -- free contexts go to the ready list first, then to a fill
+  load_ready := false;
+  fill_ctx := false;
+  for c: ctx_t do
+    if !C[c].valid then
+      if !load_ready & ready0 > 0 then
+        load_ready := true;
+        load_c := c;
+      elsif !fill_ctx & out_any then
+        fill_ctx := true;
+        fill_c := c;
+      end;
+    end;
+  end;
+
+  for l: line_t do entry[l].fresh := false; end;
+
+  -- ------------------------------------------------------------------
+  -- Sequencer: FP results, then the op issued this cycle
+  -- ------------------------------------------------------------------
+
+  for c: ctx_t do
+    if C[c].valid & C[c].fp_left = 1 then
+      r := ctx[c].fp_req;
+      answer_atomic(r, ctx[c].fp_old, ctx[c].fp_poison);
+      if !ctx[c].fp_poison then
+        ctx[c].data[req[r].word] := added(r, ctx[c].fp_old);
+        ctx[c].dirty := true;
+      end;
+      ctx[c].fp_left := 0;
+      undefine ctx[c].fp_req;
+      undefine ctx[c].fp_old;
+      undefine ctx[c].fp_poison;
+      fold(C[c].line);
+    elsif C[c].valid & C[c].fp_left > 1 then
+      ctx[c].fp_left := ctx[c].fp_left - 1;
+    end;
+  end;
+
+  if issuing then
+    alias cx: ctx[issue_c] do
+      r := dequeue(cx.line, slots_back);
+      switch req[r].kind
+      case K_READ:
+        answer_read(r, cx.data, cx.poison);
+      case K_PWRITE:
+        cover "a partial write issued beside an FP add in flight" cx.fp_left > 0;
+        cover "a cancelled partial write skipped" req[r].cancel;
+        if !req[r].cancel then
+          cx.data[req[r].word] := written(r);
+          cx.dirty := true;
+        end;
+        req[r].applied := true;
+      case K_FWRITE:
+        for i: word_t do cx.data[i] := written(r); end;
+        cx.poison := false;
+        cx.dirty := true;
+        req[r].applied := true;
+      case K_ADD:
+        w := req[r].word;
+        answer_atomic(r, cx.data[w], cx.poison);
+        if !cx.poison then
+          cx.data[w] := added(r, cx.data[w]);
+          cx.dirty := true;
+        end;
+      case K_FADD:
+        cx.fp_left := FP_LAT - 1;
+        cx.fp_req := r;
+        cx.fp_old := cx.data[req[r].word];
+        cx.fp_poison := cx.poison;
+      case K_SCRUB:
+        if cx.corrected then cx.dirty := true; end;
+        req[r].applied := true;
+      end;
+      if cx.issued < YIELD_OPS then
+        cx.issued := cx.issued + 1;
+      end;
+      fold(cx.line);
+    end;
+    rr := (issue_c + 1) % CONTEXTS;
+  end;
+
+  -- ------------------------------------------------------------------
+  -- Tracker: the release or write-back request, refused beside an accept
+  -- for its line
+  -- ------------------------------------------------------------------
+
+  if granted then
+    switch pk
+    case D_RELEASE:
+      cover "a clean line released" true;
+      line_gone(pl);
+      free_entry(pl);
+      free_ctx(pc);
+    case D_WB:
+      cover "a strict line written back" ctx[pc].strict;
+      cover "a yield with no free buffer writes the line back" end_reason(pc) = END_YIELD; -- one buffer, one context
+      start_wb(pl, ctx[pc].data, ctx[pc].poison);
+      free_ctx(pc);
+    case D_SAVE_IDLE:
+      cover "a dirty line saved as IDLE" true;
+      save_line(pc, E_IDLE);
+      free_ctx(pc);
+    case D_SAVE_READY:
+      cover "a yield saves the line as READY" true; -- two buffers, one context
+      save_line(pc, E_READY);
+      free_ctx(pc);
+    case D_REREAD:
+      cover "a clean line released to be read again" true;
+      start_reread(pl);
+      free_ctx(pc);
+    case D_IDLE_WB:
+      cover "an idle line written back after WB_DELAY" entry[pl].idle_left = 0 & free0 >= LOW_MARK; -- two buffers
+      cover "an idle line written back at the watermark" free0 < LOW_MARK;
+      start_wb(pl, entry[pl].buf_data, entry[pl].poison);
+      clear_buf(pl);
+      bufs_back := bufs_back + 1;
+    end;
+  end;
+
+  -- re-reads take buffers ahead of the accept
+  for l: line_t do
+    if E[l].state = E_WB_WAIT & !E[l].wb_out & E[l].length > 0
+       & free_bufs > 0 then
+      free_bufs := free_bufs - 1;
+      new_buf(l);
+      entry[l].state := E_FILL;
+      entry[l].poison := false;
+      entry[l].dirty := false;
+      entry[l].corrected := false;
+      issue_read(l);
+      cover "a line read again for its queued ops" true;
+    end;
+  end;
+
+  -- ------------------------------------------------------------------
+  -- Tracker accept
+  -- ------------------------------------------------------------------
+
+  if acc then
+    req[ar].busy := true;
+    req[ar].kind := ak;
+    req[ar].line := al;
+    if ak = K_PWRITE | ak = K_ADD | ak = K_FADD then req[ar].word := aw; end;
+    req[ar].applied := false;
+    req[ar].answered := false;
+    req[ar].cancel := false;
+    assert ghost[al].count < REQS "reference order overflow";
+    ghost[al].pend[ghost[al].count] := ar;
+    ghost[al].count := ghost[al].count + 1;
+
+    switch E[al].state
+    case E_MISS:
+      entry[al].poison := false;
+      entry[al].dirty := false;
+      entry[al].corrected := false;
+      entry[al].wb_out := false;
+      if ak = K_READ then
+        entry[al].state := E_FILL;
+        entry[al].lone := true;
+        entry[al].lone_id := ar;
+        issue_read(al);
+      elsif ak = K_FWRITE then
+        free_bufs := free_bufs - 1;
+        new_buf(al);
+        for i: word_t do
+          entry[al].buf_data[i] := written(ar);
+          entry[al].buf_valid[i] := true;
+        end;
+        entry[al].buf_full := true;
+        entry[al].dirty := true;
+        entry[al].state := E_READY;
+        ready_push(al);
+        req[ar].applied := true;
+        ghost[al].fill_due := false;
+      else
+        free_bufs := free_bufs - 1;
+        new_buf(al);
+        entry[al].state := E_FILL;
+        issue_read(al);
+        if ak = K_PWRITE then
+          entry[al].buf_data[aw] := written(ar);
+          entry[al].buf_valid[aw] := true;
+          entry[al].dirty := true;
+          req[ar].applied := true;
+        else
+          enqueue(al, ar);
+        end;
+      end;
+
+    case E_FILL:
+      if !E[al].has_buf then
+        free_bufs := free_bufs - 1;
+        new_buf(al);
+      end;
+      if merges_now(al, ak) then
+        cover "a write merged at once during a fill" true;
+        if ak = K_PWRITE then
+          entry[al].buf_data[aw] := written(ar);
+          entry[al].buf_valid[aw] := true;
+        else
+          for i: word_t do
+            entry[al].buf_data[i] := written(ar);
+            entry[al].buf_valid[i] := true;
+          end;
+          entry[al].buf_full := true;
+        end;
+        entry[al].dirty := true;
+        req[ar].applied := true;
+      else
+        enqueue(al, ar);
+      end;
+
+    case E_READY, E_WB_WAIT:
+      enqueue(al, ar);
+
+    case E_RUN:
+      enqueue(al, ar);
+      entry[al].fresh := !RULE_FORWARD;
+
+    case E_IDLE:
+      cover "an idle line hit becomes READY" true;
+      enqueue(al, ar);
+      entry[al].state := E_READY;
+      undefine entry[al].idle_left;
+      ready_push(al);
+    end;
+
+    fold(al);
+  end;
+
+  -- ------------------------------------------------------------------
+  -- Ready list into a free context. The buffer is released as the line
+  -- enters the context.
+  -- ------------------------------------------------------------------
+
+  if load_ready then
+    rl := ready[0];
+    ready_pop();
+    load_ctx(load_c, rl, E[rl].buf_data, strict);
+    clear_buf(rl);
+    bufs_back := bufs_back + 1;
+  end;
+
+  -- ------------------------------------------------------------------
+  -- Decoder output
+  -- ------------------------------------------------------------------
+
+  if out_any then
+    if entry[ol].state != E_FILL then
+      error "decoded fill in a state that has no read";
+    end;
+    bad := fk = F_UE | fk = F_POISON;
+    assert ghost[ol].fill_due "fill with no fill due";
+    if !dram[ol].current then
+      error "DRAM line differs from reference";
+    end;
+    fill := ghost[ol].data;
+    ghost[ol].poison := bad;
+    ghost[ol].fill_due := false;
+    entry[ol].corrected := fk = F_CORRECTED;
+    entry[ol].dec_left := 0;
+
+    if RULE_FREE_SEES_ACCEPT then
+      q_now := entry[ol].length;
+    else
+      q_now := E[ol].length;
+    end;
+
+    if E[ol].lone & !E[ol].has_buf then
+      -- lone read, straight to its reorder buffer slot
+      answer_read(E[ol].lone_id, fill, bad);
+      cover "a lone read answered beside an accept for its line" acc & al = ol;
+      cover "a lone read corrected and written back" fk = F_CORRECTED & demand;
+      entry[ol].lone := false;
+      undefine entry[ol].lone_id;
+      fold(ol);
+      if (fk = F_CORRECTED & demand) | q_now = 0 then
+        if entry[ol].has_buf & (RULE_LONE_GIVES_BUF | q_now = 0) then
+          -- buffer taken by an accept in this cycle
+          clear_buf(ol);
+          bufs_back := bufs_back + 1;
+        end;
+      end;
+      if fk = F_CORRECTED & demand then
+        start_wb(ol, fill, false);
+      elsif q_now = 0 then
+        line_gone(ol);
+        free_entry(ol);
+      else
+        entry[ol].poison := bad;
+        entry[ol].dirty := false;
+        if fill_ctx then
+          load_ctx(fill_c, ol, fill, strict);
+          clear_buf(ol);
+          bufs_back := bufs_back + 1;
+        else
+          entry[ol].state := E_READY;
+          entry[ol].buf_data := fill;
+          for i: word_t do entry[ol].buf_valid[i] := true; end;
+          ready_push(ol);
+        end;
+      end;
+    else
+      -- merge with the buffer as read two cycles ago
+      for i: word_t do
+        if E[ol].snap_valid[i] then
+          d[i] := E[ol].snap_data[i];
+        else
+          d[i] := fill[i];
+        end;
+      end;
+      if RULE_FULL_BEATS_FILL then
+        p := bad & !E[ol].snap_full;
+      else
+        p := (fk = F_UE & !E[ol].snap_full) | fk = F_POISON;
+      end;
+      entry[ol].poison := p;
+      entry[ol].dirty := entry[ol].dirty | (fk = F_CORRECTED & demand);
+      cover "a fill with no free context waits as READY" !fill_ctx; -- one context
+      cover "a full write in the buffer beats a poisoned fill" bad & E[ol].snap_full;
+      if E[ol].lone then
+        if RULE_LONE_READ_AHEAD then
+          answer_read(E[ol].lone_id, fill, bad);
+        else
+          answer_read(E[ol].lone_id, d, p);
+        end;
+        entry[ol].lone := false;
+        undefine entry[ol].lone_id;
+      end;
+      if fill_ctx then
+        load_ctx(fill_c, ol, d, strict);
+        clear_buf(ol);
+        bufs_back := bufs_back + 1;
+      else
+        entry[ol].state := E_READY;
+        entry[ol].buf_data := d;
+        for i: word_t do entry[ol].buf_valid[i] := true; end;
+        entry[ol].buf_full := false;
+        ready_push(ol);
+      end;
+      fold(ol);
+    end;
+    undefine entry[ol].snap_data;
+    undefine entry[ol].snap_valid;
+    undefine entry[ol].snap_full;
+  end;
+
+  -- ------------------------------------------------------------------
+  -- Write completions
+  -- ------------------------------------------------------------------
+
+  for l: line_t do
+    if D[l].wr_left = 1 then
+      dram[l].wr_left := 0;
+      dram[l].current := true;
+      dram[l].poison := dram[l].wr_poison;
+      undefine dram[l].wr_poison;
+      if entry[l].state != E_WB_WAIT then
+        error "write completion in a state with no write";
+      elsif !entry[l].wb_out then
+        error "write completion with no write in flight";
+      end;
+      if RULE_FREE_SEES_ACCEPT then
+        q_now := entry[l].length;
+      else
+        q_now := E[l].length;
+      end;
+      entry[l].wb_out := false;
+      if q_now = 0 then
+        free_entry(l);
+      end;
+      cover "a write completion beside an accept for its line" acc & al = l & E[l].length = 0;
+    elsif D[l].wr_left > 1 then
+      dram[l].wr_left := dram[l].wr_left - 1;
+    end;
+  end;
+
+  -- ------------------------------------------------------------------
+  -- Read returns, decoder stages and idle timers
+  -- ------------------------------------------------------------------
+
+  for l: line_t do
+    if ret_any & ret_l = l then
+      if entry[l].state != E_FILL then
+        error "read data in a state that has no read";
+      end;
+      dram[l].rd_left := 0;
+      entry[l].dec_left := DEC_LAT;
+    elsif D[l].rd_left > 1 then
+      dram[l].rd_left := dram[l].rd_left - 1;
+    end;
+
+    if E[l].dec_left = 2 then
+      -- buffer read for the merge, one cycle ahead of the decoder output
+      if E[l].has_buf then
+        entry[l].snap_data := E[l].buf_data;
+        entry[l].snap_valid := E[l].buf_valid;
+        entry[l].snap_full := E[l].buf_full;
+      else
+        for i: word_t do entry[l].snap_valid[i] := false; end;
+        entry[l].snap_full := false;
+      end;
+      entry[l].dec_left := 1;
+    elsif E[l].dec_left = 3 then
+      entry[l].dec_left := 2;
+    end;
+
+    if E[l].state = E_IDLE & entry[l].state = E_IDLE
+       & entry[l].idle_left > 0 then
+      entry[l].idle_left := entry[l].idle_left - 1;
+    end;
+  end;
+
+  -- ------------------------------------------------------------------
+  -- Freed resources and progress
+  -- ------------------------------------------------------------------
+
+  free_slots := free_slots + slots_back;
+  free_bufs := free_bufs + bufs_back;
+
+  -- progress is a request applied or answered
+  if !STALL_CHECK | unapplied() = 0
+     | unapplied() < waiting0 + (acc ? 1 : 0) then
+    stall := 0;
+  else
+    assert stall < MAX_STALL "more than MAX_STALL cycles without progress";
+    stall := stall + 1;
+  end;
+end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Properties
+-- ----------------------------------------------------------------------------
+
+invariant "at most one DRAM operation per line"
+  forall l: line_t do !(dram[l].rd_left > 0 & dram[l].wr_left > 0) end;
+
+invariant "DRAM traffic only for lines the tracker holds"
+  forall l: line_t do
+    (dram[l].rd_left > 0 -> entry[l].state = E_FILL)
+    & (dram[l].wr_left > 0 -> entry[l].state = E_WB_WAIT & entry[l].wb_out)
+  end;
+
+invariant "each request held exactly once"
+  forall r: req_t do
+    (req[r].busy & !req[r].applied) ->
+      (((entry[req[r].line].lone ? entry[req[r].line].lone_id = r : false) ? 1 : 0)
+       + (exists i: pos_t do i < entry[req[r].line].length
+            & entry[req[r].line].queue[i] = r end ? 1 : 0)
+       + (exists c: ctx_t do ctx[c].valid & ctx[c].fp_left > 0
+            & ctx[c].fp_req = r end ? 1 : 0)) = 1
+  end;
+
+invariant "a working line equals the reference"
+  forall c: ctx_t do
+    (ctx[c].valid & ctx[c].fp_left = 0) ->
+      (!ghost[ctx[c].line].fill_due
+       & ctx[c].data = ghost[ctx[c].line].data
+       & ctx[c].poison = ghost[ctx[c].line].poison)
+  end;
+
+invariant "a buffered whole line equals the reference"
+  forall l: line_t do
+    (entry[l].state = E_READY | entry[l].state = E_IDLE) ->
+      (!ghost[l].fill_due
+       & entry[l].buf_data = ghost[l].data
+       & entry[l].poison = ghost[l].poison)
+  end;
+
+invariant "contexts and running lines agree"
+  forall c: ctx_t do
+    ctx[c].valid -> (entry[ctx[c].line].state = E_RUN & entry[ctx[c].line].ctx = c)
+  end;
+
+invariant "ready list holds the READY lines"
+  forall l: line_t do
+    (entry[l].state = E_READY)
+      = (exists i: line_t do i < ready_n & ready[i] = l end)
+  end;
+
+cover "an op waits for an FP add to its bytes"
+  exists c: ctx_t do ctx[c].valid & ctx[c].fp_left > 0
+    & entry[ctx[c].line].length > 0 & fp_blocks(c, entry[ctx[c].line].queue[0]) end;
+
+invariant "buffers held only by FILL, READY and IDLE lines"
+  forall l: line_t do
+    entry[l].has_buf ->
+      (entry[l].state = E_FILL | entry[l].state = E_READY | entry[l].state = E_IDLE)
+  end;
+
+invariant "pool and buffer counts"
+  free_slots + queued_ops() = SLOTS & free_bufs + sum_bufs() = BUFFERS;

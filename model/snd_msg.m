@@ -1,0 +1,1028 @@
+-- ============================================================================
+-- snd_msg.m : per-line ordering protocol, message level
+-- ============================================================================
+
+-- ----------------------------------------------------------------------------
+-- Sizes and rules
+-- ----------------------------------------------------------------------------
+
+-- Line A is modelled in full. Every other line of the pipeline is modelled
+-- only by the buffers, contexts and pool slots it holds.
+const
+  LINES       : 1;
+  OTHER_LINES : true;
+  REQS        : 2;      -- requests in flight on line A
+  SLOTS       : 2;      -- op pool slots
+  BUFFERS     : 2;
+  CONTEXTS    : 1;
+  WORDS       : 2;
+  YIELD_OPS   : 1;      -- ops before a context yields to a waiting line
+
+  -- Rules found by the models. Each false brings back its counterexample.
+  RULE_LONE_READ_AHEAD : true;   -- a lone read counts as an op ahead
+  RULE_FULL_BEATS_FILL : true;   -- a full write in the buffer beats any poisoned fill
+
+type
+  line_t   : 0..LINES-1;
+  req_t    : 0..REQS-1;
+  pos_t    : 0..REQS-1;
+  count_t  : 0..REQS;
+  word_t   : 0..WORDS-1;
+  -- A word value counts adds modulo 4, and a write of request r sets it to
+  -- r+1. The initial content is 0.
+  value_t  : 0..3;
+  issued_t : 0..YIELD_OPS;
+  slots_t  : 0..SLOTS;
+  bufs_t   : 0..BUFFERS;
+  ctx_t    : 0..CONTEXTS-1;
+
+  data_t : array[word_t] of value_t;
+
+  kind_t  : enum {K_READ, K_PWRITE, K_FWRITE, K_ADD, K_SCRUB};
+  fill_t  : enum {F_CLEAN, F_CORRECTED, F_UE, F_POISON};
+  state_t : enum {E_MISS, E_FILL, E_READY, E_RUN, E_IDLE, E_WB_WAIT};
+  cstate_t: enum {C_FREE, C_RUN, C_ENDING, C_OTHER};
+  reason_t: enum {END_EMPTY, END_YIELD, END_STRICT};
+
+  request_t : record
+    busy     : boolean;
+    kind     : kind_t;
+    line     : line_t;
+    word     : word_t;
+    applied  : boolean;   -- effect taken by the line
+    answered : boolean;   -- read data or atomic response sent
+    cancel   : boolean;   -- partial write cancelled by a later full write
+  end;
+
+  entry_t : record
+    state     : state_t;
+    queue     : array[pos_t] of req_t;
+    length    : count_t;
+    lone      : boolean;  -- lone read waiting for its fill
+    lone_id   : req_t;
+    has_buf   : boolean;
+    buf_data  : data_t;
+    buf_valid : array[word_t] of boolean;
+    buf_full  : boolean;  -- a full write sits in the buffer
+    poison    : boolean;
+    dirty     : boolean;
+    corrected : boolean;
+    ctx       : ctx_t;
+    wb_out    : boolean;  -- write-back in flight
+  end;
+
+  context_t : record
+    state     : cstate_t;
+    line      : line_t;
+    data      : data_t;
+    poison    : boolean;
+    dirty     : boolean;
+    corrected : boolean;
+    strict    : boolean;
+    issued    : issued_t;
+    reason    : reason_t;
+  end;
+
+  -- DRAM keeps no data of its own. It holds the reference line whenever
+  -- current is set, and a fill of a line that is not current is an error.
+  dram_t : record
+    current  : boolean;
+    poison   : boolean;
+    rd_out   : boolean;
+    wr_out   : boolean;
+    wr_poison: boolean;
+  end;
+
+  -- Reference memory in engine arrival order. A fill pending means the next
+  -- fill of the line decides its poison, ahead of every request in pend.
+  ghost_t : record
+    data     : data_t;
+    poison   : boolean;
+    pend     : array[pos_t] of req_t;
+    count    : count_t;
+    fill_due : boolean;
+  end;
+
+var
+  req     : array[req_t] of request_t;
+  entry   : array[line_t] of entry_t;
+  ctx     : array[ctx_t] of context_t;
+  dram    : array[line_t] of dram_t;
+  ghost   : array[line_t] of ghost_t;
+  free_slots : slots_t;
+  free_bufs  : bufs_t;
+  other_bufs : bufs_t;    -- buffers held by other lines
+  other_ready: bufs_t;    -- other lines waiting for a context
+  other_slots: slots_t;   -- ops queued for other lines
+
+-- ----------------------------------------------------------------------------
+-- Values
+-- ----------------------------------------------------------------------------
+
+function written(r: req_t): value_t;
+begin
+  return (r + 1) % 4;
+end;
+
+function added(v: value_t): value_t;
+begin
+  return (v + 1) % 4;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Reference memory
+-- ----------------------------------------------------------------------------
+
+procedure apply_ref(var d: data_t; var p: boolean; r: req_t);
+begin
+  switch req[r].kind
+  case K_PWRITE:
+    if !req[r].cancel then d[req[r].word] := written(r); end;
+  case K_FWRITE:
+    for w: word_t do d[w] := written(r); end;
+    p := false;
+  case K_ADD:
+    if !p then d[req[r].word] := added(d[req[r].word]); end;
+  else
+  end;
+end;
+
+-- Reference line as seen by request r, every earlier request applied
+procedure ref_before(l: line_t; r: req_t; var d: data_t; var p: boolean);
+var found: boolean;
+begin
+  assert !ghost[l].fill_due "answer before the fill of its line";
+  d := ghost[l].data;
+  p := ghost[l].poison;
+  found := false;
+  for i: pos_t do
+    if i < ghost[l].count & !found then
+      if ghost[l].pend[i] = r then
+        found := true;
+      else
+        apply_ref(d, p, ghost[l].pend[i]);
+      end;
+    end;
+  end;
+  assert found "answered request not pending";
+end;
+
+procedure release_req(r: req_t);
+begin
+  undefine req[r];
+  req[r].busy := false;
+end;
+
+-- Retire applied requests at the head of the arrival order
+procedure fold(l: line_t);
+var r: req_t; done: boolean; before: data_t;
+begin
+  done := false;
+  while !done do
+    if ghost[l].count = 0 | ghost[l].fill_due then
+      done := true;
+    else
+      r := ghost[l].pend[0];
+      if !req[r].applied then
+        done := true;
+      else
+        before := ghost[l].data;
+        apply_ref(ghost[l].data, ghost[l].poison, r);
+        if ghost[l].data != before then
+          dram[l].current := false;
+        end;
+        for i: pos_t do
+          if i + 1 < ghost[l].count then
+            ghost[l].pend[i] := ghost[l].pend[i + 1];
+          end;
+        end;
+        ghost[l].count := ghost[l].count - 1;
+        undefine ghost[l].pend[ghost[l].count];
+        release_req(r);
+      end;
+    end;
+  end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Responses
+-- ----------------------------------------------------------------------------
+
+procedure answer_read(r: req_t; d: data_t; p: boolean);
+var rd: data_t; rp: boolean;
+begin
+  assert req[r].busy & req[r].kind = K_READ "read answer to no read";
+  assert !req[r].answered "second read answer";
+  ref_before(req[r].line, r, rd, rp);
+  assert rp = p "read poison differs from reference";
+  if !p then
+    assert rd = d "read data differs from reference";
+  end;
+  req[r].answered := true;
+  req[r].applied := true;
+end;
+
+procedure answer_add(r: req_t; v: value_t; p: boolean);
+var rd: data_t; rp: boolean;
+begin
+  assert req[r].busy & req[r].kind = K_ADD "atomic answer to no atomic";
+  assert !req[r].answered "second atomic answer";
+  ref_before(req[r].line, r, rd, rp);
+  assert rp = p "atomic status differs from reference";
+  assert rd[req[r].word] = v "atomic old value differs from reference";
+  req[r].answered := true;
+  req[r].applied := true;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Queues and DRAM
+-- ----------------------------------------------------------------------------
+
+procedure enqueue(l: line_t; r: req_t);
+var stop: boolean; q: req_t;
+begin
+  assert free_slots > 0 "enqueue with no pool slot";
+  free_slots := free_slots - 1;
+
+  -- a full write cancels the partial writes ahead of it, back to the last
+  -- read, atomic or scrub
+  if req[r].kind = K_FWRITE then
+    stop := false;
+    for i := REQS-1 to 0 by -1 do
+      if i < entry[l].length & !stop then
+        q := entry[l].queue[i];
+        if req[q].kind = K_READ | req[q].kind = K_ADD | req[q].kind = K_SCRUB then
+          stop := true;
+        elsif req[q].kind = K_PWRITE then
+          req[q].cancel := true;
+        end;
+      end;
+    end;
+  end;
+
+  entry[l].queue[entry[l].length] := r;
+  entry[l].length := entry[l].length + 1;
+end;
+
+function dequeue(l: line_t): req_t;
+var r: req_t;
+begin
+  assert entry[l].length > 0 "dequeue of an empty queue";
+  r := entry[l].queue[0];
+  for i: pos_t do
+    if i + 1 < entry[l].length then
+      entry[l].queue[i] := entry[l].queue[i + 1];
+    end;
+  end;
+  entry[l].length := entry[l].length - 1;
+  undefine entry[l].queue[entry[l].length];
+  free_slots := free_slots + 1;
+  return r;
+end;
+
+procedure issue_read(l: line_t);
+begin
+  assert !dram[l].rd_out & !dram[l].wr_out "second DRAM operation on a line";
+  dram[l].rd_out := true;
+end;
+
+procedure issue_write(l: line_t; d: data_t; p: boolean);
+begin
+  assert !dram[l].rd_out & !dram[l].wr_out "second DRAM operation on a line";
+  -- the codeword written is the reference line
+  assert !ghost[l].fill_due "write-back of a line never filled";
+  assert ghost[l].poison = p "written poison differs from reference";
+  assert ghost[l].data = d "written data differs from reference";
+  dram[l].wr_out := true;
+  dram[l].wr_poison := p;
+end;
+
+procedure take_buf();
+begin
+  assert free_bufs > 0 "buffer taken with none free";
+  free_bufs := free_bufs - 1;
+end;
+
+procedure drop_buf(l: line_t);
+begin
+  assert entry[l].has_buf "buffer released twice";
+  free_bufs := free_bufs + 1;
+  entry[l].has_buf := false;
+  undefine entry[l].buf_data;
+  undefine entry[l].buf_valid;
+  undefine entry[l].buf_full;
+end;
+
+-- Data independence: a quiet line restarts from the initial value in both
+-- DRAM and the reference, so old values do not multiply the states
+procedure normalize(l: line_t);
+begin
+  if ghost[l].count = 0 & !dram[l].rd_out & !dram[l].wr_out
+     & dram[l].current then
+    for w: word_t do ghost[l].data[w] := 0; end;
+  end;
+end;
+
+procedure free_entry(l: line_t);
+begin
+  assert entry[l].length = 0 "entry freed with ops queued";
+  assert !entry[l].lone "entry freed with a lone read";
+  assert !entry[l].has_buf "entry freed with a buffer";
+  undefine entry[l];
+  entry[l].state := E_MISS;
+  entry[l].length := 0;
+  entry[l].lone := false;
+  entry[l].has_buf := false;
+  normalize(l);
+end;
+
+procedure free_ctx(c: ctx_t);
+begin
+  undefine ctx[c];
+  ctx[c].state := C_FREE;
+end;
+
+-- The line leaves the engine. Later requests see the next fill.
+procedure line_gone(l: line_t);
+begin
+  ghost[l].fill_due := true;
+  undefine ghost[l].poison;
+  entry[l].lone := false;
+  undefine entry[l].lone_id;
+  undefine entry[l].poison;
+  undefine entry[l].dirty;
+  undefine entry[l].corrected;
+  undefine entry[l].ctx;
+end;
+
+procedure start_wb(l: line_t; d: data_t; p: boolean);
+begin
+  issue_write(l, d, p);
+  entry[l].state := E_WB_WAIT;
+  entry[l].wb_out := true;
+  line_gone(l);
+end;
+
+-- A line leaves without a write and reads again for its queued ops
+procedure start_reread(l: line_t);
+begin
+  entry[l].state := E_WB_WAIT;
+  entry[l].wb_out := false;
+  line_gone(l);
+end;
+
+-- ----------------------------------------------------------------------------
+-- Context operations
+-- ----------------------------------------------------------------------------
+
+-- MODE.STRICT is sampled here and may hold either value
+procedure load_ctx(c: ctx_t; l: line_t; d: data_t; strict: boolean);
+begin
+  assert ctx[c].state = C_FREE "load into a busy context";
+  ctx[c].state := C_RUN;
+  ctx[c].line := l;
+  ctx[c].data := d;
+  ctx[c].poison := entry[l].poison;
+  ctx[c].dirty := entry[l].dirty;
+  ctx[c].corrected := entry[l].corrected;
+  ctx[c].strict := strict;
+  ctx[c].issued := 0;
+  undefine ctx[c].reason;
+  entry[l].state := E_RUN;
+  entry[l].ctx := c;
+  if entry[l].has_buf then
+    drop_buf(l);
+  end;
+end;
+
+function free_context(): boolean;
+begin
+  return exists c: ctx_t do ctx[c].state = C_FREE end;
+end;
+
+function queued_ops(): slots_t;
+var n: slots_t;
+begin
+  n := 0;
+  for l: line_t do n := n + entry[l].length; end;
+  return n;
+end;
+
+function held_bufs(): bufs_t;
+var n: bufs_t;
+begin
+  n := 0;
+  for l: line_t do
+    if entry[l].has_buf then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function line_waits(): boolean;
+begin
+  return other_ready > 0 | exists l: line_t do entry[l].state = E_READY end;
+end;
+
+function other_running(): boolean;
+begin
+  return exists c: ctx_t do ctx[c].state = C_OTHER end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Start
+-- ----------------------------------------------------------------------------
+
+startstate "reset"
+begin
+  for r: req_t do release_req(r); end;
+  for l: line_t do
+    undefine entry[l];
+    entry[l].state := E_MISS;
+    entry[l].length := 0;
+    entry[l].lone := false;
+    entry[l].has_buf := false;
+    dram[l].current := true;
+    dram[l].poison := false;
+    dram[l].rd_out := false;
+    dram[l].wr_out := false;
+    undefine dram[l].wr_poison;
+    for w: word_t do ghost[l].data[w] := 0; end;
+    ghost[l].poison := false;
+    undefine ghost[l].pend;
+    ghost[l].count := 0;
+    ghost[l].fill_due := true;
+  end;
+  for c: ctx_t do free_ctx(c); end;
+  free_slots := SLOTS;
+  free_bufs := BUFFERS;
+  other_bufs := 0;
+  other_ready := 0;
+  other_slots := 0;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Environment
+-- ----------------------------------------------------------------------------
+
+-- Tracker accept. A request that needs a resource that is not free stalls.
+function merges_now(l: line_t; k: kind_t): boolean;
+begin
+  return entry[l].state = E_FILL
+         & (k = K_PWRITE | k = K_FWRITE) & entry[l].length = 0
+         & !(RULE_LONE_READ_AHEAD & entry[l].lone);
+end;
+
+function can_accept(l: line_t; k: kind_t): boolean;
+var needs_slot, needs_buf: boolean;
+begin
+  if !exists r: req_t do !req[r].busy end then return false; end;
+  switch entry[l].state
+  case E_MISS:
+    needs_buf := k != K_READ;
+    needs_slot := k = K_ADD | k = K_SCRUB;
+  case E_FILL:
+    needs_buf := !entry[l].has_buf;
+    needs_slot := !merges_now(l, k);
+  else
+    needs_buf := false;
+    needs_slot := true;
+  end;
+  return !(needs_buf & free_bufs = 0) & !(needs_slot & free_slots = 0);
+end;
+
+ruleset l: line_t; k: kind_t; w: word_t do
+rule "accept"
+  (w = 0 | k = K_PWRITE) & can_accept(l, k)
+==>
+var r: req_t; merge_now: boolean;
+begin
+  -- lowest free request id
+  r := 0;
+  for i := REQS-1 to 0 by -1 do
+    if !req[i].busy then r := i; end;
+  end;
+  merge_now := merges_now(l, k);
+
+  req[r].busy := true;
+  req[r].kind := k;
+  req[r].line := l;
+  if k = K_PWRITE | k = K_ADD then req[r].word := w; end;
+  req[r].applied := false;
+  req[r].answered := false;
+  req[r].cancel := false;
+
+  assert ghost[l].count < REQS "reference order overflow";
+  ghost[l].pend[ghost[l].count] := r;
+  ghost[l].count := ghost[l].count + 1;
+
+  switch entry[l].state
+  case E_MISS:
+    entry[l].poison := false;
+    entry[l].dirty := false;
+    entry[l].corrected := false;
+    entry[l].wb_out := false;
+    if k = K_READ then
+      entry[l].state := E_FILL;
+      entry[l].lone := true;
+      entry[l].lone_id := r;
+      issue_read(l);
+    elsif k = K_FWRITE then
+      -- a full write needs no read
+      take_buf();
+      entry[l].has_buf := true;
+      entry[l].state := E_READY;
+      for i: word_t do
+        entry[l].buf_data[i] := written(r);
+        entry[l].buf_valid[i] := true;
+      end;
+      entry[l].buf_full := true;
+      entry[l].dirty := true;
+      req[r].applied := true;
+      ghost[l].fill_due := false;
+    else
+      take_buf();
+      entry[l].has_buf := true;
+      entry[l].state := E_FILL;
+      for i: word_t do entry[l].buf_valid[i] := false; end;
+      entry[l].buf_full := false;
+      issue_read(l);
+      if k = K_PWRITE then
+        entry[l].buf_data[w] := written(r);
+        entry[l].buf_valid[w] := true;
+        entry[l].dirty := true;
+        req[r].applied := true;
+      else
+        enqueue(l, r);
+      end;
+    end;
+
+  case E_FILL:
+    if !entry[l].has_buf then
+      take_buf();
+      entry[l].has_buf := true;
+      for i: word_t do entry[l].buf_valid[i] := false; end;
+      entry[l].buf_full := false;
+    end;
+    if merge_now then
+      cover "a write merged at once during a fill" true;
+      if k = K_PWRITE then
+        entry[l].buf_data[w] := written(r);
+        entry[l].buf_valid[w] := true;
+      else
+        for i: word_t do
+          entry[l].buf_data[i] := written(r);
+          entry[l].buf_valid[i] := true;
+        end;
+        entry[l].buf_full := true;
+      end;
+      entry[l].dirty := true;
+      req[r].applied := true;
+    else
+      enqueue(l, r);
+    end;
+
+  case E_READY, E_RUN, E_WB_WAIT:
+    enqueue(l, r);
+
+  case E_IDLE:
+    enqueue(l, r);
+    entry[l].state := E_READY;
+    cover "an idle line hit becomes READY" true;
+  end;
+
+  fold(l);
+end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- DRAM returns. Each is a message to the tracker, and a state that does not
+-- expect it is an error.
+-- ----------------------------------------------------------------------------
+
+-- MODE.DEMAND_SCRUB is sampled as the fill leaves the decoder, and MODE.STRICT
+-- as it enters a context
+ruleset l: line_t; f: fill_t; demand: boolean; strict: boolean do
+rule "fill"
+  dram[l].rd_out & ((f = F_POISON) = dram[l].poison)
+==>
+var d, fill: data_t; p, bad: boolean; c: ctx_t; found: boolean;
+begin
+  dram[l].rd_out := false;
+  bad := f = F_UE | f = F_POISON;
+
+  if entry[l].state != E_FILL then
+    error "fill in a state that has no read";
+  end;
+
+  -- the fill decides the poison ahead of every request since the line left
+  assert ghost[l].fill_due "fill with no fill due";
+  if !dram[l].current then
+    error "DRAM line differs from reference";
+  end;
+  fill := ghost[l].data;
+  ghost[l].poison := bad;
+  ghost[l].fill_due := false;
+
+  entry[l].corrected := f = F_CORRECTED;
+
+  if entry[l].lone & !entry[l].has_buf then
+    -- lone read, straight to its reorder buffer slot
+    answer_read(entry[l].lone_id, fill, bad);
+    entry[l].lone := false;
+    undefine entry[l].lone_id;
+    fold(l);
+    cover "a lone read answered from its fill" true;
+    if f = F_CORRECTED & demand then
+      cover "a lone read corrected and written back" true;
+      start_wb(l, fill, false);
+    else
+      line_gone(l);
+      free_entry(l);
+    end;
+  else
+    -- merge under the byte-valid mask
+    for w: word_t do
+      if entry[l].buf_valid[w] then
+        d[w] := entry[l].buf_data[w];
+      else
+        d[w] := fill[w];
+      end;
+    end;
+    if RULE_FULL_BEATS_FILL then
+      p := bad & !entry[l].buf_full;
+    else
+      p := (f = F_UE & !entry[l].buf_full) | f = F_POISON;
+    end;
+    entry[l].poison := p;
+    entry[l].dirty := entry[l].dirty | (f = F_CORRECTED & demand);
+    cover "a full write in the buffer beats a poisoned fill" bad & entry[l].buf_full;
+    cover "a POISON fill" f = F_POISON;
+    cover "a partial write merged ahead of a UE fill" f = F_UE & !entry[l].buf_full
+      & exists w: word_t do entry[l].buf_valid[w] end;
+
+    if entry[l].lone then
+      cover "a lone read ahead of a later op" true;
+      if RULE_LONE_READ_AHEAD then
+        answer_read(entry[l].lone_id, fill, bad);
+      else
+        answer_read(entry[l].lone_id, d, p);
+      end;
+      entry[l].lone := false;
+      undefine entry[l].lone_id;
+    end;
+
+    -- straight into a free context, else wait in the buffer
+    found := false;
+    for i: ctx_t do
+      if !found & ctx[i].state = C_FREE then found := true; c := i; end;
+    end;
+    if found then
+      load_ctx(c, l, d, strict);
+    else
+      entry[l].state := E_READY;
+      entry[l].buf_data := d;
+      for w: word_t do entry[l].buf_valid[w] := true; end;
+    end;
+  end;
+  fold(l);
+end;
+end;
+
+ruleset l: line_t do
+rule "write done"
+  dram[l].wr_out
+==>
+begin
+  dram[l].wr_out := false;
+  dram[l].current := true;
+  dram[l].poison := dram[l].wr_poison;
+  undefine dram[l].wr_poison;
+
+  if entry[l].state != E_WB_WAIT then
+    error "write completion in a state with no write";
+  elsif !entry[l].wb_out then
+    error "write completion with no write in flight";
+  end;
+  entry[l].wb_out := false;
+  if entry[l].length = 0 then
+    free_entry(l);
+  end;
+end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Tracker
+-- ----------------------------------------------------------------------------
+
+-- Re-read after a write-back or release, for the ops still queued
+ruleset l: line_t do
+rule "re-read"
+  entry[l].state = E_WB_WAIT & !entry[l].wb_out & entry[l].length > 0
+  & free_bufs > 0 & !dram[l].wr_out
+==>
+begin
+  cover "a line read again for its queued ops" true;
+  take_buf();
+  entry[l].has_buf := true;
+  for i: word_t do entry[l].buf_valid[i] := false; end;
+  entry[l].buf_full := false;
+  entry[l].poison := false;
+  entry[l].dirty := false;
+  entry[l].corrected := false;
+  entry[l].state := E_FILL;
+  issue_read(l);
+end;
+end;
+
+ruleset l: line_t; strict: boolean do
+rule "load ready line"
+  entry[l].state = E_READY & free_context()
+==>
+var c: ctx_t; found: boolean;
+begin
+  found := false;
+  for i: ctx_t do
+    if !found & ctx[i].state = C_FREE then found := true; c := i; end;
+  end;
+  load_ctx(c, l, entry[l].buf_data, strict);
+end;
+end;
+
+-- Idle write-back after WB_DELAY, or early at the watermark
+ruleset l: line_t do
+rule "idle write-back"
+  entry[l].state = E_IDLE
+==>
+begin
+  start_wb(l, entry[l].buf_data, entry[l].poison);
+  drop_buf(l);
+end;
+end;
+
+-- End request of a context. The tracker decides, and refuses a request that
+-- finds an op queued since the context saw its queue empty. A dirty folded
+-- line with a free buffer may be saved as IDLE or written back at once, which
+-- stands for every WB_DELAY and watermark timing.
+function may_save(c: ctx_t): boolean;
+begin
+  return entry[ctx[c].line].length = 0 & ctx[c].dirty & !ctx[c].strict
+         & free_bufs > 0;
+end;
+
+procedure save_line(c: ctx_t; s: state_t);
+var l: line_t;
+begin
+  l := ctx[c].line;
+  take_buf();
+  entry[l].has_buf := true;
+  entry[l].buf_data := ctx[c].data;
+  for w: word_t do entry[l].buf_valid[w] := true; end;
+  entry[l].buf_full := false;
+  entry[l].poison := ctx[c].poison;
+  entry[l].dirty := ctx[c].dirty;
+  entry[l].corrected := ctx[c].corrected;
+  entry[l].state := s;
+  undefine entry[l].ctx;
+end;
+
+ruleset c: ctx_t; save: boolean do
+rule "end request"
+  ctx[c].state = C_ENDING & (!save | may_save(c))
+==>
+var l: line_t;
+begin
+  l := ctx[c].line;
+  if entry[l].state != E_RUN then
+    error "end request for a line that is not running";
+  elsif entry[l].ctx != c then
+    error "end request from a context that does not hold the line";
+  end;
+
+  if ctx[c].reason = END_EMPTY & entry[l].length > 0 then
+    -- refused
+    cover "an end request refused for an op accepted meanwhile" true;
+    ctx[c].state := C_RUN;
+    undefine ctx[c].reason;
+  elsif entry[l].length = 0 then
+    if !ctx[c].dirty then
+      line_gone(l);
+      free_entry(l);
+    elsif save then
+      cover "a dirty line saved as IDLE" true;
+      save_line(c, E_IDLE);
+    else
+      cover "a dirty line written back with no buffer to save it" free_bufs = 0 & !ctx[c].strict; -- other lines
+      start_wb(l, ctx[c].data, ctx[c].poison);
+    end;
+    free_ctx(c);
+  else
+    cover "a strict line leaves with ops queued" ctx[c].reason = END_STRICT;
+    if ctx[c].reason = END_YIELD & free_bufs > 0 then
+      cover "a yield saves the line as READY" true; -- other lines
+      save_line(c, E_READY);
+    elsif ctx[c].dirty then
+      cover "a yield with no free buffer writes the line back" ctx[c].reason = END_YIELD; -- other lines
+      start_wb(l, ctx[c].data, ctx[c].poison);
+    else
+      cover "a clean line released to be read again" true;
+      start_reread(l);
+    end;
+    free_ctx(c);
+  end;
+end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Sequencer
+-- ----------------------------------------------------------------------------
+
+ruleset c: ctx_t do
+rule "issue op"
+  ctx[c].state = C_RUN
+  & entry[ctx[c].line].length > 0
+  & !(ctx[c].strict & ctx[c].issued > 0)
+  & !(ctx[c].issued = YIELD_OPS & line_waits())
+==>
+var l: line_t; r: req_t; w: word_t;
+begin
+  l := ctx[c].line;
+  r := dequeue(l);
+  switch req[r].kind
+  case K_READ:
+    answer_read(r, ctx[c].data, ctx[c].poison);
+  case K_PWRITE:
+    if !req[r].cancel then
+      ctx[c].data[req[r].word] := written(r);
+      ctx[c].dirty := true;
+    end;
+    cover "a cancelled partial write skipped" req[r].cancel;
+  case K_FWRITE:
+    for i: word_t do ctx[c].data[i] := written(r); end;
+    ctx[c].poison := false;
+    ctx[c].dirty := true;
+  case K_ADD:
+    w := req[r].word;
+    answer_add(r, ctx[c].data[w], ctx[c].poison);
+    if !ctx[c].poison then
+      ctx[c].data[w] := added(ctx[c].data[w]);
+      ctx[c].dirty := true;
+    end;
+  case K_SCRUB:
+    if ctx[c].corrected then ctx[c].dirty := true; end;
+  end;
+  req[r].applied := true;
+  if ctx[c].issued < YIELD_OPS then
+    ctx[c].issued := ctx[c].issued + 1;
+  end;
+  fold(l);
+end;
+end;
+
+ruleset c: ctx_t do
+rule "context end"
+  ctx[c].state = C_RUN
+  & (entry[ctx[c].line].length = 0
+     | (ctx[c].strict & ctx[c].issued > 0)
+     | (ctx[c].issued = YIELD_OPS & line_waits()))
+==>
+var l: line_t;
+begin
+  l := ctx[c].line;
+  ctx[c].state := C_ENDING;
+  if entry[l].length = 0 then
+    ctx[c].reason := END_EMPTY;
+  elsif ctx[c].strict & ctx[c].issued > 0 then
+    ctx[c].reason := END_STRICT;
+  else
+    ctx[c].reason := END_YIELD;
+  end;
+end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Other lines: misses, saves, fills, loads, ends and write-backs seen only
+-- through the resources they take and give back
+-- ----------------------------------------------------------------------------
+
+rule "other line takes a buffer"
+  OTHER_LINES & free_bufs > 0
+==>
+begin
+  free_bufs := free_bufs - 1;
+  other_bufs := other_bufs + 1;
+end;
+
+rule "other line gives back a buffer"
+  other_bufs > other_ready
+==>
+begin
+  free_bufs := free_bufs + 1;
+  other_bufs := other_bufs - 1;
+end;
+
+rule "other line becomes ready"
+  other_bufs > other_ready
+==>
+begin
+  other_ready := other_ready + 1;
+end;
+
+ruleset c: ctx_t; from_ready: boolean do
+rule "other line enters a context"
+  ctx[c].state = C_FREE
+  & (from_ready ? other_ready > 0 : other_bufs > other_ready)
+==>
+begin
+  if from_ready then other_ready := other_ready - 1; end;
+  other_bufs := other_bufs - 1;
+  free_bufs := free_bufs + 1;
+  ctx[c].state := C_OTHER;
+end;
+end;
+
+ruleset c: ctx_t do
+rule "other line leaves its context"
+  ctx[c].state = C_OTHER
+==>
+begin
+  ctx[c].state := C_FREE;
+end;
+end;
+
+rule "other line queues an op"
+  OTHER_LINES & free_slots > 0
+==>
+begin
+  free_slots := free_slots - 1;
+  other_slots := other_slots + 1;
+end;
+
+rule "other line issues an op"
+  other_slots > 0 & other_running()
+==>
+begin
+  free_slots := free_slots + 1;
+  other_slots := other_slots - 1;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Properties
+-- ----------------------------------------------------------------------------
+
+invariant "at most one DRAM operation per line"
+  forall l: line_t do !(dram[l].rd_out & dram[l].wr_out) end;
+
+invariant "DRAM traffic only for lines the tracker holds"
+  forall l: line_t do
+    (dram[l].rd_out -> entry[l].state = E_FILL)
+    & (dram[l].wr_out -> entry[l].state = E_WB_WAIT & entry[l].wb_out)
+  end;
+
+-- Every accepted request not yet applied sits in exactly one place
+invariant "each request held exactly once"
+  forall r: req_t do
+    (req[r].busy & !req[r].applied) ->
+      (((entry[req[r].line].lone ? entry[req[r].line].lone_id = r : false) ? 1 : 0)
+       + (exists i: pos_t do i < entry[req[r].line].length
+            & entry[req[r].line].queue[i] = r end ? 1 : 0)) = 1
+  end;
+
+invariant "no request queued twice"
+  forall l: line_t do forall i: pos_t do forall j: pos_t do
+    (i < j & j < entry[l].length) -> entry[l].queue[i] != entry[l].queue[j]
+  end end end;
+
+invariant "a working line equals the reference"
+  forall c: ctx_t do
+    (ctx[c].state = C_RUN | ctx[c].state = C_ENDING) ->
+      (!ghost[ctx[c].line].fill_due
+       & ctx[c].data = ghost[ctx[c].line].data
+       & ctx[c].poison = ghost[ctx[c].line].poison)
+  end;
+
+invariant "a buffered whole line equals the reference"
+  forall l: line_t do
+    (entry[l].state = E_READY | entry[l].state = E_IDLE) ->
+      (!ghost[l].fill_due
+       & entry[l].buf_data = ghost[l].data
+       & entry[l].poison = ghost[l].poison)
+  end;
+
+invariant "pool and buffer counts"
+  free_slots + queued_ops() + other_slots = SLOTS
+  & free_bufs + held_bufs() + other_bufs = BUFFERS;
+
+invariant "contexts and running lines agree"
+  forall c: ctx_t do
+    (ctx[c].state = C_RUN | ctx[c].state = C_ENDING) ->
+      (entry[ctx[c].line].state = E_RUN & entry[ctx[c].line].ctx = c)
+  end;
+
+liveness "every accepted request is answered and applied"
+  forall r: req_t do !req[r].busy end;
+
+invariant "buffers held only by FILL, READY and IDLE lines"
+  forall l: line_t do
+    entry[l].has_buf ->
+      (entry[l].state = E_FILL | entry[l].state = E_READY | entry[l].state = E_IDLE)
+  end;
