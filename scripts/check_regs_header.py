@@ -25,6 +25,33 @@ def verilog_value(text):
     return int(match.group(3).replace("_", ""), base)
 
 
+TERM = re.compile(r"\s*(?:(\d+)?'([hdb])([0-9a-fA-F_]+)|(\d+)|([A-Za-z_]\w*)|([-+*()]))")
+
+
+def expression_value(text, values):
+    """Value of a sum or product of numbers and constants defined above."""
+    tokens = []
+    position = 0
+    text = text.strip()
+    while position < len(text):
+        match = TERM.match(text, position)
+        if not match:
+            raise ValueError(f"cannot read the value {text!r}")
+        sized_digits, decimal, name, operator = match.group(3, 4, 5, 6)
+        if sized_digits is not None:
+            tokens.append(str(verilog_value(match.group(0))))
+        elif decimal is not None:
+            tokens.append(decimal)
+        elif name is not None:
+            if name not in values:
+                raise ValueError(f"cannot read the value {text!r}: {name} is not defined above")
+            tokens.append(str(values[name]))
+        else:
+            tokens.append(operator)
+        position = match.end()
+    return int(eval(" ".join(tokens), {"__builtins__": {}}, {}))
+
+
 def read_vh(path):
     values = {}
     with open(path) as handle:
@@ -35,7 +62,7 @@ def read_vh(path):
             match = LOCALPARAM.match(code)
             if not match:
                 raise ValueError(f"{path}:{number}: line not understood: {line.rstrip()}")
-            values[match.group(1)] = verilog_value(match.group(2))
+            values[match.group(1)] = expression_value(match.group(2), values)
     return values
 
 

@@ -89,7 +89,9 @@
 #define SND_PATROL_IVL_RESET         4096u
 
 /* PATROL_BASE, PATROL_LIM and PATROL_POS hold a channel line index
- * (address bits 39:6): bits 31:0 in the LO register, 33:32 in the HI one. */
+ * (address bits 39:6): bits 31:0 in the LO register, 33:32 in the HI one.
+ * PATROL_POS_HI returns the upper bits taken when PATROL_POS_LO was last
+ * read, so the position is read LO first, then HI. */
 #define SND_CH_LINE_SHIFT            6u
 #define SND_PATROL_HI_W              2u
 #define SND_PATROL_HI_MASK           0x00000003u

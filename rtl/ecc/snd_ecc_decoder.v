@@ -5,19 +5,19 @@
 module snd_ecc_decoder #(
     parameter META_W = 8
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              in_valid,
-    input  wire [     639:0] in_codeword,
-    input  wire [META_W-1:0] in_meta,
-    input  wire              mark_valid,
-    input  wire [       3:0] mark_device,
-    output wire              out_valid,
-    output wire [     511:0] out_line,
-    output wire [       1:0] out_status,
-    output wire [       3:0] out_device,
-    output wire              out_marked,
-    output wire [META_W-1:0] out_meta
+    clk,
+    rst_n,
+    in_valid,
+    in_codeword,
+    in_meta,
+    mark_valid,
+    mark_device,
+    out_valid,
+    out_line,
+    out_status,
+    out_device,
+    out_marked,
+    out_meta
 );
 
   // The shared include files hold more constants than this module uses
@@ -27,11 +27,29 @@ module snd_ecc_decoder #(
   `include "snd_gf.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam SYM_W = 8;
+  input wire clk;
+  input wire rst_n;
+
+  // Codeword in
+  input wire in_valid;
+  input wire [CW_W-1:0] in_codeword;
+  input wire [META_W-1:0] in_meta;
+
+  // Device mark
+  input wire mark_valid;
+  input wire [DEV_W-1:0] mark_device;
+
+  // Line out
+  output wire out_valid;
+  output wire [LINE_W-1:0] out_line;
+  output wire [DEC_W-1:0] out_status;
+  output wire [DEV_W-1:0] out_device;
+  output wire out_marked;
+  output wire [META_W-1:0] out_meta;
+
   localparam DATA_DEVICES = SYMS - 2;
   localparam BEAT_DATA_W = DATA_DEVICES * DEV_W;
   localparam SYND_W = SYM_W * CODEWORDS;
-  localparam DEVICE_W = 4;
 
   // ==========================================================================
   // Stage 0: syndromes
@@ -243,15 +261,15 @@ module snd_ecc_decoder #(
   end
 
   // The agreed device is unique unless the line is clean
-  wire                   dec_correct_s2 = (dec_status_s2 == DEC_CORRECTED);
-  wire    [    SYMS-1:0] dec_fix_s2 = {SYMS{dec_correct_s2}} & (dec_marked_s2 ? dec_mark_onehot_s2 : dec_agree_s2);
+  wire                dec_correct_s2 = (dec_status_s2 == DEC_CORRECTED);
+  wire    [ SYMS-1:0] dec_fix_s2 = {SYMS{dec_correct_s2}} & (dec_marked_s2 ? dec_mark_onehot_s2 : dec_agree_s2);
 
-  reg     [DEVICE_W-1:0] dec_device_s2;
-  integer                index;
+  reg     [DEV_W-1:0] dec_device_s2;
+  integer             index;
   always @* begin
-    dec_device_s2 = {DEVICE_W{1'b0}};
+    dec_device_s2 = {DEV_W{1'b0}};
     for (index = 0; index < SYMS; index = index + 1) begin
-      dec_device_s2 = dec_device_s2 | ({DEVICE_W{dec_fix_s2[index]}} & index[DEVICE_W-1:0]);
+      dec_device_s2 = dec_device_s2 | ({DEV_W{dec_fix_s2[index]}} & index[DEV_W-1:0]);
     end
   end
 
@@ -276,12 +294,12 @@ module snd_ecc_decoder #(
     end
   endgenerate
 
-  reg                dec_valid_s3;
-  reg [  META_W-1:0] dec_meta_s3;
-  reg [  LINE_W-1:0] dec_line_s3;
-  reg [   DEC_W-1:0] dec_status_s3;
-  reg [DEVICE_W-1:0] dec_device_s3;
-  reg                dec_marked_s3;
+  reg              dec_valid_s3;
+  reg [META_W-1:0] dec_meta_s3;
+  reg [LINE_W-1:0] dec_line_s3;
+  reg [ DEC_W-1:0] dec_status_s3;
+  reg [ DEV_W-1:0] dec_device_s3;
+  reg              dec_marked_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -5,15 +5,15 @@
 module snd_ecc_encoder #(
     parameter META_W = 8
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              in_valid,
-    input  wire [     511:0] in_line,
-    input  wire              in_poison,
-    input  wire [META_W-1:0] in_meta,
-    output wire              out_valid,
-    output wire [     639:0] out_codeword,
-    output wire [META_W-1:0] out_meta
+    clk,
+    rst_n,
+    in_valid,
+    in_line,
+    in_poison,
+    in_meta,
+    out_valid,
+    out_codeword,
+    out_meta
 );
 
   // The shared include files hold more constants than this module uses
@@ -23,7 +23,20 @@ module snd_ecc_encoder #(
   `include "snd_gf.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam SYM_W = 8;
+  input wire clk;
+  input wire rst_n;
+
+  // Line in
+  input wire in_valid;
+  input wire [LINE_W-1:0] in_line;
+  input wire in_poison;
+  input wire [META_W-1:0] in_meta;
+
+  // Codeword out
+  output wire out_valid;
+  output wire [CW_W-1:0] out_codeword;
+  output wire [META_W-1:0] out_meta;
+
   localparam DATA_DEVICES = SYMS - 2;
   localparam BEAT_DATA_W = DATA_DEVICES * DEV_W;
   localparam CHECK8_LSB = BEAT_DATA_W;

@@ -5,8 +5,8 @@
 module snd_gf_mul_const #(
     parameter [7:0] FACTOR = 8'h01
 ) (
-    input  wire [7:0] in_symbol,
-    output wire [7:0] out_symbol
+    in_symbol,
+    out_symbol
 );
 
   // The shared include files hold more constants than this module uses
@@ -15,15 +15,18 @@ module snd_gf_mul_const #(
   `include "snd_gf.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [63:0] COLUMNS = gf_columns(FACTOR);
+  input wire [SYM_W-1:0] in_symbol;
+  output wire [SYM_W-1:0] out_symbol;
+
+  localparam [SYM_W*SYM_W-1:0] COLUMNS = gf_columns(FACTOR);
 
   // XOR of the columns picked by the input bits
-  reg [7:0] product;
+  reg [SYM_W-1:0] product;
   integer column;
   always @* begin
-    product = 8'h00;
-    for (column = 0; column < 8; column = column + 1) begin
-      product = product ^ ({8{in_symbol[column]}} & COLUMNS[8*column+:8]);
+    product = {SYM_W{1'b0}};
+    for (column = 0; column < SYM_W; column = column + 1) begin
+      product = product ^ ({SYM_W{in_symbol[column]}} & COLUMNS[SYM_W*column+:SYM_W]);
     end
   end
 

@@ -7,6 +7,7 @@ localparam [8:0] GF_POLY     = 9'h11d;
 localparam       SYMS        = 10;
 localparam       CODEWORDS   = 8;
 localparam       DEV_W       = 4;
+localparam       SYM_W       = 8;
 
 // Polynomial position of each device: data devices 0..7 sit at x^9..x^2,
 // check devices 8 and 9 at x^1 and x^0. Device k is position 9-k for k<8.

@@ -17,6 +17,12 @@ localparam AXI_ID_W      = 8;
 localparam AXI_DATA_W    = 512;
 localparam AXI_STRB_W    = 64;
 localparam AXI_LEN_W     = 8;
+localparam AXI_SIZE_W    = 3;
+localparam AXI_BURST_W   = 2;
+localparam AXI_RESP_W    = 2;
+localparam AXI_CACHE_W   = 4;
+localparam AXI_PROT_W    = 3;
+localparam AXI_QOS_W     = 4;
 
 // Atomic channel
 localparam TAG_W         = 10;
@@ -32,6 +38,7 @@ localparam BEATS         = 16;
 localparam BEAT_W        = 40;
 localparam DEVICES       = 10;
 localparam CREDIT_W      = 8;
+localparam SCH_ID_W      = 7;    // read IDs are tracker entries, write IDs write-pending slots
 localparam WRQ_DEPTH     = 4;
 
 // Per-pipeline resources
@@ -56,3 +63,17 @@ localparam WB_DELAY_W    = 16;
 localparam PATROL_IVL_W  = 24;
 localparam CE_COUNT_W    = 16;
 localparam LOG_DEPTH     = 16;
+
+// APB4
+localparam APB_STRB_W    = 4;
+localparam APB_PROT_W    = 3;
+
+// Atomic and AXI datapaths
+localparam FP_W          = 64;
+localparam ROB_REF_W     = ROB_W + 1;  // pipeline bit and reorder slot
+
+// Management links
+localparam SUBCHANNELS   = 2;
+localparam CE_COUNTERS   = 20;   // one per device of each subchannel
+localparam IRQ_W         = 2;
+localparam PASSES_W      = 32;

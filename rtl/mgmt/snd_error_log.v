@@ -3,61 +3,94 @@
 // ============================================================================
 
 module snd_error_log (
-    input wire clk,
-    input wire rst_n,
-
-    // Error events, subchannel 0
-    input wire        err0_valid,
-    input wire [32:0] err0_line,
-    input wire [ 1:0] err0_status,
-    input wire [ 3:0] err0_device,
-    input wire        err0_patrol,
-
-    // Error events, subchannel 1
-    input wire        err1_valid,
-    input wire [32:0] err1_line,
-    input wire [ 1:0] err1_status,
-    input wire [ 3:0] err1_device,
-    input wire        err1_patrol,
-
-    // Settings and register actions
-    input wire [15:0] cfg_ce_threshold,
-    input wire [ 1:0] cfg_irq_enable,
-    input wire [ 1:0] cmd_irq_clear,
-    input wire [19:0] cmd_ce_clear,
-    input wire [ 1:0] cmd_ue_clear,
-    input wire        cmd_log_pop,
-    input wire        cmd_overflow_clear,
-
-    // State read through the registers
-    output wire [  1:0] log_irq_status,
-    output wire [319:0] log_ce_count,
-    output wire [ 31:0] log_ue_count,
-    output wire [  4:0] log_count,
-    output wire [ 15:0] log_overflow,
-    output wire         log_head_valid,
-    output wire [ 33:0] log_head_line,
-    output wire [  3:0] log_head_device,
-    output wire         log_head_ue,
-    output wire         log_head_patrol,
-
-    output wire irq
+    clk,
+    rst_n,
+    err0_valid,
+    err0_line,
+    err0_status,
+    err0_device,
+    err0_patrol,
+    err1_valid,
+    err1_line,
+    err1_status,
+    err1_device,
+    err1_patrol,
+    cfg_ce_threshold,
+    cfg_irq_enable,
+    cmd_irq_clear,
+    cmd_ce_clear,
+    cmd_ue_clear,
+    cmd_log_pop,
+    cmd_overflow_clear,
+    log_irq_status,
+    log_ce_count,
+    log_ue_count,
+    log_count,
+    log_overflow,
+    log_head_valid,
+    log_head_line,
+    log_head_device,
+    log_head_ue,
+    log_head_patrol,
+    irq
 );
 
   `include "snd_params.vh"
   `include "snd_ecc.vh"
   `include "snd_regs.vh"
 
-  localparam SUBS = 2;
-  localparam COUNTERS = SUBS * DEVICES;
+  input wire clk;
+  input wire rst_n;
+
+  // Error events, subchannel 0
+  input wire err0_valid;
+  input wire [SUB_LINE_W-1:0] err0_line;
+  input wire [DEC_W-1:0] err0_status;
+  input wire [DEV_W-1:0] err0_device;
+  input wire err0_patrol;
+
+  // Error events, subchannel 1
+  input wire err1_valid;
+  input wire [SUB_LINE_W-1:0] err1_line;
+  input wire [DEC_W-1:0] err1_status;
+  input wire [DEV_W-1:0] err1_device;
+  input wire err1_patrol;
+
+  // Settings and register actions
+  input wire [CE_COUNT_W-1:0] cfg_ce_threshold;
+  input wire [IRQ_W-1:0] cfg_irq_enable;
+  input wire [IRQ_W-1:0] cmd_irq_clear;
+  input wire [CE_COUNTERS-1:0] cmd_ce_clear;
+  input wire [SUBCHANNELS-1:0] cmd_ue_clear;
+  input wire cmd_log_pop;
+  input wire cmd_overflow_clear;
+
+  // State read through the registers
+  output wire [IRQ_W-1:0] log_irq_status;
+  output wire [CE_COUNTERS*CE_COUNT_W-1:0] log_ce_count;
+  output wire [SUBCHANNELS*CE_COUNT_W-1:0] log_ue_count;
+  output wire [LOG_STATUS_COUNT_W-1:0] log_count;
+  output wire [CE_COUNT_W-1:0] log_overflow;
+  output wire log_head_valid;
+  output wire [CH_LINE_W-1:0] log_head_line;
+  output wire [DEV_W-1:0] log_head_device;
+  output wire log_head_ue;
+  output wire log_head_patrol;
+
+  output wire irq;
+
   localparam COUNT_W = CE_COUNT_W;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [DEV_W-1:0] LAST_DEVICE = DEVICES - 1;
-  localparam IRQ_W = 2;
   localparam PTR_W = $clog2(LOG_DEPTH);
   localparam LEVEL_W = PTR_W + 1;
   localparam [LEVEL_W-1:0] LOG_FULL = LOG_DEPTH;
+
+  // Records arriving in one cycle, 0 to 2
+  localparam ARRIVE_W = 2;
+  localparam [ARRIVE_W-1:0] ARRIVE_NONE = 0;
+  localparam [ARRIVE_W-1:0] ARRIVE_BOTH = 2;
 
   // Record: {patrol, uncorrectable, device, channel line index}
   localparam REC_LINE_LSB = 0;
@@ -70,11 +103,11 @@ module snd_error_log (
   // Events
   // ==========================================================================
 
-  wire [ SUBS-1:0] ev_valid;
-  wire [ SUBS-1:0] ev_ce;
-  wire [ SUBS-1:0] ev_ue;
-  wire [DEV_W-1:0] ev_device[0:SUBS-1];
-  wire [REC_W-1:0] ev_record[0:SUBS-1];
+  wire [SUBCHANNELS-1:0] ev_valid;
+  wire [SUBCHANNELS-1:0] ev_ce;
+  wire [SUBCHANNELS-1:0] ev_ue;
+  wire [DEV_W-1:0] ev_device[0:SUBCHANNELS-1];
+  wire [REC_W-1:0] ev_record[0:SUBCHANNELS-1];
 
   assign ev_ce[0]     = err0_valid && (err0_status == DEC_CORRECTED);
   assign ev_ue[0]     = err0_valid && (err0_status == DEC_UE);
@@ -97,19 +130,19 @@ module snd_error_log (
   // counter. A clear in the same cycle applies first, so no event is lost.
   // The clear selects after the increment, to keep the APB decode off the
   // adder path.
-  reg  [COUNT_W-1:0] ce_count_q   [0:COUNTERS-1];
-  reg  [COUNT_W-1:0] ce_old       [    0:SUBS-1];
-  reg  [   SUBS-1:0] ce_old_clear;
-  wire [COUNT_W-1:0] ce_new       [    0:SUBS-1];
-  wire [   SUBS-1:0] ce_count_ev;
-  wire [   SUBS-1:0] ce_reach;
-  reg  [COUNT_W-1:0] ue_count_q   [    0:SUBS-1];
-  wire [COUNT_W-1:0] ue_new       [    0:SUBS-1];
+  reg  [    COUNT_W-1:0] ce_count_q   [0:CE_COUNTERS-1];
+  reg  [    COUNT_W-1:0] ce_old       [0:SUBCHANNELS-1];
+  reg  [SUBCHANNELS-1:0] ce_old_clear;
+  wire [    COUNT_W-1:0] ce_new       [0:SUBCHANNELS-1];
+  wire [SUBCHANNELS-1:0] ce_count_ev;
+  wire [SUBCHANNELS-1:0] ce_reach;
+  reg  [    COUNT_W-1:0] ue_count_q   [0:SUBCHANNELS-1];
+  wire [    COUNT_W-1:0] ue_new       [0:SUBCHANNELS-1];
 
   genvar g;
   genvar d;
   generate
-    for (g = 0; g < SUBS; g = g + 1) begin : g_sub
+    for (g = 0; g < SUBCHANNELS; g = g + 1) begin : g_sub
 
       // Counter of the event's device
       integer k;
@@ -184,19 +217,19 @@ module snd_error_log (
   // A pop frees its entry for the events of the same cycle. Subchannel 0's
   // record goes first when both arrive and only one fits. The pointers wrap
   // by overflow, as the depth is a power of two.
-  reg  [  PTR_W-1:0] log_rd_q;
-  reg  [  PTR_W-1:0] log_wr_q;
-  reg  [LEVEL_W-1:0] log_level_q;
-  reg  [COUNT_W-1:0] log_overflow_q;
+  reg  [   PTR_W-1:0] log_rd_q;
+  reg  [   PTR_W-1:0] log_wr_q;
+  reg  [ LEVEL_W-1:0] log_level_q;
+  reg  [ COUNT_W-1:0] log_overflow_q;
 
-  wire               log_pop = cmd_log_pop && (log_level_q != {LEVEL_W{1'b0}});
-  wire [LEVEL_W-1:0] log_room = LOG_FULL - log_level_q + {{(LEVEL_W - 1) {1'b0}}, log_pop};
-  wire [        1:0] log_arrive = {1'b0, ev_valid[0]} + {1'b0, ev_valid[1]};
-  wire [        1:0] log_push;
-  wire [        1:0] log_lost;
-  wire [  REC_W-1:0] log_first = ev_valid[0] ? ev_record[0] : ev_record[1];
+  wire                log_pop = cmd_log_pop && (log_level_q != {LEVEL_W{1'b0}});
+  wire [ LEVEL_W-1:0] log_room = LOG_FULL - log_level_q + {{(LEVEL_W - 1) {1'b0}}, log_pop};
+  wire [ARRIVE_W-1:0] log_arrive = {1'b0, ev_valid[0]} + {1'b0, ev_valid[1]};
+  wire [ARRIVE_W-1:0] log_push;
+  wire [ARRIVE_W-1:0] log_lost;
+  wire [   REC_W-1:0] log_first = ev_valid[0] ? ev_record[0] : ev_record[1];
 
-  assign log_push = (log_room >= {{(LEVEL_W - 2) {1'b0}}, log_arrive}) ? log_arrive : log_room[1:0];
+  assign log_push = (log_room >= {{(LEVEL_W - ARRIVE_W) {1'b0}}, log_arrive}) ? log_arrive : log_room[ARRIVE_W-1:0];
   assign log_lost = log_arrive - log_push;
 
   always @(posedge clk or negedge rst_n) begin
@@ -206,18 +239,18 @@ module snd_error_log (
       log_level_q <= {LEVEL_W{1'b0}};
     end else begin
       log_rd_q    <= log_rd_q + {{(PTR_W - 1) {1'b0}}, log_pop};
-      log_wr_q    <= log_wr_q + {{(PTR_W - 2) {1'b0}}, log_push};
-      log_level_q <= log_level_q - {{(LEVEL_W - 1) {1'b0}}, log_pop} + {{(LEVEL_W - 2) {1'b0}}, log_push};
+      log_wr_q    <= log_wr_q + {{(PTR_W - ARRIVE_W) {1'b0}}, log_push};
+      log_level_q <= log_level_q - {{(LEVEL_W - 1) {1'b0}}, log_pop} + {{(LEVEL_W - ARRIVE_W) {1'b0}}, log_push};
     end
   end
 
   reg [REC_W-1:0] log_mem_q[0:LOG_DEPTH-1];
 
   always @(posedge clk) begin
-    if (log_push != 2'd0) begin
+    if (log_push != ARRIVE_NONE) begin
       log_mem_q[log_wr_q] <= log_first;
     end
-    if (log_push == 2'd2) begin
+    if (log_push == ARRIVE_BOTH) begin
       log_mem_q[log_wr_q+1'b1] <= ev_record[1];
     end
   end
@@ -239,7 +272,7 @@ module snd_error_log (
   // ==========================================================================
 
   generate
-    for (g = 0; g < COUNTERS; g = g + 1) begin : g_ce_view
+    for (g = 0; g < CE_COUNTERS; g = g + 1) begin : g_ce_view
       assign log_ce_count[g*COUNT_W+:COUNT_W] = ce_count_q[g];
     end
   endgenerate

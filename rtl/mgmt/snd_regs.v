@@ -3,82 +3,124 @@
 // ============================================================================
 
 module snd_regs (
-    input wire clk,
-    input wire rst_n,
-
-    // APB4
-    input  wire        apb_psel,
-    input  wire        apb_penable,
-    input  wire        apb_pwrite,
-    input  wire [11:0] apb_paddr,
-    input  wire [31:0] apb_pwdata,
-    input  wire [ 3:0] apb_pstrb,
-    output wire        apb_pready,
-    output wire [31:0] apb_prdata,
-    output wire        apb_pslverr,
-
-    // Modes
-    output wire        cfg_strict,
-    output wire        cfg_ue_error,
-    output wire        cfg_demand_scrub,
-    output wire [15:0] cfg_wb_delay,
-
-    // Device marks
-    output wire       cfg_mark0_valid,
-    output wire [3:0] cfg_mark0_device,
-    output wire       cfg_mark1_valid,
-    output wire [3:0] cfg_mark1_device,
-
-    // Patrol scrub
-    output wire        cfg_patrol_enable,
-    output wire [23:0] cfg_patrol_interval,
-    output wire [33:0] cfg_patrol_base,
-    output wire [33:0] cfg_patrol_limit,
-    output wire        cmd_patrol_restart,
-    output wire        cmd_passes_clear,
-    input  wire [33:0] scr_pos,
-    input  wire [31:0] scr_passes,
-
-    // Error log settings and actions
-    output wire [15:0] cfg_ce_threshold,
-    output wire [ 1:0] cfg_irq_enable,
-    output wire [ 1:0] cmd_irq_clear,
-    output wire [19:0] cmd_ce_clear,
-    output wire [ 1:0] cmd_ue_clear,
-    output wire        cmd_log_pop,
-    output wire        cmd_overflow_clear,
-
-    // Error log state
-    input wire [  1:0] log_irq_status,
-    input wire [319:0] log_ce_count,
-    input wire [ 31:0] log_ue_count,
-    input wire [  4:0] log_count,
-    input wire [ 15:0] log_overflow,
-    input wire         log_head_valid,
-    input wire [ 33:0] log_head_line,
-    input wire [  3:0] log_head_device,
-    input wire         log_head_ue,
-    input wire         log_head_patrol
+    clk,
+    rst_n,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pready,
+    apb_prdata,
+    apb_pslverr,
+    cfg_strict,
+    cfg_ue_error,
+    cfg_demand_scrub,
+    cfg_wb_delay,
+    cfg_mark0_valid,
+    cfg_mark0_device,
+    cfg_mark1_valid,
+    cfg_mark1_device,
+    cfg_patrol_enable,
+    cfg_patrol_interval,
+    cfg_patrol_base,
+    cfg_patrol_limit,
+    cmd_patrol_restart,
+    cmd_passes_clear,
+    scr_pos,
+    scr_passes,
+    cfg_ce_threshold,
+    cfg_irq_enable,
+    cmd_irq_clear,
+    cmd_ce_clear,
+    cmd_ue_clear,
+    cmd_log_pop,
+    cmd_overflow_clear,
+    log_irq_status,
+    log_ce_count,
+    log_ue_count,
+    log_count,
+    log_overflow,
+    log_head_valid,
+    log_head_line,
+    log_head_device,
+    log_head_ue,
+    log_head_patrol
 );
 
   `include "snd_params.vh"
   `include "snd_regs.vh"
+  `include "snd_ecc.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB4
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [APB_ADDR_W-1:0] apb_paddr;
+  input wire [APB_DATA_W-1:0] apb_pwdata;
+  input wire [APB_STRB_W-1:0] apb_pstrb;
+  output wire apb_pready;
+  output wire [APB_DATA_W-1:0] apb_prdata;
+  output wire apb_pslverr;
+
+  // Modes
+  output wire cfg_strict;
+  output wire cfg_ue_error;
+  output wire cfg_demand_scrub;
+  output wire [WB_DELAY_W-1:0] cfg_wb_delay;
+
+  // Device marks
+  output wire cfg_mark0_valid;
+  output wire [DEV_W-1:0] cfg_mark0_device;
+  output wire cfg_mark1_valid;
+  output wire [DEV_W-1:0] cfg_mark1_device;
+
+  // Patrol scrub
+  output wire cfg_patrol_enable;
+  output wire [PATROL_IVL_W-1:0] cfg_patrol_interval;
+  output wire [CH_LINE_W-1:0] cfg_patrol_base;
+  output wire [CH_LINE_W-1:0] cfg_patrol_limit;
+  output wire cmd_patrol_restart;
+  output wire cmd_passes_clear;
+  input wire [CH_LINE_W-1:0] scr_pos;
+  input wire [PASSES_W-1:0] scr_passes;
+
+  // Error log settings and actions
+  output wire [CE_COUNT_W-1:0] cfg_ce_threshold;
+  output wire [IRQ_W-1:0] cfg_irq_enable;
+  output wire [IRQ_W-1:0] cmd_irq_clear;
+  output wire [CE_COUNTERS-1:0] cmd_ce_clear;
+  output wire [SUBCHANNELS-1:0] cmd_ue_clear;
+  output wire cmd_log_pop;
+  output wire cmd_overflow_clear;
+
+  // Error log state
+  input wire [IRQ_W-1:0] log_irq_status;
+  input wire [CE_COUNTERS*CE_COUNT_W-1:0] log_ce_count;
+  input wire [SUBCHANNELS*CE_COUNT_W-1:0] log_ue_count;
+  input wire [LOG_STATUS_COUNT_W-1:0] log_count;
+  input wire [CE_COUNT_W-1:0] log_overflow;
+  input wire log_head_valid;
+  input wire [CH_LINE_W-1:0] log_head_line;
+  input wire [DEV_W-1:0] log_head_device;
+  input wire log_head_ue;
+  input wire log_head_patrol;
 
   localparam MODE_W = 3;
-  localparam MARK_DEVICE_W = 4;
+  localparam MARK_DEVICE_W = DEV_W;
   localparam [MARK_DEVICE_W-1:0] MARK_DEVICE_LAST = DEVICES - 1;
   localparam REG_BYTES = 4;
-  localparam IRQ_W = 2;
-  localparam SUBS = 2;
-  localparam COUNTERS = SUBS * DEVICES;
   localparam COUNT_W = CE_COUNT_W;
   localparam LO_W = 32;
-  localparam DEV_W = 4;
 
   // CE counters fill word slots 0 to 19 of the block at REG_CE_COUNT
   localparam CE_SLOT_W = 5;
   localparam CE_BLOCK_LSB = CE_SLOT_W + 2;
-  localparam [CE_SLOT_W-1:0] CE_SLOT_LAST = COUNTERS - 1;
+  localparam [CE_SLOT_W-1:0] CE_SLOT_LAST = CE_COUNTERS - 1;
 
   // ==========================================================================
   // Transfer phases
@@ -245,6 +287,18 @@ module snd_regs (
     end
   end
 
+  // Upper position bits, taken when the lower half is read so that a read of
+  // PATROL_POS_LO then PATROL_POS_HI gives one position
+  reg [PATROL_HI_W-1:0] regs_pos_hi_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_pos_hi_q <= {PATROL_HI_W{1'b0}};
+    end else if (regs_setup && !apb_pwrite && regs_hit_pos_lo) begin
+      regs_pos_hi_q <= scr_pos[CH_LINE_W-1:LO_W];
+    end
+  end
+
   // ==========================================================================
   // Interrupt and threshold settings
   // ==========================================================================
@@ -279,12 +333,12 @@ module snd_regs (
 
   // Clears, pops and restarts act on a write with any byte strobe set,
   // whatever the data. Interrupt status bits clear where a one is written.
-  reg [COUNTERS-1:0] regs_ce_clear;
+  reg [CE_COUNTERS-1:0] regs_ce_clear;
   reg [COUNT_W-1:0] regs_ce_value;
   integer i;
   always @(*) begin
     regs_ce_value = {COUNT_W{1'b0}};
-    for (i = 0; i < COUNTERS; i = i + 1) begin
+    for (i = 0; i < CE_COUNTERS; i = i + 1) begin
       regs_ce_clear[i] = regs_write_any && regs_hit_ce && (regs_ce_slot == i[CE_SLOT_W-1:0]);
       if (regs_ce_slot == i[CE_SLOT_W-1:0]) begin
         regs_ce_value = log_ce_count[i*COUNT_W+:COUNT_W];
@@ -350,7 +404,7 @@ module snd_regs (
       regs_rdata = scr_pos[LO_W-1:0];
     end
     if (regs_hit_pos_hi) begin
-      regs_rdata[PATROL_HI_W-1:0] = scr_pos[CH_LINE_W-1:LO_W];
+      regs_rdata[PATROL_HI_W-1:0] = regs_pos_hi_q;
     end
     if (regs_hit_passes) begin
       regs_rdata = scr_passes;
@@ -399,19 +453,23 @@ module snd_regs (
   // Response
   // ==========================================================================
 
+  // No wait states. Ready comes from a flop set at the first edge after
+  // reset, so it is low in the first cycle, where only a setup phase fits.
+  reg regs_ready_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      regs_ready_q <= 1'b0;
       regs_error_q <= 1'b0;
       regs_rdata_q <= {APB_DATA_W{1'b0}};
     end else begin
+      regs_ready_q <= 1'b1;
       regs_error_q <= regs_setup && !regs_mapped;
       regs_rdata_q <= (regs_setup && !apb_pwrite) ? regs_rdata : {APB_DATA_W{1'b0}};
     end
   end
 
-  // No wait states, so ready follows the reset alone. It is high from the
-  // first cycle after reset, as a transfer may start there.
-  assign apb_pready          = rst_n;
+  assign apb_pready          = regs_ready_q;
   assign apb_prdata          = regs_rdata_q;
   assign apb_pslverr         = regs_error_q;
 

@@ -3,33 +3,49 @@
 // ============================================================================
 
 module snd_scrubber (
-    input wire clk,
-    input wire rst_n,
-
-    // Patrol settings
-    input wire        cfg_patrol_enable,
-    input wire [23:0] cfg_patrol_interval,
-    input wire [33:0] cfg_patrol_base,
-    input wire [33:0] cfg_patrol_limit,
-    input wire        cmd_patrol_restart,
-    input wire        cmd_passes_clear,
-
-    // Scrub requests, one pipeline each
-    output wire        scrub0_valid,
-    input  wire        scrub0_ready,
-    output wire [32:0] scrub0_line,
-    output wire        scrub1_valid,
-    input  wire        scrub1_ready,
-    output wire [32:0] scrub1_line,
-
-    // Progress
-    output wire [33:0] scr_pos,
-    output wire [31:0] scr_passes
+    clk,
+    rst_n,
+    cfg_patrol_enable,
+    cfg_patrol_interval,
+    cfg_patrol_base,
+    cfg_patrol_limit,
+    cmd_patrol_restart,
+    cmd_passes_clear,
+    scrub0_valid,
+    scrub0_ready,
+    scrub0_line,
+    scrub1_valid,
+    scrub1_ready,
+    scrub1_line,
+    scr_pos,
+    scr_passes
 );
 
   `include "snd_params.vh"
 
-  localparam PASSES_W = 32;
+  input wire clk;
+  input wire rst_n;
+
+  // Patrol settings
+  input wire cfg_patrol_enable;
+  input wire [PATROL_IVL_W-1:0] cfg_patrol_interval;
+  input wire [CH_LINE_W-1:0] cfg_patrol_base;
+  input wire [CH_LINE_W-1:0] cfg_patrol_limit;
+  input wire cmd_patrol_restart;
+  input wire cmd_passes_clear;
+
+  // Scrub requests, one pipeline each
+  output wire scrub0_valid;
+  input wire scrub0_ready;
+  output wire [SUB_LINE_W-1:0] scrub0_line;
+  output wire scrub1_valid;
+  input wire scrub1_ready;
+  output wire [SUB_LINE_W-1:0] scrub1_line;
+
+  // Progress
+  output wire [CH_LINE_W-1:0] scr_pos;
+  output wire [PASSES_W-1:0] scr_passes;
+
   localparam [PATROL_IVL_W-1:0] TIMER_ONE = 1;
   localparam [PATROL_IVL_W-1:0] TIMER_MAX = {PATROL_IVL_W{1'b1}};
   localparam [PASSES_W-1:0] PASSES_MAX = {PASSES_W{1'b1}};

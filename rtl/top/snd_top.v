@@ -3,164 +3,258 @@
 // ============================================================================
 
 module snd_top (
-    input wire clk,
-    input wire rst_n,
-
-    // AXI4 slave, write address
-    input  wire [ 7:0] axi_awid,
-    input  wire [39:0] axi_awaddr,
-    input  wire [ 7:0] axi_awlen,
-    input  wire [ 2:0] axi_awsize,
-    input  wire [ 1:0] axi_awburst,
-    input  wire        axi_awlock,
-    input  wire [ 3:0] axi_awcache,
-    input  wire [ 2:0] axi_awprot,
-    input  wire [ 3:0] axi_awqos,
-    input  wire        axi_awvalid,
-    output wire        axi_awready,
-
-    // AXI4 slave, write data
-    input  wire [511:0] axi_wdata,
-    input  wire [ 63:0] axi_wstrb,
-    input  wire         axi_wlast,
-    input  wire         axi_wvalid,
-    output wire         axi_wready,
-
-    // AXI4 slave, write response
-    output wire [7:0] axi_bid,
-    output wire [1:0] axi_bresp,
-    output wire       axi_bvalid,
-    input  wire       axi_bready,
-
-    // AXI4 slave, read address
-    input  wire [ 7:0] axi_arid,
-    input  wire [39:0] axi_araddr,
-    input  wire [ 7:0] axi_arlen,
-    input  wire [ 2:0] axi_arsize,
-    input  wire [ 1:0] axi_arburst,
-    input  wire        axi_arlock,
-    input  wire [ 3:0] axi_arcache,
-    input  wire [ 2:0] axi_arprot,
-    input  wire [ 3:0] axi_arqos,
-    input  wire        axi_arvalid,
-    output wire        axi_arready,
-
-    // AXI4 slave, read data
-    output wire [  7:0] axi_rid,
-    output wire [511:0] axi_rdata,
-    output wire [  1:0] axi_rresp,
-    output wire         axi_rlast,
-    output wire         axi_ruser,
-    output wire         axi_rvalid,
-    input  wire         axi_rready,
-
-    // Atomic requests
-    input  wire         amo_req_valid,
-    output wire         amo_req_ready,
-    input  wire [  9:0] amo_req_tag,
-    input  wire [  3:0] amo_req_op,
-    input  wire [  2:0] amo_req_size,
-    input  wire [ 39:0] amo_req_addr,
-    input  wire [127:0] amo_req_operand0,
-    input  wire [127:0] amo_req_operand1,
-
-    // Atomic responses
-    output wire         amo_rsp_valid,
-    input  wire         amo_rsp_ready,
-    output wire [  9:0] amo_rsp_tag,
-    output wire [127:0] amo_rsp_data,
-    output wire [  1:0] amo_rsp_status,
-
-    // Scheduler, subchannel 0
-    output wire         sch0_rd_cmd_valid,
-    output wire [ 32:0] sch0_rd_cmd_addr,
-    output wire [  6:0] sch0_rd_cmd_id,
-    input  wire         sch0_rd_credit,
-    output wire         sch0_wr_cmd_valid,
-    output wire [ 32:0] sch0_wr_cmd_addr,
-    output wire [  6:0] sch0_wr_cmd_id,
-    output wire [639:0] sch0_wr_cmd_data,
-    input  wire         sch0_wr_credit,
-    input  wire         sch0_rd_data_valid,
-    input  wire [  6:0] sch0_rd_data_id,
-    input  wire [639:0] sch0_rd_data,
-    input  wire         sch0_wr_done_valid,
-    input  wire [  6:0] sch0_wr_done_id,
-
-    // Scheduler, subchannel 1
-    output wire         sch1_rd_cmd_valid,
-    output wire [ 32:0] sch1_rd_cmd_addr,
-    output wire [  6:0] sch1_rd_cmd_id,
-    input  wire         sch1_rd_credit,
-    output wire         sch1_wr_cmd_valid,
-    output wire [ 32:0] sch1_wr_cmd_addr,
-    output wire [  6:0] sch1_wr_cmd_id,
-    output wire [639:0] sch1_wr_cmd_data,
-    input  wire         sch1_wr_credit,
-    input  wire         sch1_rd_data_valid,
-    input  wire [  6:0] sch1_rd_data_id,
-    input  wire [639:0] sch1_rd_data,
-    input  wire         sch1_wr_done_valid,
-    input  wire [  6:0] sch1_wr_done_id,
-
-    // APB4 registers
-    input  wire        apb_psel,
-    input  wire        apb_penable,
-    input  wire        apb_pwrite,
-    input  wire [11:0] apb_paddr,
-    input  wire [31:0] apb_pwdata,
-    input  wire [ 3:0] apb_pstrb,
-    input  wire [ 2:0] apb_pprot,
-    output wire        apb_pready,
-    output wire [31:0] apb_prdata,
-    output wire        apb_pslverr,
-
-    // Interrupt
-    output wire irq
+    clk,
+    rst_n,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awlock,
+    axi_awcache,
+    axi_awprot,
+    axi_awqos,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_bready,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arlock,
+    axi_arcache,
+    axi_arprot,
+    axi_arqos,
+    axi_arvalid,
+    axi_arready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_ruser,
+    axi_rvalid,
+    axi_rready,
+    amo_req_valid,
+    amo_req_ready,
+    amo_req_tag,
+    amo_req_op,
+    amo_req_size,
+    amo_req_addr,
+    amo_req_operand0,
+    amo_req_operand1,
+    amo_rsp_valid,
+    amo_rsp_ready,
+    amo_rsp_tag,
+    amo_rsp_data,
+    amo_rsp_status,
+    sch0_rd_cmd_valid,
+    sch0_rd_cmd_addr,
+    sch0_rd_cmd_id,
+    sch0_rd_credit,
+    sch0_wr_cmd_valid,
+    sch0_wr_cmd_addr,
+    sch0_wr_cmd_id,
+    sch0_wr_cmd_data,
+    sch0_wr_credit,
+    sch0_rd_data_valid,
+    sch0_rd_data_id,
+    sch0_rd_data,
+    sch0_wr_done_valid,
+    sch0_wr_done_id,
+    sch1_rd_cmd_valid,
+    sch1_rd_cmd_addr,
+    sch1_rd_cmd_id,
+    sch1_rd_credit,
+    sch1_wr_cmd_valid,
+    sch1_wr_cmd_addr,
+    sch1_wr_cmd_id,
+    sch1_wr_cmd_data,
+    sch1_wr_credit,
+    sch1_rd_data_valid,
+    sch1_rd_data_id,
+    sch1_rd_data,
+    sch1_wr_done_valid,
+    sch1_wr_done_id,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_pready,
+    apb_prdata,
+    apb_pslverr,
+    irq
 );
 
   `include "snd_params.vh"
+  `include "snd_regs.vh"
+  `include "snd_ecc.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // AXI4 slave, write address
+  input wire [AXI_ID_W-1:0] axi_awid;
+  input wire [ADDR_W-1:0] axi_awaddr;
+  input wire [AXI_LEN_W-1:0] axi_awlen;
+  input wire [AXI_SIZE_W-1:0] axi_awsize;
+  input wire [AXI_BURST_W-1:0] axi_awburst;
+  input wire axi_awlock;
+  input wire [AXI_CACHE_W-1:0] axi_awcache;
+  input wire [AXI_PROT_W-1:0] axi_awprot;
+  input wire [AXI_QOS_W-1:0] axi_awqos;
+  input wire axi_awvalid;
+  output wire axi_awready;
+
+  // AXI4 slave, write data
+  input wire [AXI_DATA_W-1:0] axi_wdata;
+  input wire [AXI_STRB_W-1:0] axi_wstrb;
+  input wire axi_wlast;
+  input wire axi_wvalid;
+  output wire axi_wready;
+
+  // AXI4 slave, write response
+  output wire [AXI_ID_W-1:0] axi_bid;
+  output wire [AXI_RESP_W-1:0] axi_bresp;
+  output wire axi_bvalid;
+  input wire axi_bready;
+
+  // AXI4 slave, read address
+  input wire [AXI_ID_W-1:0] axi_arid;
+  input wire [ADDR_W-1:0] axi_araddr;
+  input wire [AXI_LEN_W-1:0] axi_arlen;
+  input wire [AXI_SIZE_W-1:0] axi_arsize;
+  input wire [AXI_BURST_W-1:0] axi_arburst;
+  input wire axi_arlock;
+  input wire [AXI_CACHE_W-1:0] axi_arcache;
+  input wire [AXI_PROT_W-1:0] axi_arprot;
+  input wire [AXI_QOS_W-1:0] axi_arqos;
+  input wire axi_arvalid;
+  output wire axi_arready;
+
+  // AXI4 slave, read data
+  output wire [AXI_ID_W-1:0] axi_rid;
+  output wire [AXI_DATA_W-1:0] axi_rdata;
+  output wire [AXI_RESP_W-1:0] axi_rresp;
+  output wire axi_rlast;
+  output wire axi_ruser;
+  output wire axi_rvalid;
+  input wire axi_rready;
+
+  // Atomic requests
+  input wire amo_req_valid;
+  output wire amo_req_ready;
+  input wire [TAG_W-1:0] amo_req_tag;
+  input wire [OP_W-1:0] amo_req_op;
+  input wire [SIZE_W-1:0] amo_req_size;
+  input wire [ADDR_W-1:0] amo_req_addr;
+  input wire [OPND_W-1:0] amo_req_operand0;
+  input wire [OPND_W-1:0] amo_req_operand1;
+
+  // Atomic responses
+  output wire amo_rsp_valid;
+  input wire amo_rsp_ready;
+  output wire [TAG_W-1:0] amo_rsp_tag;
+  output wire [OPND_W-1:0] amo_rsp_data;
+  output wire [STATUS_W-1:0] amo_rsp_status;
+
+  // Scheduler, subchannel 0
+  output wire sch0_rd_cmd_valid;
+  output wire [SUB_LINE_W-1:0] sch0_rd_cmd_addr;
+  output wire [SCH_ID_W-1:0] sch0_rd_cmd_id;
+  input wire sch0_rd_credit;
+  output wire sch0_wr_cmd_valid;
+  output wire [SUB_LINE_W-1:0] sch0_wr_cmd_addr;
+  output wire [SCH_ID_W-1:0] sch0_wr_cmd_id;
+  output wire [CW_W-1:0] sch0_wr_cmd_data;
+  input wire sch0_wr_credit;
+  input wire sch0_rd_data_valid;
+  input wire [SCH_ID_W-1:0] sch0_rd_data_id;
+  input wire [CW_W-1:0] sch0_rd_data;
+  input wire sch0_wr_done_valid;
+  input wire [SCH_ID_W-1:0] sch0_wr_done_id;
+
+  // Scheduler, subchannel 1
+  output wire sch1_rd_cmd_valid;
+  output wire [SUB_LINE_W-1:0] sch1_rd_cmd_addr;
+  output wire [SCH_ID_W-1:0] sch1_rd_cmd_id;
+  input wire sch1_rd_credit;
+  output wire sch1_wr_cmd_valid;
+  output wire [SUB_LINE_W-1:0] sch1_wr_cmd_addr;
+  output wire [SCH_ID_W-1:0] sch1_wr_cmd_id;
+  output wire [CW_W-1:0] sch1_wr_cmd_data;
+  input wire sch1_wr_credit;
+  input wire sch1_rd_data_valid;
+  input wire [SCH_ID_W-1:0] sch1_rd_data_id;
+  input wire [CW_W-1:0] sch1_rd_data;
+  input wire sch1_wr_done_valid;
+  input wire [SCH_ID_W-1:0] sch1_wr_done_id;
+
+  // APB4 registers
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [APB_ADDR_W-1:0] apb_paddr;
+  input wire [APB_DATA_W-1:0] apb_pwdata;
+  input wire [APB_STRB_W-1:0] apb_pstrb;
+  input wire [APB_PROT_W-1:0] apb_pprot;
+  output wire apb_pready;
+  output wire [APB_DATA_W-1:0] apb_prdata;
+  output wire apb_pslverr;
+
+  // Interrupt
+  output wire irq;
 
   // ==========================================================================
   // Configuration registers
   // ==========================================================================
 
-  wire         cfg_strict;
-  wire         cfg_ue_error;
-  wire         cfg_demand_scrub;
-  wire [ 15:0] cfg_wb_delay;
-  wire         cfg_mark0_valid;
-  wire [  3:0] cfg_mark0_device;
-  wire         cfg_mark1_valid;
-  wire [  3:0] cfg_mark1_device;
-  wire         regs_pready;
+  wire                              cfg_strict;
+  wire                              cfg_ue_error;
+  wire                              cfg_demand_scrub;
+  wire [            WB_DELAY_W-1:0] cfg_wb_delay;
+  wire                              cfg_mark0_valid;
+  wire [                 DEV_W-1:0] cfg_mark0_device;
+  wire                              cfg_mark1_valid;
+  wire [                 DEV_W-1:0] cfg_mark1_device;
 
   // Patrol scrub and error log links
-  wire         cfg_patrol_enable;
-  wire [ 23:0] cfg_patrol_interval;
-  wire [ 33:0] cfg_patrol_base;
-  wire [ 33:0] cfg_patrol_limit;
-  wire         cmd_patrol_restart;
-  wire         cmd_passes_clear;
-  wire [ 33:0] scr_pos;
-  wire [ 31:0] scr_passes;
-  wire [ 15:0] cfg_ce_threshold;
-  wire [  1:0] cfg_irq_enable;
-  wire [  1:0] cmd_irq_clear;
-  wire [ 19:0] cmd_ce_clear;
-  wire [  1:0] cmd_ue_clear;
-  wire         cmd_log_pop;
-  wire         cmd_overflow_clear;
-  wire [  1:0] log_irq_status;
-  wire [319:0] log_ce_count;
-  wire [ 31:0] log_ue_count;
-  wire [  4:0] log_count;
-  wire [ 15:0] log_overflow;
-  wire         log_head_valid;
-  wire [ 33:0] log_head_line;
-  wire [  3:0] log_head_device;
-  wire         log_head_ue;
-  wire         log_head_patrol;
+  wire                              cfg_patrol_enable;
+  wire [          PATROL_IVL_W-1:0] cfg_patrol_interval;
+  wire [             CH_LINE_W-1:0] cfg_patrol_base;
+  wire [             CH_LINE_W-1:0] cfg_patrol_limit;
+  wire                              cmd_patrol_restart;
+  wire                              cmd_passes_clear;
+  wire [             CH_LINE_W-1:0] scr_pos;
+  wire [              PASSES_W-1:0] scr_passes;
+  wire [            CE_COUNT_W-1:0] cfg_ce_threshold;
+  wire [                 IRQ_W-1:0] cfg_irq_enable;
+  wire [                 IRQ_W-1:0] cmd_irq_clear;
+  wire [           CE_COUNTERS-1:0] cmd_ce_clear;
+  wire [           SUBCHANNELS-1:0] cmd_ue_clear;
+  wire                              cmd_log_pop;
+  wire                              cmd_overflow_clear;
+  wire [                 IRQ_W-1:0] log_irq_status;
+  wire [CE_COUNTERS*CE_COUNT_W-1:0] log_ce_count;
+  wire [SUBCHANNELS*CE_COUNT_W-1:0] log_ue_count;
+  wire [    LOG_STATUS_COUNT_W-1:0] log_count;
+  wire [            CE_COUNT_W-1:0] log_overflow;
+  wire                              log_head_valid;
+  wire [             CH_LINE_W-1:0] log_head_line;
+  wire [                 DEV_W-1:0] log_head_device;
+  wire                              log_head_ue;
+  wire                              log_head_patrol;
 
   snd_regs u_regs (
       .clk                (clk),
@@ -171,7 +265,7 @@ module snd_top (
       .apb_paddr          (apb_paddr),
       .apb_pwdata         (apb_pwdata),
       .apb_pstrb          (apb_pstrb),
-      .apb_pready         (regs_pready),
+      .apb_pready         (apb_pready),
       .apb_prdata         (apb_prdata),
       .apb_pslverr        (apb_pslverr),
       .cfg_strict         (cfg_strict),
@@ -210,90 +304,86 @@ module snd_top (
   );
 
   // Pipeline 0 links
-  wire         amo0_valid;
-  wire         amo0_ready;
-  wire [ 32:0] amo0_line;
-  wire [  5:0] amo0_offset;
-  wire [  3:0] amo0_op;
-  wire [  2:0] amo0_size;
-  wire [  9:0] amo0_tag;
-  wire [127:0] amo0_operand0;
-  wire [127:0] amo0_operand1;
-  wire         rd0_valid;
-  wire         rd0_ready;
-  wire [ 32:0] rd0_line;
-  wire [  6:0] rd0_rob;
-  wire         wr0_valid;
-  wire         wr0_ready;
-  wire [ 32:0] wr0_line;
-  wire [511:0] wr0_data;
-  wire [ 63:0] wr0_strb;
-  wire         wr0_accept;
-  wire         scrub0_valid;
-  wire         scrub0_ready;
-  wire [ 32:0] scrub0_line;
-  wire         rob0_wr_valid;
-  wire [  6:0] rob0_wr_slot;
-  wire [511:0] rob0_wr_data;
-  wire         rob0_wr_poison;
-  wire         rob0_wr_error;
-  wire         rsp0_valid;
-  wire         rsp0_ready;
-  wire [  9:0] rsp0_tag;
-  wire [127:0] rsp0_data;
-  wire [  1:0] rsp0_status;
-  wire         err0_valid;
-  wire [ 32:0] err0_line;
-  wire [  1:0] err0_status;
-  wire [  3:0] err0_device;
-  wire         err0_patrol;
+  wire                  amo0_valid;
+  wire                  amo0_ready;
+  wire [SUB_LINE_W-1:0] amo0_line;
+  wire [  OFFSET_W-1:0] amo0_offset;
+  wire [      OP_W-1:0] amo0_op;
+  wire [    SIZE_W-1:0] amo0_size;
+  wire [     TAG_W-1:0] amo0_tag;
+  wire [    OPND_W-1:0] amo0_operand0;
+  wire [    OPND_W-1:0] amo0_operand1;
+  wire                  rd0_valid;
+  wire                  rd0_ready;
+  wire [SUB_LINE_W-1:0] rd0_line;
+  wire [     ROB_W-1:0] rd0_rob;
+  wire                  wr0_valid;
+  wire                  wr0_ready;
+  wire [SUB_LINE_W-1:0] wr0_line;
+  wire [    LINE_W-1:0] wr0_data;
+  wire [    STRB_W-1:0] wr0_strb;
+  wire                  wr0_accept;
+  wire                  scrub0_valid;
+  wire                  scrub0_ready;
+  wire [SUB_LINE_W-1:0] scrub0_line;
+  wire                  rob0_wr_valid;
+  wire [     ROB_W-1:0] rob0_wr_slot;
+  wire [    LINE_W-1:0] rob0_wr_data;
+  wire                  rob0_wr_poison;
+  wire                  rob0_wr_error;
+  wire                  rsp0_valid;
+  wire                  rsp0_ready;
+  wire [     TAG_W-1:0] rsp0_tag;
+  wire [    OPND_W-1:0] rsp0_data;
+  wire [  STATUS_W-1:0] rsp0_status;
+  wire                  err0_valid;
+  wire [SUB_LINE_W-1:0] err0_line;
+  wire [     DEC_W-1:0] err0_status;
+  wire [     DEV_W-1:0] err0_device;
+  wire                  err0_patrol;
 
   // Pipeline 1 links
-  wire         amo1_valid;
-  wire         amo1_ready;
-  wire [ 32:0] amo1_line;
-  wire [  5:0] amo1_offset;
-  wire [  3:0] amo1_op;
-  wire [  2:0] amo1_size;
-  wire [  9:0] amo1_tag;
-  wire [127:0] amo1_operand0;
-  wire [127:0] amo1_operand1;
-  wire         rd1_valid;
-  wire         rd1_ready;
-  wire [ 32:0] rd1_line;
-  wire [  6:0] rd1_rob;
-  wire         wr1_valid;
-  wire         wr1_ready;
-  wire [ 32:0] wr1_line;
-  wire [511:0] wr1_data;
-  wire [ 63:0] wr1_strb;
-  wire         wr1_accept;
-  wire         scrub1_valid;
-  wire         scrub1_ready;
-  wire [ 32:0] scrub1_line;
-  wire         rob1_wr_valid;
-  wire [  6:0] rob1_wr_slot;
-  wire [511:0] rob1_wr_data;
-  wire         rob1_wr_poison;
-  wire         rob1_wr_error;
-  wire         rsp1_valid;
-  wire         rsp1_ready;
-  wire [  9:0] rsp1_tag;
-  wire [127:0] rsp1_data;
-  wire [  1:0] rsp1_status;
-  wire         err1_valid;
-  wire [ 32:0] err1_line;
-  wire [  1:0] err1_status;
-  wire [  3:0] err1_device;
-  wire         err1_patrol;
+  wire                  amo1_valid;
+  wire                  amo1_ready;
+  wire [SUB_LINE_W-1:0] amo1_line;
+  wire [  OFFSET_W-1:0] amo1_offset;
+  wire [      OP_W-1:0] amo1_op;
+  wire [    SIZE_W-1:0] amo1_size;
+  wire [     TAG_W-1:0] amo1_tag;
+  wire [    OPND_W-1:0] amo1_operand0;
+  wire [    OPND_W-1:0] amo1_operand1;
+  wire                  rd1_valid;
+  wire                  rd1_ready;
+  wire [SUB_LINE_W-1:0] rd1_line;
+  wire [     ROB_W-1:0] rd1_rob;
+  wire                  wr1_valid;
+  wire                  wr1_ready;
+  wire [SUB_LINE_W-1:0] wr1_line;
+  wire [    LINE_W-1:0] wr1_data;
+  wire [    STRB_W-1:0] wr1_strb;
+  wire                  wr1_accept;
+  wire                  scrub1_valid;
+  wire                  scrub1_ready;
+  wire [SUB_LINE_W-1:0] scrub1_line;
+  wire                  rob1_wr_valid;
+  wire [     ROB_W-1:0] rob1_wr_slot;
+  wire [    LINE_W-1:0] rob1_wr_data;
+  wire                  rob1_wr_poison;
+  wire                  rob1_wr_error;
+  wire                  rsp1_valid;
+  wire                  rsp1_ready;
+  wire [     TAG_W-1:0] rsp1_tag;
+  wire [    OPND_W-1:0] rsp1_data;
+  wire [  STATUS_W-1:0] rsp1_status;
+  wire                  err1_valid;
+  wire [SUB_LINE_W-1:0] err1_line;
+  wire [     DEC_W-1:0] err1_status;
+  wire [     DEV_W-1:0] err1_device;
+  wire                  err1_patrol;
 
-  wire         decerr_valid;
-  wire         decerr_ready;
-  wire [  9:0] decerr_tag;
-  wire         axi_awready_int;
-  wire         axi_wready_int;
-  wire         axi_arready_int;
-  wire         amo_req_ready_int;
+  wire                  decerr_valid;
+  wire                  decerr_ready;
+  wire [     TAG_W-1:0] decerr_tag;
 
   // ==========================================================================
   // AXI front end
@@ -309,12 +399,12 @@ module snd_top (
       .axi_awburst   (axi_awburst),
       .axi_awlock    (axi_awlock),
       .axi_awvalid   (axi_awvalid),
-      .axi_awready   (axi_awready_int),
+      .axi_awready   (axi_awready),
       .axi_wdata     (axi_wdata),
       .axi_wstrb     (axi_wstrb),
       .axi_wlast     (axi_wlast),
       .axi_wvalid    (axi_wvalid),
-      .axi_wready    (axi_wready_int),
+      .axi_wready    (axi_wready),
       .axi_bid       (axi_bid),
       .axi_bresp     (axi_bresp),
       .axi_bvalid    (axi_bvalid),
@@ -326,7 +416,7 @@ module snd_top (
       .axi_arburst   (axi_arburst),
       .axi_arlock    (axi_arlock),
       .axi_arvalid   (axi_arvalid),
-      .axi_arready   (axi_arready_int),
+      .axi_arready   (axi_arready),
       .axi_rid       (axi_rid),
       .axi_rdata     (axi_rdata),
       .axi_rresp     (axi_rresp),
@@ -374,7 +464,7 @@ module snd_top (
       .clk             (clk),
       .rst_n           (rst_n),
       .amo_req_valid   (amo_req_valid),
-      .amo_req_ready   (amo_req_ready_int),
+      .amo_req_ready   (amo_req_ready),
       .amo_req_tag     (amo_req_tag),
       .amo_req_op      (amo_req_op),
       .amo_req_size    (amo_req_size),
@@ -644,16 +734,5 @@ module snd_top (
       .amo_rsp_data  (amo_rsp_data),
       .amo_rsp_status(amo_rsp_status)
   );
-
-  // ==========================================================================
-  // Port readies, held low in reset
-  // ==========================================================================
-
-  assign axi_awready   = axi_awready_int & rst_n;
-  assign axi_wready    = axi_wready_int & rst_n;
-  assign axi_arready   = axi_arready_int & rst_n;
-  assign amo_req_ready = amo_req_ready_int & rst_n;
-  assign apb_pready    = regs_pready & rst_n;
-
 
 endmodule

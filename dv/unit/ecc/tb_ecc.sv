@@ -232,6 +232,53 @@ module tb_ecc;
     if (errors <= 10) $display("error at cycle %0d: %s", cycles, message);
   endtask
 
+  // ==========================================================================
+  // Poison limit
+  // ==========================================================================
+
+  // The error K_j * alpha^q / (alpha^p + alpha^q) on position p turns a
+  // poisoned line into a correction on q. It must fit no fault of fewer than
+  // four DQs of one device, and no stuck device on a line whose codewords
+  // carry the same data, where the error is one value plus the device share.
+  function automatic int poison_limit_check();
+    int cases = 0;
+    for (int p = 0; p < 10; p++) begin
+      for (int q = 0; q < 10; q++) begin
+        snd_ecc_model_pkg::sym_t factor;
+        snd_ecc_model_pkg::sym_t error[8];
+        snd_ecc_model_pkg::sym_t share[8];
+        int device;
+        bit uniform;
+        if (q == p) continue;
+        factor = snd_ecc_model_pkg::gf_mul(snd_ecc_model_pkg::gf_pow(q),
+                                           snd_ecc_model_pkg::gf_inv(snd_ecc_model_pkg::gf_pow(p) ^
+                                                                     snd_ecc_model_pkg::gf_pow(q)));
+        device = snd_ecc_model_pkg::pos_dev(p);
+        for (int j = 0; j < 8; j++) begin
+          error[j] = snd_ecc_model_pkg::gf_mul(snd_ecc_model_pkg::poison_k(j), factor);
+          share[j] = (device == 0) ? snd_ecc_model_pkg::POISON_DEV0[8*j+:8] :
+                     (device == 8) ? snd_ecc_model_pkg::POISON_DEV8[8*j+:8] :
+                     (device == 9) ? snd_ecc_model_pkg::POISON_DEV9[8*j+:8] : 8'h00;
+        end
+
+        // DQ d of a device carries bits d and d+4 of each symbol
+        for (int dqs = 1; dqs < 15; dqs++) begin
+          snd_ecc_model_pkg::sym_t mask = {4'(dqs), 4'(dqs)};
+          bit fits = 1;
+          for (int j = 0; j < 8; j++) if ((error[j] & ~mask) != 0) fits = 0;
+          cases++;
+          if (fits) fail($sformatf("poison limit fits DQs %b of position %0d, pointing at %0d", 4'(dqs), p, q));
+        end
+
+        uniform = 1;
+        for (int j = 1; j < 8; j++) if ((error[j] ^ share[j]) != (error[0] ^ share[0])) uniform = 0;
+        cases++;
+        if (uniform) fail($sformatf("poison limit fits a stuck device at position %0d, pointing at %0d", p, q));
+      end
+    end
+    return cases;
+  endfunction
+
   // Anything still in flight at a reset is dropped
   always @(negedge rst_n) begin
     enc_pending.delete();
@@ -409,6 +456,7 @@ module tb_ecc;
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 0;
     if (!$value$plusargs("passes=%d", passes)) passes = 1;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    $display("poison limit: %0d faults checked", poison_limit_check());
     load_encode(enc_path);
     load_decode(dec_path);
     if (enc_count == 0 || dec_count == 0) begin

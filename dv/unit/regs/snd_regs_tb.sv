@@ -137,6 +137,7 @@ module snd_regs_tb;
   logic [31:0] model_limit[2];
   logic [31:0] model_irq_enable;
   logic [31:0] model_threshold;
+  logic [ 1:0] model_pos_hi;
 
   function automatic void model_reset();
     model_mode       = 32'h0000_0004;
@@ -149,6 +150,7 @@ module snd_regs_tb;
     model_limit      = '{32'h0, 32'h0};
     model_irq_enable = 32'h0;
     model_threshold  = 32'h0000_ffff;
+    model_pos_hi     = 2'h0;
   endfunction
 
   function automatic int ce_slot(logic [11:0] addr);
@@ -185,7 +187,7 @@ module snd_regs_tb;
       REG_PATROL_LIM_LO:  return model_limit[0];
       REG_PATROL_LIM_HI:  return model_limit[1];
       REG_PATROL_POS_LO:  return scr_pos[31:0];
-      REG_PATROL_POS_HI:  return {30'h0, scr_pos[33:32]};
+      REG_PATROL_POS_HI:  return {30'h0, model_pos_hi};
       REG_PATROL_PASSES:  return scr_passes;
       REG_IRQ_STATUS:     return {30'h0, log_irq_status};
       REG_IRQ_ENABLE:     return model_irq_enable;
@@ -292,8 +294,10 @@ module snd_regs_tb;
 
   // Random values on the state inputs, changed at falling edges so that a
   // read must return the value of its setup phase
+  bit hold_pos = 1'b0;
+
   task automatic shuffle_state();
-    scr_pos    = {2'($urandom), 32'($urandom)};
+    if (!hold_pos) scr_pos = {2'($urandom), 32'($urandom)};
     scr_passes = $urandom;
     log_irq_status = 2'($urandom);
     for (int i = 0; i < 10; i++) log_ce_count[32*i+:32] = $urandom;
@@ -338,6 +342,7 @@ module snd_regs_tb;
     if ($urandom % 2) shuffle_state();
     expect_error = !model_mapped(addr);
     expect_data  = (write || expect_error) ? 32'h0 : model_read(addr);
+    if (!write && addr == REG_PATROL_POS_LO) model_pos_hi = scr_pos[33:32];
     @(negedge clk);
     apb_penable = 1'b1;
     if (write && !expect_error) expect_actions = model_actions(addr, data, strb);
@@ -397,7 +402,7 @@ module snd_regs_tb;
     apb_pwrite = 1'b0;
     apb_paddr  = REG_ID;
     @(posedge clk);
-    if (apb_pready !== 1'b1) fail("PREADY low in the first cycle after reset");
+    if (apb_pready !== 1'b0) fail("PREADY high in the first cycle after reset");
     @(negedge clk);
     apb_penable = 1'b1;
     @(posedge clk);
@@ -412,6 +417,20 @@ module snd_regs_tb;
 
     // Reset values
     foreach (mapped_list[i]) read_check(mapped_list[i]);
+
+    // Position read while the walk crosses 2^32 lines, both ways. The upper
+    // half must come from the read of the lower half.
+    hold_pos = 1'b1;
+    for (int up = 0; up < 2; up++) begin
+      scr_pos = up ? 34'h0_ffff_ffff : 34'h1_0000_0000;
+      read_check(REG_PATROL_POS_LO);
+      scr_pos = up ? 34'h1_0000_0000 : 34'h0_ffff_ffff;
+      read_check(REG_PATROL_POS_HI);
+      if (model_pos_hi !== (up ? 2'h0 : 2'h1)) fail("position halves taken from two positions");
+      read_check(REG_PATROL_POS_LO);
+      read_check(REG_PATROL_POS_HI);
+    end
+    hold_pos = 1'b0;
 
     // Every word address of the port, read and written
     for (int a = 0; a < 4096; a += 4) read_check(12'(a));
