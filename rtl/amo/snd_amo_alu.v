@@ -3,19 +3,28 @@
 // ============================================================================
 
 module snd_amo_alu (
-    input  wire [  3:0] op,
-    input  wire [  2:0] size,
-    input  wire [127:0] old_value,
-    input  wire [127:0] operand0,
-    input  wire [127:0] operand1,
-    output wire [127:0] result,
-    output wire         write
+    op,
+    size,
+    old_value,
+    operand0,
+    operand1,
+    result,
+    write
 );
 
+  `include "snd_params.vh"
   `include "snd_ops.vh"
 
-  localparam WIDTH = 128;
-  localparam LEVELS = 7;  // log2 of WIDTH
+  input wire [OP_W-1:0] op;
+  input wire [SIZE_W-1:0] size;
+  input wire [OPND_W-1:0] old_value;
+  input wire [OPND_W-1:0] operand0;
+  input wire [OPND_W-1:0] operand1;
+  output wire [OPND_W-1:0] result;
+  output wire write;
+
+  localparam WIDTH = OPND_W;
+  localparam LEVELS = $clog2(WIDTH);
   localparam WORD_W = 32;
   localparam DWORD_W = 64;
 

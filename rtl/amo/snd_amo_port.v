@@ -3,45 +3,37 @@
 // ============================================================================
 
 module snd_amo_port (
-    input wire clk,
-    input wire rst_n,
-
-    // Atomic request channel
-    input  wire         amo_req_valid,
-    output wire         amo_req_ready,
-    input  wire [  9:0] amo_req_tag,
-    input  wire [  3:0] amo_req_op,
-    input  wire [  2:0] amo_req_size,
-    input  wire [ 39:0] amo_req_addr,
-    input  wire [127:0] amo_req_operand0,
-    input  wire [127:0] amo_req_operand1,
-
-    // Legal requests to pipeline 0
-    output wire         amo0_valid,
-    input  wire         amo0_ready,
-    output wire [ 32:0] amo0_line,
-    output wire [  5:0] amo0_offset,
-    output wire [  3:0] amo0_op,
-    output wire [  2:0] amo0_size,
-    output wire [  9:0] amo0_tag,
-    output wire [127:0] amo0_operand0,
-    output wire [127:0] amo0_operand1,
-
-    // Legal requests to pipeline 1
-    output wire         amo1_valid,
-    input  wire         amo1_ready,
-    output wire [ 32:0] amo1_line,
-    output wire [  5:0] amo1_offset,
-    output wire [  3:0] amo1_op,
-    output wire [  2:0] amo1_size,
-    output wire [  9:0] amo1_tag,
-    output wire [127:0] amo1_operand0,
-    output wire [127:0] amo1_operand1,
-
-    // Decode errors to the response return
-    output wire       decerr_valid,
-    input  wire       decerr_ready,
-    output wire [9:0] decerr_tag
+    clk,
+    rst_n,
+    amo_req_valid,
+    amo_req_ready,
+    amo_req_tag,
+    amo_req_op,
+    amo_req_size,
+    amo_req_addr,
+    amo_req_operand0,
+    amo_req_operand1,
+    amo0_valid,
+    amo0_ready,
+    amo0_line,
+    amo0_offset,
+    amo0_op,
+    amo0_size,
+    amo0_tag,
+    amo0_operand0,
+    amo0_operand1,
+    amo1_valid,
+    amo1_ready,
+    amo1_line,
+    amo1_offset,
+    amo1_op,
+    amo1_size,
+    amo1_tag,
+    amo1_operand0,
+    amo1_operand1,
+    decerr_valid,
+    decerr_ready,
+    decerr_tag
 );
 
   // The shared include files hold more constants than this module uses
@@ -50,7 +42,48 @@ module snd_amo_port (
   `include "snd_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+
+  // Atomic request channel
+  input wire amo_req_valid;
+  output wire amo_req_ready;
+  input wire [TAG_W-1:0] amo_req_tag;
+  input wire [OP_W-1:0] amo_req_op;
+  input wire [SIZE_W-1:0] amo_req_size;
+  input wire [ADDR_W-1:0] amo_req_addr;
+  input wire [OPND_W-1:0] amo_req_operand0;
+  input wire [OPND_W-1:0] amo_req_operand1;
+
+  // Legal requests to pipeline 0
+  output wire amo0_valid;
+  input wire amo0_ready;
+  output wire [SUB_LINE_W-1:0] amo0_line;
+  output wire [OFFSET_W-1:0] amo0_offset;
+  output wire [OP_W-1:0] amo0_op;
+  output wire [SIZE_W-1:0] amo0_size;
+  output wire [TAG_W-1:0] amo0_tag;
+  output wire [OPND_W-1:0] amo0_operand0;
+  output wire [OPND_W-1:0] amo0_operand1;
+
+  // Legal requests to pipeline 1
+  output wire amo1_valid;
+  input wire amo1_ready;
+  output wire [SUB_LINE_W-1:0] amo1_line;
+  output wire [OFFSET_W-1:0] amo1_offset;
+  output wire [OP_W-1:0] amo1_op;
+  output wire [SIZE_W-1:0] amo1_size;
+  output wire [TAG_W-1:0] amo1_tag;
+  output wire [OPND_W-1:0] amo1_operand0;
+  output wire [OPND_W-1:0] amo1_operand1;
+
+  // Decode errors to the response return
+  output wire decerr_valid;
+  input wire decerr_ready;
+  output wire [TAG_W-1:0] decerr_tag;
+
   localparam QUEUE_DEPTH = 2;
+  localparam COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam REQ_W = SUB_LINE_W + OFFSET_W + OP_W + SIZE_W + TAG_W + 2 * OPND_W;
 
   // ==========================================================================
@@ -64,9 +97,9 @@ module snd_amo_port (
   wire amp_size_ok = amp_size_4 || amp_size_8 || amp_size_16;
   wire amp_pair_ok = (amo_req_op != OP_FADD) || !amp_size_16;
 
-  wire amp_aligned = (amp_size_4 && (amo_req_addr[1:0] == 2'd0)) ||
-                     (amp_size_8 && (amo_req_addr[2:0] == 3'd0)) ||
-                     (amp_size_16 && (amo_req_addr[3:0] == 4'd0));
+  wire amp_aligned = (amp_size_4 && (amo_req_addr[SIZE_4-1:0] == {SIZE_4{1'b0}})) ||
+                     (amp_size_8 && (amo_req_addr[SIZE_8-1:0] == {SIZE_8{1'b0}})) ||
+                     (amp_size_16 && (amo_req_addr[SIZE_16-1:0] == {SIZE_16{1'b0}}));
 
   wire amp_legal = amp_op_ok && amp_size_ok && amp_pair_ok && amp_aligned;
   wire amp_upper = amo_req_addr[SUB_SEL_BIT];
@@ -100,9 +133,9 @@ module snd_amo_port (
 
   // Occupancy is read through the ready flags
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] amp_count0;
-  wire [1:0] amp_count1;
-  wire [1:0] amp_count_decerr;
+  wire [COUNT_W-1:0] amp_count0;
+  wire [COUNT_W-1:0] amp_count1;
+  wire [COUNT_W-1:0] amp_count_decerr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   snd_fifo #(
@@ -150,8 +183,18 @@ module snd_amo_port (
       .count    (amp_count_decerr)
   );
 
-  // Held low while in reset, and high in the first cycle after it
-  assign amo_req_ready = rst_n && amp_ready0 && amp_ready1 && amp_ready_decerr;
+  // Ready rises at the first clock edge after the reset release
+  reg amp_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amp_live_q <= 1'b0;
+    end else begin
+      amp_live_q <= 1'b1;
+    end
+  end
+
+  assign amo_req_ready = amp_live_q && amp_ready0 && amp_ready1 && amp_ready_decerr;
 
   // ==========================================================================
   // Outputs

@@ -2,20 +2,33 @@
 // snd_fp_add.v : three-stage FP32 and FP64 adder
 // ============================================================================
 
-module snd_fp_add #(
-    parameter META_W = 16
-) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              in_valid,
-    input  wire              in_double,
-    input  wire [      63:0] in_a,
-    input  wire [      63:0] in_b,
-    input  wire [META_W-1:0] in_meta,
-    output wire              out_valid,
-    output wire [      63:0] out_result,
-    output wire [META_W-1:0] out_meta
+module snd_fp_add (
+    clk,
+    rst_n,
+    in_valid,
+    in_double,
+    in_a,
+    in_b,
+    in_meta,
+    out_valid,
+    out_result,
+    out_meta
 );
+
+  parameter META_W = 16;
+
+  `include "snd_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire in_double;
+  input wire [FP_W-1:0] in_a;
+  input wire [FP_W-1:0] in_b;
+  input wire [META_W-1:0] in_meta;
+  output wire out_valid;
+  output wire [FP_W-1:0] out_result;
+  output wire [META_W-1:0] out_meta;
 
   // Both formats share one datapath. A single operand keeps its own biased
   // exponent and has its significand placed at the top of the double field,
@@ -23,34 +36,39 @@ module snd_fp_add #(
   localparam EXP_W = 11;
   localparam FRAC_W = 52;
   localparam SIG_W = FRAC_W + 1;
-  localparam EXT_W = SIG_W + 3;  // guard, round and sticky
+  localparam GRS_W = 3;  // guard, round and sticky
+  localparam EXT_W = SIG_W + GRS_W;
   localparam SUM_W = EXT_W + 1;  // carry out
   localparam SHIFT_W = 6;
+  localparam SP_W = 32;
   localparam SP_EXP_W = 8;
   localparam SP_FRAC_W = 23;
   localparam SP_PAD_W = FRAC_W - SP_FRAC_W;
-  localparam SP_LSB = SP_PAD_W + 4;  // single LSB in the normalized sum
+  localparam DP_LSB = SUM_W - 1 - FRAC_W;  // double LSB in the normalized sum
+  localparam SP_LSB = DP_LSB + SP_PAD_W;
   localparam LZC_LEAVES = 64;
   localparam LZC_LEVELS = 6;
 
   localparam [EXP_W-1:0] DP_EXP_MAX = {EXP_W{1'b1}};
   localparam [SP_EXP_W-1:0] SP_EXP_MAX = {SP_EXP_W{1'b1}};
-  localparam [63:0] DP_QNAN = 64'h7ff8_0000_0000_0000;
-  localparam [31:0] SP_QNAN = 32'h7fc0_0000;
+  localparam [FP_W-1:0] DP_QNAN = 64'h7ff8_0000_0000_0000;
+  localparam [SP_W-1:0] SP_QNAN = 32'h7fc0_0000;
 
   // ==========================================================================
   // Stage 1: unpack, order by magnitude, align the smaller operand
   // ==========================================================================
 
-  wire               fpa_a_sign = in_double ? in_a[63] : in_a[31];
-  wire [  EXP_W-1:0] fpa_a_exp = in_double ? in_a[62:52] : {{(EXP_W - SP_EXP_W) {1'b0}}, in_a[30:23]};
-  wire [ FRAC_W-1:0] fpa_a_frac = in_double ? in_a[51:0] : {in_a[22:0], {SP_PAD_W{1'b0}}};
-  wire               fpa_a_exp_ones = in_double ? (&in_a[62:52]) : (&in_a[30:23]);
+  wire               fpa_a_sign = in_double ? in_a[FP_W-1] : in_a[SP_W-1];
+  wire [  EXP_W-1:0] fpa_a_sp_exp = {{(EXP_W - SP_EXP_W) {1'b0}}, in_a[SP_W-2:SP_FRAC_W]};
+  wire [  EXP_W-1:0] fpa_a_exp = in_double ? in_a[FP_W-2:FRAC_W] : fpa_a_sp_exp;
+  wire [ FRAC_W-1:0] fpa_a_frac = in_double ? in_a[FRAC_W-1:0] : {in_a[SP_FRAC_W-1:0], {SP_PAD_W{1'b0}}};
+  wire               fpa_a_exp_ones = in_double ? (&in_a[FP_W-2:FRAC_W]) : (&in_a[SP_W-2:SP_FRAC_W]);
 
-  wire               fpa_b_sign = in_double ? in_b[63] : in_b[31];
-  wire [  EXP_W-1:0] fpa_b_exp = in_double ? in_b[62:52] : {{(EXP_W - SP_EXP_W) {1'b0}}, in_b[30:23]};
-  wire [ FRAC_W-1:0] fpa_b_frac = in_double ? in_b[51:0] : {in_b[22:0], {SP_PAD_W{1'b0}}};
-  wire               fpa_b_exp_ones = in_double ? (&in_b[62:52]) : (&in_b[30:23]);
+  wire               fpa_b_sign = in_double ? in_b[FP_W-1] : in_b[SP_W-1];
+  wire [  EXP_W-1:0] fpa_b_sp_exp = {{(EXP_W - SP_EXP_W) {1'b0}}, in_b[SP_W-2:SP_FRAC_W]};
+  wire [  EXP_W-1:0] fpa_b_exp = in_double ? in_b[FP_W-2:FRAC_W] : fpa_b_sp_exp;
+  wire [ FRAC_W-1:0] fpa_b_frac = in_double ? in_b[FRAC_W-1:0] : {in_b[SP_FRAC_W-1:0], {SP_PAD_W{1'b0}}};
+  wire               fpa_b_exp_ones = in_double ? (&in_b[FP_W-2:FRAC_W]) : (&in_b[SP_W-2:SP_FRAC_W]);
 
   // Subnormals take exponent 1 and no hidden bit
   wire               fpa_a_exp_zero = (fpa_a_exp == {EXP_W{1'b0}});
@@ -82,7 +100,7 @@ module snd_fp_add #(
   // Align the operand with the smaller exponent, bits shifted out go to sticky
   wire [  SIG_W-1:0] fpa_lead_sig = fpa_b_exp_larger ? fpa_b_sig : fpa_a_sig;
   wire [  SIG_W-1:0] fpa_trail_sig = fpa_b_exp_larger ? fpa_a_sig : fpa_b_sig;
-  wire [  EXT_W-1:0] fpa_trail_ext = {fpa_trail_sig, 3'b000};
+  wire [  EXT_W-1:0] fpa_trail_ext = {fpa_trail_sig, {GRS_W{1'b0}}};
   wire [  EXT_W-1:0] fpa_trail_shifted = fpa_trail_ext >> fpa_shift;
   wire [  EXT_W-1:0] fpa_lost_mask = ~({EXT_W{1'b1}} << fpa_shift);
   wire               fpa_lost = |(fpa_trail_ext & fpa_lost_mask);
@@ -94,7 +112,7 @@ module snd_fp_add #(
   wire               fpa_b_is_big = fpa_b_exp_larger | fpa_swap_equal;
 
   wire [  SIG_W-1:0] fpa_big_sig = fpa_swap_equal ? fpa_b_sig : fpa_lead_sig;
-  wire [  EXT_W-1:0] fpa_small_ext = fpa_swap_equal ? {fpa_a_sig, 3'b000} : fpa_trail_aligned;
+  wire [  EXT_W-1:0] fpa_small_ext = fpa_swap_equal ? {fpa_a_sig, {GRS_W{1'b0}}} : fpa_trail_aligned;
   wire [  EXP_W-1:0] fpa_big_exp = fpa_b_exp_larger ? fpa_b_exp_eff : fpa_a_exp_eff;
   wire               fpa_big_sign = fpa_b_is_big ? fpa_b_sign : fpa_a_sign;
 
@@ -132,19 +150,31 @@ module snd_fp_add #(
   end
 
   // ==========================================================================
-  // Stage 2: add or subtract, count leading zeros
+  // Stage 2: add or subtract, anticipate leading zeros
   // ==========================================================================
 
   // The larger magnitude comes first, so the difference is never negative
-  wire [SUM_W-1:0] fpa_big_ext = {1'b0, fpa_big_s1, 3'b000};
-  wire [SUM_W-1:0] fpa_addend = {1'b0, fpa_small_s1} ^ {SUM_W{fpa_sub_s1}};
+  wire [SUM_W-1:0] fpa_big_ext = {1'b0, fpa_big_s1, {GRS_W{1'b0}}};
+  wire [SUM_W-1:0] fpa_small_sum = {1'b0, fpa_small_s1};
+  wire [SUM_W-1:0] fpa_addend = fpa_small_sum ^ {SUM_W{fpa_sub_s1}};
   wire [SUM_W-1:0] fpa_sum = fpa_big_ext + fpa_addend + {{(SUM_W - 1) {1'b0}}, fpa_sub_s1};
+
+  // Leading-one anticipation from the operands, in parallel with the add.
+  // A difference has its leading one where the run of equal digits, one
+  // greater digit and smaller digits ends, or one place below. A sum has it at
+  // the leading one of the larger operand or one place above, so that pattern
+  // is moved up one place. The count is then exact or one short.
+  wire [SUM_W-1:0] fpa_digit_diff = fpa_big_ext ^ fpa_small_sum;
+  wire [SUM_W-2:0] fpa_digit_less = ~fpa_big_ext[SUM_W-2:0] & fpa_small_sum[SUM_W-2:0];
+  wire [SUM_W-1:0] fpa_sub_lead = fpa_digit_diff & ~{fpa_digit_less, 1'b0};
+  wire [SUM_W-1:0] fpa_add_lead = {fpa_big_ext[SUM_W-2:0] | fpa_small_sum[SUM_W-2:0], 1'b0};
+  wire [SUM_W-1:0] fpa_lead = fpa_sub_s1 ? fpa_sub_lead : fpa_add_lead;
 
   // A stop bit limits the count so that the exponent stays at 1 or above.
   // The result then comes out subnormal without a separate shift clamp.
   wire [SUM_W-1:0] fpa_stop = (|fpa_exp_s1[EXP_W-1:SHIFT_W]) ? {SUM_W{1'b0}} :
                               ({1'b1, {(SUM_W - 1) {1'b0}}} >> fpa_exp_s1[SHIFT_W-1:0]);
-  wire [LZC_LEAVES-1:0] fpa_lzc_in = {fpa_sum | fpa_stop, {(LZC_LEAVES - SUM_W) {1'b0}}};
+  wire [LZC_LEAVES-1:0] fpa_lzc_in = {fpa_lead | fpa_stop, {(LZC_LEAVES - SUM_W) {1'b0}}};
 
   // Leading-zero tree, one level per count bit
   genvar level;
@@ -214,34 +244,40 @@ module snd_fp_add #(
   // Stage 3: normalize, round to nearest even, pack
   // ==========================================================================
 
-  // After the shift the leading one, if any, sits in the carry position
-  wire [SUM_W-1:0] fpa_norm = fpa_sum_s2 << fpa_lzc_s2;
-  wire [EXP_W-1:0] fpa_norm_exp = fpa_exp_s2 + {{(EXP_W - 1) {1'b0}}, 1'b1} - {{(EXP_W - SHIFT_W) {1'b0}}, fpa_lzc_s2};
+  // The anticipated count is exact or one short. One short leaves a zero in
+  // the carry position after the shift, and one more place is shifted, except
+  // where the stop bit set the count and the result is subnormal.
+  wire [SUM_W-1:0] fpa_coarse = fpa_sum_s2 << fpa_lzc_s2;
+  wire             fpa_stopped = (fpa_exp_s2 == {{(EXP_W - SHIFT_W) {1'b0}}, fpa_lzc_s2});
+  wire             fpa_fine = ~fpa_coarse[SUM_W-1] & ~fpa_stopped;
+  wire [SUM_W-1:0] fpa_norm = fpa_fine ? {fpa_coarse[SUM_W-2:0], 1'b0} : fpa_coarse;
+  wire [EXP_W-1:0] fpa_exp_less = fpa_exp_s2 - {{(EXP_W - SHIFT_W) {1'b0}}, fpa_lzc_s2};
+  wire [EXP_W-1:0] fpa_norm_exp = fpa_fine ? fpa_exp_less : fpa_exp_less + {{(EXP_W - 1) {1'b0}}, 1'b1};
   wire             fpa_normal = fpa_norm[SUM_W-1];
   wire             fpa_zero = (fpa_sum_s2 == {SUM_W{1'b0}});
   wire [EXP_W-1:0] fpa_exp_field = fpa_normal ? fpa_norm_exp : {EXP_W{1'b0}};
 
-  // Double: LSB at bit 4, then round bit and sticky
-  wire [     62:0] fpa_dp_packed = {fpa_exp_field, fpa_norm[SUM_W-2:4]};
-  wire             fpa_dp_round_up = fpa_norm[3] & ((|fpa_norm[2:0]) | fpa_norm[4]);
+  // Double: round bit below the LSB, then sticky
+  wire [ FP_W-2:0] fpa_dp_packed = {fpa_exp_field, fpa_norm[SUM_W-2:DP_LSB]};
+  wire             fpa_dp_round_up = fpa_norm[DP_LSB-1] & ((|fpa_norm[DP_LSB-2:0]) | fpa_norm[DP_LSB]);
   wire             fpa_dp_overflow = fpa_normal & (fpa_norm_exp == DP_EXP_MAX);
 
   // Single: LSB further up, everything below the round bit is sticky
-  wire [     30:0] fpa_sp_packed = {fpa_exp_field[SP_EXP_W-1:0], fpa_norm[SUM_W-2:SP_LSB]};
+  wire [ SP_W-2:0] fpa_sp_packed = {fpa_exp_field[SP_EXP_W-1:0], fpa_norm[SUM_W-2:SP_LSB]};
   wire             fpa_sp_round_up = fpa_norm[SP_LSB-1] & ((|fpa_norm[SP_LSB-2:0]) | fpa_norm[SP_LSB]);
   wire             fpa_sp_overflow = fpa_normal & (fpa_norm_exp[SP_EXP_W-1:0] == SP_EXP_MAX);
 
   // The increment carries into the exponent field, which takes a subnormal
   // to the smallest normal and the largest finite value to infinity.
-  wire [     62:0] fpa_packed = fpa_double_s2 ? fpa_dp_packed : {32'b0, fpa_sp_packed};
+  wire [ FP_W-2:0] fpa_packed = fpa_double_s2 ? fpa_dp_packed : {{(FP_W - SP_W) {1'b0}}, fpa_sp_packed};
   wire             fpa_round_up = fpa_double_s2 ? fpa_dp_round_up : fpa_sp_round_up;
   wire             fpa_overflow = fpa_double_s2 ? fpa_dp_overflow : fpa_sp_overflow;
-  wire [     62:0] fpa_rounded = fpa_packed + {62'b0, fpa_round_up};
+  wire [ FP_W-2:0] fpa_rounded = fpa_packed + {{(FP_W - 2) {1'b0}}, fpa_round_up};
 
   // An exact zero from opposite signs is +0 under round to nearest
   wire             fpa_sign = fpa_sign_s2 & ~(fpa_zero & fpa_sub_s2);
 
-  reg  [     63:0] fpa_result;
+  reg  [ FP_W-1:0] fpa_result;
 
   always @(*) begin
     if (fpa_double_s2) begin
@@ -249,15 +285,16 @@ module snd_fp_add #(
       else if (fpa_inf_s2 | fpa_overflow) fpa_result = {fpa_sign, DP_EXP_MAX, {FRAC_W{1'b0}}};
       else fpa_result = {fpa_sign, fpa_rounded};
     end else begin
-      if (fpa_nan_s2) fpa_result = {32'b0, SP_QNAN};
-      else if (fpa_inf_s2 | fpa_overflow) fpa_result = {32'b0, fpa_sign, SP_EXP_MAX, {SP_FRAC_W{1'b0}}};
-      else fpa_result = {32'b0, fpa_sign, fpa_rounded[30:0]};
+      if (fpa_nan_s2) fpa_result = {{(FP_W - SP_W) {1'b0}}, SP_QNAN};
+      else if (fpa_inf_s2 | fpa_overflow)
+        fpa_result = {{(FP_W - SP_W) {1'b0}}, fpa_sign, SP_EXP_MAX, {SP_FRAC_W{1'b0}}};
+      else fpa_result = {{(FP_W - SP_W) {1'b0}}, fpa_sign, fpa_rounded[SP_W-2:0]};
     end
   end
 
   reg              fpa_valid_s3;
   reg [META_W-1:0] fpa_meta_s3;
-  reg [      63:0] fpa_result_s3;
+  reg [  FP_W-1:0] fpa_result_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -3,34 +3,26 @@
 // ============================================================================
 
 module snd_resp_return (
-    input wire clk,
-    input wire rst_n,
-
-    // Pipeline 0 responses
-    input  wire         rsp0_valid,
-    output wire         rsp0_ready,
-    input  wire [  9:0] rsp0_tag,
-    input  wire [127:0] rsp0_data,
-    input  wire [  1:0] rsp0_status,
-
-    // Pipeline 1 responses
-    input  wire         rsp1_valid,
-    output wire         rsp1_ready,
-    input  wire [  9:0] rsp1_tag,
-    input  wire [127:0] rsp1_data,
-    input  wire [  1:0] rsp1_status,
-
-    // Decode errors from the port
-    input  wire       decerr_valid,
-    output wire       decerr_ready,
-    input  wire [9:0] decerr_tag,
-
-    // Atomic response channel
-    output wire         amo_rsp_valid,
-    input  wire         amo_rsp_ready,
-    output wire [  9:0] amo_rsp_tag,
-    output wire [127:0] amo_rsp_data,
-    output wire [  1:0] amo_rsp_status
+    clk,
+    rst_n,
+    rsp0_valid,
+    rsp0_ready,
+    rsp0_tag,
+    rsp0_data,
+    rsp0_status,
+    rsp1_valid,
+    rsp1_ready,
+    rsp1_tag,
+    rsp1_data,
+    rsp1_status,
+    decerr_valid,
+    decerr_ready,
+    decerr_tag,
+    amo_rsp_valid,
+    amo_rsp_ready,
+    amo_rsp_tag,
+    amo_rsp_data,
+    amo_rsp_status
 );
 
   // The shared include files hold more constants than this module uses
@@ -39,7 +31,37 @@ module snd_resp_return (
   `include "snd_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+
+  // Pipeline 0 responses
+  input wire rsp0_valid;
+  output wire rsp0_ready;
+  input wire [TAG_W-1:0] rsp0_tag;
+  input wire [OPND_W-1:0] rsp0_data;
+  input wire [STATUS_W-1:0] rsp0_status;
+
+  // Pipeline 1 responses
+  input wire rsp1_valid;
+  output wire rsp1_ready;
+  input wire [TAG_W-1:0] rsp1_tag;
+  input wire [OPND_W-1:0] rsp1_data;
+  input wire [STATUS_W-1:0] rsp1_status;
+
+  // Decode errors from the port
+  input wire decerr_valid;
+  output wire decerr_ready;
+  input wire [TAG_W-1:0] decerr_tag;
+
+  // Atomic response channel
+  output wire amo_rsp_valid;
+  input wire amo_rsp_ready;
+  output wire [TAG_W-1:0] amo_rsp_tag;
+  output wire [OPND_W-1:0] amo_rsp_data;
+  output wire [STATUS_W-1:0] amo_rsp_status;
+
   localparam RSP_DEPTH = 4;
+  localparam COUNT_W = $clog2(RSP_DEPTH + 1);
   localparam RSP_W = TAG_W + OPND_W + STATUS_W;
   localparam SOURCES = 3;
   localparam SRC_PIPE0 = 0;
@@ -50,6 +72,23 @@ module snd_resp_return (
   // Response queues, one per pipeline
   // ==========================================================================
 
+  // Readies rise at the first clock edge after the reset release
+  reg rtn_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtn_live_q <= 1'b0;
+    end else begin
+      rtn_live_q <= 1'b1;
+    end
+  end
+
+  wire rtn_room0;
+  wire rtn_room1;
+
+  assign rsp0_ready = rtn_live_q && rtn_room0;
+  assign rsp1_ready = rtn_live_q && rtn_room1;
+
   wire [SOURCES-1:0] rtn_head_valid;
   wire [SOURCES-1:0] rtn_pop;
   wire [  RSP_W-1:0] rtn_head0;
@@ -58,8 +97,8 @@ module snd_resp_return (
 
   // Occupancy is read through the ready flags
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [        2:0] rtn_count0;
-  wire [        2:0] rtn_count1;
+  wire [COUNT_W-1:0] rtn_count0;
+  wire [COUNT_W-1:0] rtn_count1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   snd_fifo #(
@@ -68,8 +107,8 @@ module snd_resp_return (
   ) u_pipe0_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rsp0_valid),
-      .in_ready (rsp0_ready),
+      .in_valid (rsp0_valid && rtn_live_q),
+      .in_ready (rtn_room0),
       .in_data  ({rsp0_tag, rsp0_data, rsp0_status}),
       .out_valid(rtn_head_valid[SRC_PIPE0]),
       .out_ready(rtn_pop[SRC_PIPE0]),
@@ -83,8 +122,8 @@ module snd_resp_return (
   ) u_pipe1_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rsp1_valid),
-      .in_ready (rsp1_ready),
+      .in_valid (rsp1_valid && rtn_live_q),
+      .in_ready (rtn_room1),
       .in_data  ({rsp1_tag, rsp1_data, rsp1_status}),
       .out_valid(rtn_head_valid[SRC_PIPE1]),
       .out_ready(rtn_pop[SRC_PIPE1]),

@@ -3,23 +3,35 @@
 // ============================================================================
 
 module snd_axi_burst (
-    input  wire [39:0] burst_addr,
-    input  wire [ 2:0] burst_size,
-    input  wire [ 7:0] burst_len,
-    input  wire [ 1:0] burst_type,
-    output wire [39:0] burst_next
+    burst_addr,
+    burst_size,
+    burst_len,
+    burst_type,
+    burst_next
 );
 
   `include "snd_params.vh"
+  `include "snd_ops.vh"
 
-  localparam BURST_FIXED = 2'd0;
-  localparam BURST_WRAP = 2'd2;
-  localparam SIZE_MAX = 3'd6;
+  input wire [ADDR_W-1:0] burst_addr;
+  input wire [AXI_SIZE_W-1:0] burst_size;
+  input wire [AXI_LEN_W-1:0] burst_len;
+  input wire [AXI_BURST_W-1:0] burst_type;
+  output wire [ADDR_W-1:0] burst_next;
+
+  localparam [AXI_SIZE_W-1:0] SIZE_MAX = OFFSET_W;
   localparam STEP_W = OFFSET_W + 1;
-  localparam WRAP_W = OFFSET_W + 4;
+  localparam WRAP_LEN_W = 4;
+  localparam WRAP_W = OFFSET_W + WRAP_LEN_W;
+
+  // Legal WRAP lengths, AWLEN or ARLEN of 2, 4, 8 and 16 beats
+  localparam [AXI_LEN_W-1:0] WRAP_2 = 1;
+  localparam [AXI_LEN_W-1:0] WRAP_4 = 3;
+  localparam [AXI_LEN_W-1:0] WRAP_8 = 7;
+  localparam [AXI_LEN_W-1:0] WRAP_16 = 15;
 
   // Sizes above the bus width are taken as one whole line
-  wire [2:0] size = (burst_size > SIZE_MAX) ? SIZE_MAX : burst_size;
+  wire [AXI_SIZE_W-1:0] size = (burst_size > SIZE_MAX) ? SIZE_MAX : burst_size;
   wire [STEP_W-1:0] step = {{(STEP_W - 1) {1'b0}}, 1'b1} << size;
   wire [OFFSET_W-1:0] size_mask = ~({OFFSET_W{1'b1}} << size);
 
@@ -28,8 +40,8 @@ module snd_axi_burst (
   wire [ADDR_W-1:0] incr = aligned + {{(ADDR_W - STEP_W) {1'b0}}, step};
 
   // Wrap inside size times length bytes
-  wire wrap_len_ok = (burst_len == 8'd1) || (burst_len == 8'd3) || (burst_len == 8'd7) || (burst_len == 8'd15);
-  wire [WRAP_W-1:0] wrap_mask = ({{(WRAP_W - 4) {1'b0}}, burst_len[3:0]} << size) | {4'd0, size_mask};
+  wire wrap_len_ok = (burst_len == WRAP_2) || (burst_len == WRAP_4) || (burst_len == WRAP_8) || (burst_len == WRAP_16);
+  wire [WRAP_W-1:0] wrap_mask = ({{(WRAP_W - WRAP_LEN_W) {1'b0}}, burst_len[WRAP_LEN_W-1:0]} << size) | {{WRAP_LEN_W{1'b0}}, size_mask};
   wire [WRAP_W-1:0] wrap_low = (burst_addr[WRAP_W-1:0] & ~wrap_mask) | (incr[WRAP_W-1:0] & wrap_mask);
   wire [ADDR_W-1:0] wrapped = {burst_addr[ADDR_W-1:WRAP_W], wrap_low};
 

@@ -3,107 +3,148 @@
 // ============================================================================
 
 module snd_axi_read (
-    input wire clk,
-    input wire rst_n,
-
-    // Read address
-    input  wire [ 7:0] axi_arid,
-    input  wire [39:0] axi_araddr,
-    input  wire [ 7:0] axi_arlen,
-    input  wire [ 2:0] axi_arsize,
-    input  wire [ 1:0] axi_arburst,
-    input  wire        axi_arvalid,
-    output wire        axi_arready,
-
-    // Read data
-    output wire [  7:0] axi_rid,
-    output wire [511:0] axi_rdata,
-    output wire [  1:0] axi_rresp,
-    output wire         axi_rlast,
-    output wire         axi_ruser,
-    output wire         axi_rvalid,
-    input  wire         axi_rready,
-
-    // Read beats to pipeline 0
-    output wire        rd0_valid,
-    input  wire        rd0_ready,
-    output wire [32:0] rd0_line,
-    output wire [ 6:0] rd0_rob,
-
-    // Read beats to pipeline 1
-    output wire        rd1_valid,
-    input  wire        rd1_ready,
-    output wire [32:0] rd1_line,
-    output wire [ 6:0] rd1_rob,
-
-    // Read lines from pipeline 0
-    input wire         rob0_wr_valid,
-    input wire [  6:0] rob0_wr_slot,
-    input wire [511:0] rob0_wr_data,
-    input wire         rob0_wr_poison,
-    input wire         rob0_wr_error,
-
-    // Read lines from pipeline 1
-    input wire         rob1_wr_valid,
-    input wire [  6:0] rob1_wr_slot,
-    input wire [511:0] rob1_wr_data,
-    input wire         rob1_wr_poison,
-    input wire         rob1_wr_error
+    clk,
+    rst_n,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arvalid,
+    axi_arready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_ruser,
+    axi_rvalid,
+    axi_rready,
+    rd0_valid,
+    rd0_ready,
+    rd0_line,
+    rd0_rob,
+    rd1_valid,
+    rd1_ready,
+    rd1_line,
+    rd1_rob,
+    rob0_wr_valid,
+    rob0_wr_slot,
+    rob0_wr_data,
+    rob0_wr_poison,
+    rob0_wr_error,
+    rob1_wr_valid,
+    rob1_wr_slot,
+    rob1_wr_data,
+    rob1_wr_poison,
+    rob1_wr_error
 );
 
   `include "snd_params.vh"
+  `include "snd_ops.vh"
 
-  localparam REF_W = ROB_W + 1;
-  localparam SIZE_W_AXI = 3;
-  localparam TYPE_W = 2;
+  input wire clk;
+  input wire rst_n;
+
+  // Read address
+  input wire [AXI_ID_W-1:0] axi_arid;
+  input wire [ADDR_W-1:0] axi_araddr;
+  input wire [AXI_LEN_W-1:0] axi_arlen;
+  input wire [AXI_SIZE_W-1:0] axi_arsize;
+  input wire [AXI_BURST_W-1:0] axi_arburst;
+  input wire axi_arvalid;
+  output wire axi_arready;
+
+  // Read data
+  output wire [AXI_ID_W-1:0] axi_rid;
+  output wire [AXI_DATA_W-1:0] axi_rdata;
+  output wire [AXI_RESP_W-1:0] axi_rresp;
+  output wire axi_rlast;
+  output wire axi_ruser;
+  output wire axi_rvalid;
+  input wire axi_rready;
+
+  // Read beats to pipeline 0
+  output wire rd0_valid;
+  input wire rd0_ready;
+  output wire [SUB_LINE_W-1:0] rd0_line;
+  output wire [ROB_W-1:0] rd0_rob;
+
+  // Read beats to pipeline 1
+  output wire rd1_valid;
+  input wire rd1_ready;
+  output wire [SUB_LINE_W-1:0] rd1_line;
+  output wire [ROB_W-1:0] rd1_rob;
+
+  // Read lines from pipeline 0
+  input wire rob0_wr_valid;
+  input wire [ROB_W-1:0] rob0_wr_slot;
+  input wire [LINE_W-1:0] rob0_wr_data;
+  input wire rob0_wr_poison;
+  input wire rob0_wr_error;
+
+  // Read lines from pipeline 1
+  input wire rob1_wr_valid;
+  input wire [ROB_W-1:0] rob1_wr_slot;
+  input wire [LINE_W-1:0] rob1_wr_data;
+  input wire rob1_wr_poison;
+  input wire rob1_wr_error;
+
   localparam QUEUE_DEPTH = 4;
-  localparam QUEUE_W = AXI_ID_W + ADDR_W + AXI_LEN_W + SIZE_W_AXI + TYPE_W;
+  localparam QUEUE_W = AXI_ID_W + ADDR_W + AXI_LEN_W + AXI_SIZE_W + AXI_BURST_W;
   localparam DISPATCH_DEPTH = 2;
   localparam DISPATCH_W = SUB_LINE_W + ROB_W;
   localparam OUT_DEPTH = 2;
-  localparam OUT_W = AXI_ID_W + 3 + LINE_W;
+  localparam OUT_FLAG_W = 3;  // last, error, poison
+  localparam OUT_W = AXI_ID_W + OUT_FLAG_W + LINE_W;
   localparam QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam DISPATCH_CNT_W = $clog2(DISPATCH_DEPTH + 1);
   localparam OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam RESP_OKAY = 2'b00;
-  localparam RESP_SLVERR = 2'b10;
 
   // Reorder buffer banks
-  wire                rob0_free_valid;
-  wire [   ROB_W-1:0] rob0_free_slot;
-  wire                rob0_tail_hit;
-  wire                rob0_tail_leaving;
-  wire                rob0_issue_valid;
-  wire [AXI_ID_W-1:0] rob0_issue_id;
-  wire                rob0_issue_last;
-  wire                rob0_issue_poison;
-  wire                rob0_issue_error;
-  wire                rob0_issue_linked;
-  wire [   REF_W-1:0] rob0_issue_next;
-  wire [  LINE_W-1:0] rob0_rd_data;
-  wire                rob1_free_valid;
-  wire [   ROB_W-1:0] rob1_free_slot;
-  wire                rob1_tail_hit;
-  wire                rob1_tail_leaving;
-  wire                rob1_issue_valid;
-  wire [AXI_ID_W-1:0] rob1_issue_id;
-  wire                rob1_issue_last;
-  wire                rob1_issue_poison;
-  wire                rob1_issue_error;
-  wire                rob1_issue_linked;
-  wire [   REF_W-1:0] rob1_issue_next;
-  wire [  LINE_W-1:0] rob1_rd_data;
+  wire                 rob0_free_valid;
+  wire [    ROB_W-1:0] rob0_free_slot;
+  wire                 rob0_tail_hit;
+  wire                 rob0_tail_leaving;
+  wire                 rob0_issue_valid;
+  wire [ AXI_ID_W-1:0] rob0_issue_id;
+  wire                 rob0_issue_last;
+  wire                 rob0_issue_poison;
+  wire                 rob0_issue_error;
+  wire                 rob0_issue_linked;
+  wire [ROB_REF_W-1:0] rob0_issue_next;
+  wire [   LINE_W-1:0] rob0_rd_data;
+  wire                 rob1_free_valid;
+  wire [    ROB_W-1:0] rob1_free_slot;
+  wire                 rob1_tail_hit;
+  wire                 rob1_tail_leaving;
+  wire                 rob1_issue_valid;
+  wire [ AXI_ID_W-1:0] rob1_issue_id;
+  wire                 rob1_issue_last;
+  wire                 rob1_issue_poison;
+  wire                 rob1_issue_error;
+  wire                 rob1_issue_linked;
+  wire [ROB_REF_W-1:0] rob1_issue_next;
+  wire [   LINE_W-1:0] rob1_rd_data;
 
   // ==========================================================================
   // AR intake
   // ==========================================================================
 
-  wire                axr_queue_ready;
-  wire                axr_accept;
+  wire                 axr_queue_ready;
+  wire                 axr_accept;
 
-  // Ready is gated by the reset itself so that it is low throughout reset
-  // and still high at the first clock edge after the release.
-  assign axi_arready = rst_n && axr_queue_ready;
+  // Ready rises at the first clock edge after the reset release
+  reg                  axr_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axr_live_q <= 1'b0;
+    end else begin
+      axr_live_q <= 1'b1;
+    end
+  end
+
+  assign axi_arready = axr_live_q && axr_queue_ready;
   assign axr_accept  = axi_arvalid && axi_arready;
 
   // Bursts waiting for beat generation
@@ -136,8 +177,8 @@ module snd_axi_read (
   reg [ADDR_W-1:0] axr_gen_addr_q;
   reg [AXI_LEN_W-1:0] axr_gen_left_q;
   reg [AXI_LEN_W-1:0] axr_gen_len_q;
-  reg [SIZE_W_AXI-1:0] axr_gen_size_q;
-  reg [TYPE_W-1:0] axr_gen_type_q;
+  reg [AXI_SIZE_W-1:0] axr_gen_size_q;
+  reg [AXI_BURST_W-1:0] axr_gen_type_q;
   wire [ADDR_W-1:0] axr_gen_next;
   wire axr_disp0_ready;
   wire axr_disp1_ready;
@@ -148,7 +189,7 @@ module snd_axi_read (
   wire axr_gen_last = axr_gen_left_q == {AXI_LEN_W{1'b0}};
   wire axr_gen_end = axr_gen_go && axr_gen_last;
   wire [ROB_W-1:0] axr_gen_slot = axr_gen_pipe ? rob1_free_slot : rob0_free_slot;
-  wire [REF_W-1:0] axr_gen_ref = {axr_gen_pipe, axr_gen_slot};
+  wire [ROB_REF_W-1:0] axr_gen_ref = {axr_gen_pipe, axr_gen_slot};
 
   assign axr_queue_pop = (!axr_gen_valid_q || axr_gen_end) && axr_queue_valid;
 
@@ -167,12 +208,12 @@ module snd_axi_read (
       axr_gen_addr_q  <= {ADDR_W{1'b0}};
       axr_gen_left_q  <= {AXI_LEN_W{1'b0}};
       axr_gen_len_q   <= {AXI_LEN_W{1'b0}};
-      axr_gen_size_q  <= {SIZE_W_AXI{1'b0}};
-      axr_gen_type_q  <= {TYPE_W{1'b0}};
+      axr_gen_size_q  <= {AXI_SIZE_W{1'b0}};
+      axr_gen_type_q  <= {AXI_BURST_W{1'b0}};
     end else if (axr_queue_pop) begin
       axr_gen_valid_q <= 1'b1;
       {axr_gen_id_q, axr_gen_addr_q, axr_gen_left_q, axr_gen_size_q, axr_gen_type_q} <= axr_queue_data;
-      axr_gen_len_q <= axr_queue_data[SIZE_W_AXI+TYPE_W+:AXI_LEN_W];
+      axr_gen_len_q <= axr_queue_data[AXI_SIZE_W+AXI_BURST_W+:AXI_LEN_W];
     end else if (axr_gen_end) begin
       axr_gen_valid_q <= 1'b0;
     end else if (axr_gen_go) begin
@@ -182,8 +223,13 @@ module snd_axi_read (
   end
 
   // The beat joins the chain of its ID behind the youngest beat still held,
-  // in either bank, and is the head of the chain when there is none.
+  // in either bank, and is the head of the chain when there is none. Where
+  // that beat leaves on R in this cycle, the new beat still links to it and
+  // takes the head through the hand-off below, so that the head flags follow
+  // the tail search alone and not the R grant.
+  wire axr_gen_tail = rob0_tail_hit || rob1_tail_hit;
   wire axr_gen_linked = (rob0_tail_hit && !rob0_tail_leaving) || (rob1_tail_hit && !rob1_tail_leaving);
+  wire axr_gen_behind_leaving = axr_gen_go && axr_gen_tail && !axr_gen_linked;
 
   // Beats to the pipelines, in AR order for each
   wire [DISPATCH_CNT_W-1:0] axr_disp0_count_unused;
@@ -250,9 +296,31 @@ module snd_axi_read (
     end
   end
 
-  // The next beat of the ID becomes the head
-  wire             axr_hand = axr_issue && (axr_sel_pipe ? rob1_issue_linked : rob0_issue_linked);
-  wire [REF_W-1:0] axr_hand_ref = axr_sel_pipe ? rob1_issue_next : rob0_issue_next;
+  // The next beat of the ID becomes the head. The hand-off is registered so
+  // that the grant does not reach the head flags of 80 slots, and the bank
+  // counts it as a head in the next cycle, as before. A beat that leaves as
+  // the tail of its ID hands the head to the beat allocated behind it, and a
+  // linked beat to its next, so at most one hand-off is made in a cycle.
+  wire                 axr_hand = axr_issue && (axr_sel_pipe ? rob1_issue_linked : rob0_issue_linked);
+  wire [ROB_REF_W-1:0] axr_hand_ref = axr_sel_pipe ? rob1_issue_next : rob0_issue_next;
+  reg                  axr_hand_q;
+  reg  [ROB_REF_W-1:0] axr_hand_ref_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axr_hand_q <= 1'b0;
+    end else begin
+      axr_hand_q <= axr_hand || axr_gen_behind_leaving;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (axr_hand) begin
+      axr_hand_ref_q <= axr_hand_ref;
+    end else if (axr_gen_behind_leaving) begin
+      axr_hand_ref_q <= axr_gen_ref;
+    end
+  end
 
   // ==========================================================================
   // Reorder buffer banks
@@ -266,14 +334,14 @@ module snd_axi_read (
       .rob_alloc       (axr_gen_go && !axr_gen_pipe),
       .rob_alloc_id    (axr_gen_id_q),
       .rob_alloc_last  (axr_gen_last),
-      .rob_alloc_head  (!axr_gen_linked),
+      .rob_alloc_head  (!axr_gen_tail),
       .rob_tail_id     (axr_gen_id_q),
       .rob_tail_hit    (rob0_tail_hit),
       .rob_tail_leaving(rob0_tail_leaving),
       .rob_link_wr     (axr_gen_go),
       .rob_link_next   (axr_gen_ref),
-      .rob_head_set    (axr_hand && !axr_hand_ref[ROB_W]),
-      .rob_head_slot   (axr_hand_ref[ROB_W-1:0]),
+      .rob_head_set    (axr_hand_q && !axr_hand_ref_q[ROB_W]),
+      .rob_head_slot   (axr_hand_ref_q[ROB_W-1:0]),
       .rob_fill_valid  (rob0_wr_valid),
       .rob_fill_slot   (rob0_wr_slot),
       .rob_fill_data   (rob0_wr_data),
@@ -298,14 +366,14 @@ module snd_axi_read (
       .rob_alloc       (axr_gen_go && axr_gen_pipe),
       .rob_alloc_id    (axr_gen_id_q),
       .rob_alloc_last  (axr_gen_last),
-      .rob_alloc_head  (!axr_gen_linked),
+      .rob_alloc_head  (!axr_gen_tail),
       .rob_tail_id     (axr_gen_id_q),
       .rob_tail_hit    (rob1_tail_hit),
       .rob_tail_leaving(rob1_tail_leaving),
       .rob_link_wr     (axr_gen_go),
       .rob_link_next   (axr_gen_ref),
-      .rob_head_set    (axr_hand && axr_hand_ref[ROB_W]),
-      .rob_head_slot   (axr_hand_ref[ROB_W-1:0]),
+      .rob_head_set    (axr_hand_q && axr_hand_ref_q[ROB_W]),
+      .rob_head_slot   (axr_hand_ref_q[ROB_W-1:0]),
       .rob_fill_valid  (rob1_wr_valid),
       .rob_fill_slot   (rob1_wr_slot),
       .rob_fill_data   (rob1_wr_data),

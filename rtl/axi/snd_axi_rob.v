@@ -3,50 +3,79 @@
 // ============================================================================
 
 module snd_axi_rob (
-    input wire clk,
-    input wire rst_n,
-
-    // Slot allocation
-    output wire       rob_free_valid,
-    output wire [6:0] rob_free_slot,
-    input  wire       rob_alloc,
-    input  wire [7:0] rob_alloc_id,
-    input  wire       rob_alloc_last,
-    input  wire       rob_alloc_head,
-
-    // Youngest beat of an ID and its link to a newer beat
-    input  wire [7:0] rob_tail_id,
-    output wire       rob_tail_hit,
-    output wire       rob_tail_leaving,
-    input  wire       rob_link_wr,
-    input  wire [7:0] rob_link_next,
-
-    // Head hand-off from the beat before
-    input wire       rob_head_set,
-    input wire [6:0] rob_head_slot,
-
-    // Line fill from the pipeline
-    input wire         rob_fill_valid,
-    input wire [  6:0] rob_fill_slot,
-    input wire [511:0] rob_fill_data,
-    input wire         rob_fill_poison,
-    input wire         rob_fill_error,
-
-    // R issue
-    output wire         rob_issue_valid,
-    input  wire         rob_issue_go,
-    output wire [  7:0] rob_issue_id,
-    output wire         rob_issue_last,
-    output wire         rob_issue_poison,
-    output wire         rob_issue_error,
-    output wire         rob_issue_linked,
-    output wire [  7:0] rob_issue_next,
-    output wire [511:0] rob_rd_data
+    clk,
+    rst_n,
+    rob_free_valid,
+    rob_free_slot,
+    rob_alloc,
+    rob_alloc_id,
+    rob_alloc_last,
+    rob_alloc_head,
+    rob_tail_id,
+    rob_tail_hit,
+    rob_tail_leaving,
+    rob_link_wr,
+    rob_link_next,
+    rob_head_set,
+    rob_head_slot,
+    rob_fill_valid,
+    rob_fill_slot,
+    rob_fill_data,
+    rob_fill_poison,
+    rob_fill_error,
+    rob_issue_valid,
+    rob_issue_go,
+    rob_issue_id,
+    rob_issue_last,
+    rob_issue_poison,
+    rob_issue_error,
+    rob_issue_linked,
+    rob_issue_next,
+    rob_rd_data
 );
 
   `include "snd_params.vh"
 
-  localparam REF_W = ROB_W + 1;
+  input wire clk;
+  input wire rst_n;
+
+  // Slot allocation
+  output wire rob_free_valid;
+  output wire [ROB_W-1:0] rob_free_slot;
+  input wire rob_alloc;
+  input wire [AXI_ID_W-1:0] rob_alloc_id;
+  input wire rob_alloc_last;
+  input wire rob_alloc_head;
+
+  // Youngest beat of an ID and its link to a newer beat
+  input wire [AXI_ID_W-1:0] rob_tail_id;
+  output wire rob_tail_hit;
+  output wire rob_tail_leaving;
+  input wire rob_link_wr;
+  input wire [ROB_REF_W-1:0] rob_link_next;
+
+  // Head hand-off from the beat before, registered
+  input wire rob_head_set;
+  input wire [ROB_W-1:0] rob_head_slot;
+
+  // Line fill from the pipeline
+  input wire rob_fill_valid;
+  input wire [ROB_W-1:0] rob_fill_slot;
+  input wire [LINE_W-1:0] rob_fill_data;
+  input wire rob_fill_poison;
+  input wire rob_fill_error;
+
+  // R issue
+  output wire rob_issue_valid;
+  input wire rob_issue_go;
+  output wire [AXI_ID_W-1:0] rob_issue_id;
+  output wire rob_issue_last;
+  output wire rob_issue_poison;
+  output wire rob_issue_error;
+  output wire rob_issue_linked;
+  output wire [ROB_REF_W-1:0] rob_issue_next;
+  output wire [LINE_W-1:0] rob_rd_data;
+
 
   integer                 i;
 
@@ -60,11 +89,12 @@ module snd_axi_rob (
   reg     [ROB_SLOTS-1:0] rob_poison_q;
   reg     [ROB_SLOTS-1:0] rob_error_q;
   reg     [ AXI_ID_W-1:0] rob_id_q       [0:ROB_SLOTS-1];
-  reg     [    REF_W-1:0] rob_link_q     [0:ROB_SLOTS-1];
+  reg     [ROB_REF_W-1:0] rob_link_q     [0:ROB_SLOTS-1];
 
   wire    [ROB_SLOTS-1:0] rob_alloc_hot;
   wire    [ROB_SLOTS-1:0] rob_fill_hot;
   wire    [ROB_SLOTS-1:0] rob_head_hot;
+  wire    [ROB_SLOTS-1:0] rob_head_now;
   wire    [ROB_SLOTS-1:0] rob_tail_match;
   wire    [ROB_SLOTS-1:0] rob_link_hot;
   wire    [ROB_SLOTS-1:0] rob_grant;
@@ -92,11 +122,14 @@ module snd_axi_rob (
   // R issue
   // ==========================================================================
 
-  wire [ROB_SLOTS-1:0] rob_eligible = rob_busy_q & rob_filled_q & rob_head_q;
+  // A hand-off is registered on its way in and counts as a head at once
+  assign rob_head_now   = rob_head_q | rob_head_hot;
+
+  wire [ROB_SLOTS-1:0] rob_eligible = rob_busy_q & rob_filled_q & rob_head_now;
   wire                 rob_rd_en = rob_issue_go && rob_issue_valid;
   reg  [    ROB_W-1:0] rob_rd_slot;
   reg  [ AXI_ID_W-1:0] rob_grant_id;
-  reg  [    REF_W-1:0] rob_grant_next;
+  reg  [ROB_REF_W-1:0] rob_grant_next;
 
   assign rob_issue_valid = |rob_eligible;
   assign rob_rd_hot      = rob_rd_en ? rob_grant : {ROB_SLOTS{1'b0}};
@@ -115,11 +148,11 @@ module snd_axi_rob (
   always @(*) begin
     rob_rd_slot    = {ROB_W{1'b0}};
     rob_grant_id   = {AXI_ID_W{1'b0}};
-    rob_grant_next = {REF_W{1'b0}};
+    rob_grant_next = {ROB_REF_W{1'b0}};
     for (i = 0; i < ROB_SLOTS; i = i + 1) begin
       rob_rd_slot    = rob_rd_slot | (rob_grant[i] ? i[ROB_W-1:0] : {ROB_W{1'b0}});
       rob_grant_id   = rob_grant_id | ({AXI_ID_W{rob_grant[i]}} & rob_id_q[i]);
-      rob_grant_next = rob_grant_next | ({REF_W{rob_grant[i]}} & rob_link_q[i]);
+      rob_grant_next = rob_grant_next | ({ROB_REF_W{rob_grant[i]}} & rob_link_q[i]);
     end
   end
 
@@ -178,10 +211,10 @@ module snd_axi_rob (
       rob_head_q   <= {ROB_SLOTS{1'b0}};
       rob_tail_q   <= {ROB_SLOTS{1'b0}};
     end else begin
-      rob_busy_q <= (rob_busy_q | rob_alloc_hot) & ~rob_rd_hot;
+      rob_busy_q   <= (rob_busy_q | rob_alloc_hot) & ~rob_rd_hot;
       rob_filled_q <= (rob_filled_q | rob_fill_hot) & ~rob_rd_hot;
-      rob_head_q <= ((rob_head_q | rob_head_hot) & ~rob_rd_hot) | (rob_alloc_head ? rob_alloc_hot : {ROB_SLOTS{1'b0}});
-      rob_tail_q <= (rob_tail_q & ~rob_rd_hot & ~rob_link_hot) | rob_alloc_hot;
+      rob_head_q   <= (rob_head_now & ~rob_rd_hot) | (rob_alloc_head ? rob_alloc_hot : {ROB_SLOTS{1'b0}});
+      rob_tail_q   <= (rob_tail_q & ~rob_rd_hot & ~rob_link_hot) | rob_alloc_hot;
     end
   end
 

@@ -3,84 +3,121 @@
 // ============================================================================
 
 module snd_axi_write (
-    input wire clk,
-    input wire rst_n,
-
-    // Write address
-    input  wire [ 7:0] axi_awid,
-    input  wire [39:0] axi_awaddr,
-    input  wire [ 7:0] axi_awlen,
-    input  wire [ 2:0] axi_awsize,
-    input  wire [ 1:0] axi_awburst,
-    input  wire        axi_awvalid,
-    output wire        axi_awready,
-
-    // Write data
-    input  wire [511:0] axi_wdata,
-    input  wire [ 63:0] axi_wstrb,
-    input  wire         axi_wvalid,
-    output wire         axi_wready,
-
-    // Write response
-    output wire [7:0] axi_bid,
-    output wire [1:0] axi_bresp,
-    output wire       axi_bvalid,
-    input  wire       axi_bready,
-
-    // Write beats to pipeline 0
-    output wire         wr0_valid,
-    input  wire         wr0_ready,
-    output wire [ 32:0] wr0_line,
-    output wire [511:0] wr0_data,
-    output wire [ 63:0] wr0_strb,
-    input  wire         wr0_accept,
-
-    // Write beats to pipeline 1
-    output wire         wr1_valid,
-    input  wire         wr1_ready,
-    output wire [ 32:0] wr1_line,
-    output wire [511:0] wr1_data,
-    output wire [ 63:0] wr1_strb,
-    input  wire         wr1_accept
+    clk,
+    rst_n,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_bready,
+    wr0_valid,
+    wr0_ready,
+    wr0_line,
+    wr0_data,
+    wr0_strb,
+    wr0_accept,
+    wr1_valid,
+    wr1_ready,
+    wr1_line,
+    wr1_data,
+    wr1_strb,
+    wr1_accept
 );
 
   `include "snd_params.vh"
+  `include "snd_ops.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Write address
+  input wire [AXI_ID_W-1:0] axi_awid;
+  input wire [ADDR_W-1:0] axi_awaddr;
+  input wire [AXI_LEN_W-1:0] axi_awlen;
+  input wire [AXI_SIZE_W-1:0] axi_awsize;
+  input wire [AXI_BURST_W-1:0] axi_awburst;
+  input wire axi_awvalid;
+  output wire axi_awready;
+
+  // Write data
+  input wire [AXI_DATA_W-1:0] axi_wdata;
+  input wire [AXI_STRB_W-1:0] axi_wstrb;
+  input wire axi_wvalid;
+  output wire axi_wready;
+
+  // Write response
+  output wire [AXI_ID_W-1:0] axi_bid;
+  output wire [AXI_RESP_W-1:0] axi_bresp;
+  output wire axi_bvalid;
+  input wire axi_bready;
+
+  // Write beats to pipeline 0
+  output wire wr0_valid;
+  input wire wr0_ready;
+  output wire [SUB_LINE_W-1:0] wr0_line;
+  output wire [LINE_W-1:0] wr0_data;
+  output wire [STRB_W-1:0] wr0_strb;
+  input wire wr0_accept;
+
+  // Write beats to pipeline 1
+  output wire wr1_valid;
+  input wire wr1_ready;
+  output wire [SUB_LINE_W-1:0] wr1_line;
+  output wire [LINE_W-1:0] wr1_data;
+  output wire [STRB_W-1:0] wr1_strb;
+  input wire wr1_accept;
 
   localparam BURSTS = 16;
   localparam BURST_W = 4;
   localparam COUNT_W = BURST_W + 1;
   localparam LEFT_W = AXI_LEN_W + 1;
-  localparam SIZE_W_AXI = 3;
-  localparam TYPE_W = 2;
   localparam DISPATCH_DEPTH = 2;
   localparam DISPATCH_W = SUB_LINE_W + LINE_W + STRB_W;
   localparam TRACK_DEPTH = 16;
   localparam DISPATCH_CNT_W = $clog2(DISPATCH_DEPTH + 1);
   localparam TRACK_CNT_W = $clog2(TRACK_DEPTH + 1);
-  localparam RESP_OKAY = 2'b00;
 
   // Burst ring in AW order. Entries from head to gen have all their W
   // beats, entries from gen to tail still wait for them.
-  reg [  AXI_ID_W-1:0] axw_id_q    [0:BURSTS-1];
-  reg [    ADDR_W-1:0] axw_addr_q  [0:BURSTS-1];
-  reg [ AXI_LEN_W-1:0] axw_len_q   [0:BURSTS-1];
-  reg [SIZE_W_AXI-1:0] axw_size_q  [0:BURSTS-1];
-  reg [    TYPE_W-1:0] axw_type_q  [0:BURSTS-1];
-  reg [    LEFT_W-1:0] axw_left_q  [0:BURSTS-1];
+  reg [   AXI_ID_W-1:0] axw_id_q    [0:BURSTS-1];
+  reg [     ADDR_W-1:0] axw_addr_q  [0:BURSTS-1];
+  reg [  AXI_LEN_W-1:0] axw_len_q   [0:BURSTS-1];
+  reg [ AXI_SIZE_W-1:0] axw_size_q  [0:BURSTS-1];
+  reg [AXI_BURST_W-1:0] axw_type_q  [0:BURSTS-1];
+  reg [     LEFT_W-1:0] axw_left_q  [0:BURSTS-1];
 
-  reg [   BURST_W-1:0] axw_head_q;
-  reg [   BURST_W-1:0] axw_gen_q;
-  reg [   BURST_W-1:0] axw_tail_q;
-  reg [   COUNT_W-1:0] axw_count_q;
-  reg [   COUNT_W-1:0] axw_wait_q;
+  reg [    BURST_W-1:0] axw_head_q;
+  reg [    BURST_W-1:0] axw_gen_q;
+  reg [    BURST_W-1:0] axw_tail_q;
+  reg [    COUNT_W-1:0] axw_count_q;
+  reg [    COUNT_W-1:0] axw_wait_q;
 
   // ==========================================================================
   // AW intake
   // ==========================================================================
 
-  // Ready is gated by the reset itself so that it is low throughout reset
-  // and still high at the first clock edge after the release.
-  assign axi_awready = rst_n && (axw_count_q != BURSTS[COUNT_W-1:0]);
+  // Ready rises at the first clock edge after the reset release
+  reg                   axw_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axw_live_q <= 1'b0;
+    end else begin
+      axw_live_q <= 1'b1;
+    end
+  end
+
+  assign axi_awready = axw_live_q && (axw_count_q != BURSTS[COUNT_W-1:0]);
 
   wire axw_accept = axi_awvalid && axi_awready;
   wire axw_b_fire = axi_bvalid && axi_bready;
@@ -104,7 +141,7 @@ module snd_axi_write (
   wire axw_room = axw_beat_pipe ? (axw_disp1_ready && axw_track1_ready) : (axw_disp0_ready && axw_track0_ready);
 
   // W is taken only for an accepted AW, so W never runs ahead of its burst
-  assign axi_wready = rst_n && (axw_wait_q != {COUNT_W{1'b0}}) && axw_room;
+  assign axi_wready = axw_live_q && (axw_wait_q != {COUNT_W{1'b0}}) && axw_room;
 
   wire axw_w_fire = axi_wvalid && axi_wready;
   wire axw_w_end = axw_w_fire && axw_last_beat;
@@ -253,13 +290,20 @@ module snd_axi_write (
       wire take0 = wr0_accept && (axw_acc0_burst == b);
       wire take1 = wr1_accept && (axw_acc1_burst == b);
 
+      // The accepts come late from the pipelines, so both new counts are
+      // formed ahead and the accepts only select one
+      wire [LEFT_W-1:0] less_one = axw_left_q[b] - {{(LEFT_W - 1) {1'b0}}, 1'b1};
+      wire [LEFT_W-1:0] less_two = axw_left_q[b] - {{(LEFT_W - 2) {1'b0}}, 2'd2};
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           axw_left_q[b] <= {LEFT_W{1'b0}};
         end else if (open) begin
           axw_left_q[b] <= {1'b0, axi_awlen} + 1'b1;
-        end else begin
-          axw_left_q[b] <= axw_left_q[b] - {{(LEFT_W - 1) {1'b0}}, take0} - {{(LEFT_W - 1) {1'b0}}, take1};
+        end else if (take0 && take1) begin
+          axw_left_q[b] <= less_two;
+        end else if (take0 || take1) begin
+          axw_left_q[b] <= less_one;
         end
       end
 

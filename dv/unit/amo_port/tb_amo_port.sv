@@ -304,10 +304,18 @@ module tb_amo_port;
     idle_request();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    // A request in the first cycle after reset must be taken
+    first_cycle_request();
+  endtask
+
+  // A request offered in the first cycle after reset waits one cycle, because
+  // the ready rises at the first clock edge after the release
+  task automatic first_cycle_request();
     random_request();
     #1;
-    if (amo_req_ready !== 1'b1) fail("amo_req_ready low in the first cycle after reset");
+    if (amo_req_ready !== 1'b0) fail("amo_req_ready high in the first cycle after reset");
+    @(posedge clk);
+    #1;
+    if (amo_req_ready !== 1'b1) fail("amo_req_ready low in the second cycle after reset");
   endtask
 
   // ==========================================================================
@@ -331,7 +339,7 @@ module tb_amo_port;
     #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    random_request();
+    first_cycle_request();
 
     for (int phase = 0; phase < phases; phase++) begin
       int load;

@@ -240,6 +240,7 @@ module tb_axi_front;
   longint reset_at;
   int reset_len = 0;
   bit first_after_reset = 1'b0;
+  bit second_after_reset = 1'b0;
 
   // Throughput
   longint r_first = -1, r_last = -1, r_count = 0;
@@ -390,11 +391,17 @@ module tb_axi_front;
       return;
     end
 
-    // First edge after reset: the transfers presented must be taken
+    // The readies rise at the first edge after the release, so the transfers
+    // presented in the first cycle must be taken in the second
+    if (second_after_reset) begin
+      if (axi_arvalid && !axi_arready) fail("AR not accepted in the second cycle after reset");
+      if (axi_awvalid && !axi_awready) fail("AW not accepted in the second cycle after reset");
+      second_after_reset = 1'b0;
+    end
     if (first_after_reset) begin
-      if (axi_arvalid && !axi_arready) fail("AR not accepted in the first cycle after reset");
-      if (axi_awvalid && !axi_awready) fail("AW not accepted in the first cycle after reset");
-      first_after_reset = 1'b0;
+      if (axi_arready || axi_awready || axi_wready) fail("ready high in the first cycle after reset");
+      first_after_reset  = 1'b0;
+      second_after_reset = 1'b1;
     end
 
     // AR

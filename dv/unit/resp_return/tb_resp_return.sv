@@ -108,11 +108,18 @@ module tb_resp_return;
   logic         stall_seen;
   logic [139:0] stall_payload;
 
+  // The readies rise at the first clock edge after the reset release
+  logic live = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live <= 1'b0;
+    else live <= 1'b1;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       // Pipeline queues are full exactly when their ready is low
       for (int s = 0; s < SRC_DECERR; s++) begin
-        if (src_ready[s] !== (held[s] < QUEUE_DEPTH)) begin
+        if (src_ready[s] !== (live && held[s] < QUEUE_DEPTH)) begin
           fail($sformatf("rsp%0d_ready %b with %0d responses held", s, src_ready[s], held[s]));
         end
       end
@@ -256,10 +263,13 @@ module tb_resp_return;
     for (int s = 0; s < SOURCES; s++) idle_source(s);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    // A response in the first cycle after reset must be taken
+    // A response offered in the first cycle after reset is taken in the next
     new_response(0);
     #1;
-    if (src_ready[0] !== 1'b1) fail("rsp0_ready low in the first cycle after reset");
+    if (src_ready[0] !== 1'b0) fail("rsp0_ready high in the first cycle after reset");
+    @(posedge clk);
+    #1;
+    if (src_ready[0] !== 1'b1) fail("rsp0_ready low in the second cycle after reset");
   endtask
 
   // ==========================================================================
