@@ -17,13 +17,15 @@ rtl/axi/snd_axi_front.v
 rtl/pipe/snd_sched_if.v
 rtl/pipe/snd_free_list.v
 rtl/pipe/snd_rr_pick.v
-rtl/pipe/snd_rsp_queue.v
+rtl/pipe/snd_wr_pending.v
 rtl/pipe/snd_merge.v
 rtl/pipe/snd_op_pool.v
 rtl/pipe/snd_line_buffer.v
 rtl/pipe/snd_seq_context.v
 rtl/pipe/snd_replay_seq.v
 rtl/pipe/snd_buf_ctrl.v
+rtl/pipe/snd_entry_table.v
+rtl/pipe/snd_context_load.v
 rtl/pipe/snd_hazard_tracker.v
 rtl/pipe/snd_pipe.v
 rtl/mgmt/snd_regs.v

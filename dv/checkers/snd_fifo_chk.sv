@@ -53,6 +53,34 @@ module snd_fifo_chk #(
   // Order
   // --------------------------------------------------------------------------
 
+  // Reference queue with its head in entry 0, as in the formal wrapper
+  logic [WIDTH-1:0] ref_q[DEPTH];
+  logic [CNT_W-1:0] ref_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_count_q <= '0;
+    end else begin
+      ref_count_q <= ref_count_q + CNT_W'(push) - CNT_W'(pop);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int i = 0; i < DEPTH; i++) begin
+      if (push && (i == int'(ref_count_q) - int'(pop))) begin
+        ref_q[i] <= in_data;
+      end else if (pop && (i + 1 < DEPTH)) begin
+        ref_q[i] <= ref_q[i+1];
+      end
+    end
+  end
+
+  a_ref_count : assert property (@(posedge clk) disable iff (!rst_n) count == ref_count_q)
+  else $error("snd_fifo_chk %m: count %0d, %0d words pushed and not popped", count, ref_count_q);
+
+  a_head_order : assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_data == ref_q[0])
+  else $error("snd_fifo_chk %m: head %h, expected %h", out_data, ref_q[0]);
+
   // Shadow queue of pushed words, compared with the head at every pop
   logic [WIDTH-1:0] expect_q[$];
 

@@ -20,11 +20,22 @@ module snd_hazard_tracker_chk (
     input logic [  3:0] ld_valid,
     input logic [  3:0] ln_valid,
     input logic [  3:0] end_grant,
-    input logic [  3:0] enc_take
+    input logic [  3:0] enc_take,
+    input logic [ 32:0] ent_line [0:127],
+    input logic [  6:0] ent_wp   [0:127],
+    input logic [127:0] wp_busy,
+    input logic [ 32:0] wp_line  [0:127],
+    input logic         wp_a_take,
+    input logic [  6:0] wp_a_idx,
+    input logic         wp_b_take,
+    input logic [  6:0] wp_b_idx,
+    input logic         done_valid,
+    input logic [  6:0] done_id
 );
 
   localparam int ENT_FREE = 0;
   localparam int ENT_RUN = 3;
+  localparam int ENT_WB_WAIT = 5;
   localparam int CTX_FREE = 0;
   localparam int CTX_WAIT = 1;
   localparam int CTX_RUN = 2;
@@ -41,17 +52,35 @@ module snd_hazard_tracker_chk (
   a_release_held : assert property (@(posedge clk) disable iff (!rst_n) (rel_mask & buf_free) == '0)
   else $error("snd_hazard_tracker_chk %m: buffer %h released while free", rel_mask & buf_free);
 
-  a_free_count : assert property (@(posedge clk) disable iff (!rst_n) $countones(buf_free) == buf_free_cnt)
-  else $error("snd_hazard_tracker_chk %m: free buffer count %0d, %0d free", buf_free_cnt, $countones(buf_free));
+  // The free-buffer count trails the free mask by one cycle. The mask of
+  // the cycle before is kept in a register with the design's asynchronous
+  // reset, because $past would see the mask from before a reset edge.
+  logic [63:0] buf_free_d;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) buf_free_d <= '1;
+    else buf_free_d <= buf_free;
+  end
+
+  a_free_count : assert property (@(posedge clk) disable iff (!rst_n) $countones(buf_free_d) == buf_free_cnt)
+  else $error("snd_hazard_tracker_chk %m: free buffer count %0d, %0d free a cycle ago", buf_free_cnt,
+              $countones(buf_free_d));
+
+  // Write-pending slots are taken free, two at most and never the same one
+  a_wp_take_free : assert property (@(posedge clk) disable iff (!rst_n)
+      (!wp_a_take || !wp_busy[wp_a_idx]) && (!wp_b_take || !wp_busy[wp_b_idx]) &&
+      !(wp_a_take && wp_b_take && (wp_a_idx == wp_b_idx)))
+  else $error("snd_hazard_tracker_chk %m: write-pending slot taken while busy, or twice");
 
   // Context handover
   generate
     for (genvar c = 0; c < 4; c++) begin : g_ctx
       wire [1:0] state = seq_state[2*c+:2];
-      a_load_free : assert property (@(posedge clk) disable iff (!rst_n) ld_valid[c] |-> state == CTX_FREE)
+      // A context is loaded free, or in the cycle the encoder takes its line
+      a_load_free : assert property (@(posedge clk) disable iff (!rst_n)
+          ld_valid[c] |-> (state == CTX_FREE) || ((state == CTX_WB) && enc_take[c]))
       else $error("snd_hazard_tracker_chk %m: context %0d loaded while busy", c);
       a_line_waits : assert property (@(posedge clk) disable iff (!rst_n)
-          ln_valid[c] |-> (state == CTX_WAIT) || (ld_valid[c] && state == CTX_FREE))
+          ln_valid[c] |-> (state == CTX_WAIT) || (ld_valid[c] && ((state == CTX_FREE) || (state == CTX_WB))))
       else $error("snd_hazard_tracker_chk %m: line arrives in context %0d that does not wait for one", c);
       a_end_run : assert property (@(posedge clk) disable iff (!rst_n) end_grant[c] |-> state == CTX_RUN)
       else $error("snd_hazard_tracker_chk %m: context %0d ends outside RUN", c);
@@ -60,11 +89,30 @@ module snd_hazard_tracker_chk (
     end
   endgenerate
 
-  // Entries in RUN and their contexts agree, and every buffer has one owner
+  // Entries in RUN and their contexts agree, every buffer has one owner,
+  // every WB_WAIT entry waits on a busy write-pending slot of its own line,
+  // and a line is in the write-pending table once at most
   always @(posedge clk) begin
     if (rst_n) begin
       bit [63:0] owned;
+      bit        wp_seen[logic [32:0]];
       owned = '0;
+      wp_seen.delete();
+
+      // A write completes a busy slot. This is checked here rather than by an
+      // assertion, because a completion driven as reset asserts meets slots
+      // already cleared by the asynchronous reset.
+      if (done_valid && !wp_busy[done_id]) begin
+        $error("snd_hazard_tracker_chk %m: write completion %0d for a free write-pending slot", done_id);
+      end
+      for (int w = 0; w < 128; w++) begin
+        if (wp_busy[w]) begin
+          if (wp_seen.exists(wp_line[w])) begin
+            $error("snd_hazard_tracker_chk %m: line %h twice in the write-pending table", wp_line[w]);
+          end
+          wp_seen[wp_line[w]] = 1'b1;
+        end
+      end
       for (int e = 0; e < 128; e++) begin
         if (ent_state[e] == ENT_RUN) begin
           int c;
@@ -72,6 +120,10 @@ module snd_hazard_tracker_chk (
           if (!(seq_state[2*c+:2] inside {CTX_WAIT, CTX_RUN}) || seq_entry[7*c+:7] != e[6:0]) begin
             $error("snd_hazard_tracker_chk %m: entry %0d in RUN without its context %0d", e, c);
           end
+        end
+        if (ent_state[e] == ENT_WB_WAIT && (!wp_busy[ent_wp[e]] || wp_line[ent_wp[e]] != ent_line[e])) begin
+          $error("snd_hazard_tracker_chk %m: entry %0d in WB_WAIT on write-pending slot %0d of another line", e,
+                 ent_wp[e]);
         end
         if (ent_state[e] != ENT_FREE && ent_has_buf[e]) begin
           if (owned[ent_buf[e]] || buf_free[ent_buf[e]]) begin

@@ -180,46 +180,49 @@ module snd_pipe_chk (
   end
 
   // --------------------------------------------------------------------------
-  // Never two DRAM operations for one line
+  // Never two DRAM operations for one line. Read and write ids are apart,
+  // because their returns come on channels of their own.
   // --------------------------------------------------------------------------
 
-  logic [32:0] line_of_id[int];
+  logic [32:0] line_of_rd_id[int];
+  logic [32:0] line_of_wr_id[int];
   bit          line_busy[logic [32:0]];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_of_id.delete();
+      line_of_rd_id.delete();
+      line_of_wr_id.delete();
       line_busy.delete();
     end else begin
       if (sch_rd_data_valid) begin
-        if (!line_of_id.exists(sch_rd_data_id)) $error("snd_pipe_chk %m: read data for idle id %0d", sch_rd_data_id);
+        if (!line_of_rd_id.exists(sch_rd_data_id)) $error("snd_pipe_chk %m: read data for idle id %0d", sch_rd_data_id);
         else begin
-          line_busy.delete(line_of_id[sch_rd_data_id]);
-          line_of_id.delete(sch_rd_data_id);
+          line_busy.delete(line_of_rd_id[sch_rd_data_id]);
+          line_of_rd_id.delete(sch_rd_data_id);
         end
       end
       if (sch_wr_done_valid) begin
-        if (!line_of_id.exists(sch_wr_done_id)) $error("snd_pipe_chk %m: completion for idle id %0d", sch_wr_done_id);
+        if (!line_of_wr_id.exists(sch_wr_done_id)) $error("snd_pipe_chk %m: completion for idle id %0d", sch_wr_done_id);
         else begin
-          line_busy.delete(line_of_id[sch_wr_done_id]);
-          line_of_id.delete(sch_wr_done_id);
+          line_busy.delete(line_of_wr_id[sch_wr_done_id]);
+          line_of_wr_id.delete(sch_wr_done_id);
         end
       end
       if (sch_rd_cmd_valid) begin
-        if (line_busy.exists(sch_rd_cmd_addr) || line_of_id.exists(sch_rd_cmd_id)) begin
+        if (line_busy.exists(sch_rd_cmd_addr) || line_of_rd_id.exists(sch_rd_cmd_id)) begin
           $error("snd_pipe_chk %m: read of line %h or id %0d with an operation outstanding", sch_rd_cmd_addr,
                  sch_rd_cmd_id);
         end
-        line_busy[sch_rd_cmd_addr] = 1;
-        line_of_id[sch_rd_cmd_id]  = sch_rd_cmd_addr;
+        line_busy[sch_rd_cmd_addr]   = 1;
+        line_of_rd_id[sch_rd_cmd_id] = sch_rd_cmd_addr;
       end
       if (sch_wr_cmd_valid) begin
-        if (line_busy.exists(sch_wr_cmd_addr) || line_of_id.exists(sch_wr_cmd_id)) begin
+        if (line_busy.exists(sch_wr_cmd_addr) || line_of_wr_id.exists(sch_wr_cmd_id)) begin
           $error("snd_pipe_chk %m: write of line %h or id %0d with an operation outstanding", sch_wr_cmd_addr,
                  sch_wr_cmd_id);
         end
-        line_busy[sch_wr_cmd_addr] = 1;
-        line_of_id[sch_wr_cmd_id]  = sch_wr_cmd_addr;
+        line_busy[sch_wr_cmd_addr]   = 1;
+        line_of_wr_id[sch_wr_cmd_id] = sch_wr_cmd_addr;
       end
     end
   end

@@ -24,5 +24,7 @@ bind snd_sched_if snd_sched_if_chk u_snd_sched_if_chk (
     .sch_wr_cmd_data (sch_wr_cmd_data),
     .sch_wr_credit   (sch_wr_credit),
     .rd_credit_count (sif_rd_credit_q),
-    .wr_credit_count (sif_wr_credit_q)
+    .wr_credit_count (sif_wr_credit_q),
+    .rd_issue        (sif_rd_issue),
+    .wr_issue        (sif_wr_issue)
 );

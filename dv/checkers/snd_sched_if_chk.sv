@@ -29,7 +29,9 @@ module snd_sched_if_chk #(
     input logic [  DATA_W-1:0] sch_wr_cmd_data,
     input logic                sch_wr_credit,
     input logic [CREDIT_W-1:0] rd_credit_count,
-    input logic [CREDIT_W-1:0] wr_credit_count
+    input logic [CREDIT_W-1:0] wr_credit_count,
+    input logic                rd_issue,
+    input logic                wr_issue
 );
 
   localparam int SHADOW_W = CREDIT_W + 2;
@@ -73,6 +75,22 @@ module snd_sched_if_chk #(
   a_wr_count : assert property (@(posedge clk) disable iff (!rst_n)
       SHADOW_W'(wr_credit_count) == wr_shadow_q - SHADOW_W'(sch_wr_cmd_valid))
   else $error("snd_sched_if_chk %m: write credit counter %0d, shadow %0d", wr_credit_count, wr_shadow_q);
+
+  // A credit is spent only from a nonzero count and returned only below the
+  // maximum, so the counters never wrap
+  a_rd_no_underflow : assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> rd_credit_count != '0)
+  else $error("snd_sched_if_chk %m: read command issued with the counter at zero");
+
+  a_wr_no_underflow : assert property (@(posedge clk) disable iff (!rst_n) wr_issue |-> wr_credit_count != '0)
+  else $error("snd_sched_if_chk %m: write command issued with the counter at zero");
+
+  a_rd_no_overflow : assert property (@(posedge clk) disable iff (!rst_n)
+      sch_rd_credit && !rd_issue |-> rd_credit_count != '1)
+  else $error("snd_sched_if_chk %m: read credit returned with the counter full");
+
+  a_wr_no_overflow : assert property (@(posedge clk) disable iff (!rst_n)
+      sch_wr_credit && !wr_issue |-> wr_credit_count != '1)
+  else $error("snd_sched_if_chk %m: write credit returned with the counter full");
 
   // --------------------------------------------------------------------------
   // Handshakes from the tracker and the encoder

@@ -3,44 +3,40 @@
 // ============================================================================
 
 module snd_tracker_alloc_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [1:0] bank_has,
-    input logic [5:0] pick0,
-    input logic [5:0] pick1,
-    input logic       a1_ok,
-    input logic       a1_bank,
-    input logic [5:0] a1_buf,
-    input logic       a2_ok,
-    input logic       a2_bank,
-    input logic [5:0] a2_buf,
-    input logic       a3_ok,
-    input logic       a3_bank,
-    input logic [5:0] a3_buf,
-    input logic       a4_ok,
-    input logic       a4_bank,
-    input logic [5:0] a4_buf,
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] bank_has,
+    input logic [ 5:0] pick0,
+    input logic [ 5:0] pick1,
+    input logic        a1_ok,
+    input logic        a1_bank,
+    input logic [ 5:0] a1_buf,
+    input logic        a2_ok,
+    input logic        a2_bank,
+    input logic [ 5:0] a2_buf,
+    input logic        a3_ok,
+    input logic        a3_bank,
+    input logic [ 5:0] a3_buf,
+    input logic        a4_ok,
+    input logic        a4_bank,
+    input logic [ 5:0] a4_buf,
     input logic [63:0] alloc_mask,
 
     // Events and the state of the entry each one names
-    input logic [2:0] ent_state[0:127],
-    input logic       fill_valid,
-    input logic [6:0] fill_id,
-    input logic       dec_valid,
-    input logic [6:0] dec_entry,
-    input logic       done_valid,
-    input logic [6:0] done_id,
-    input logic [3:0] seq_end_req,
+    input logic [ 2:0] ent_state  [0:127],
+    input logic        fill_valid,
+    input logic [ 6:0] fill_id,
+    input logic        dec_valid,
+    input logic [ 6:0] dec_entry,
+    input logic [ 3:0] seq_end_req,
     input logic [27:0] seq_entry,
-    input logic       wb_go,
-    input logic [6:0] wb_entry
+    input logic        wb_go,
+    input logic [ 6:0] wb_entry
 );
 
-  localparam logic [2:0] ENT_FREE = 3'd0;
   localparam logic [2:0] ENT_FILL = 3'd1;
   localparam logic [2:0] ENT_RUN = 3'd3;
   localparam logic [2:0] ENT_IDLE = 3'd4;
-  localparam logic [2:0] ENT_WB_WAIT = 3'd5;
 
   // --------------------------------------------------------------------------
   // Allocation
@@ -60,7 +56,8 @@ module snd_tracker_alloc_chk (
 
   a_bank_has : assert property (@(posedge clk) disable iff (!rst_n)
       ((on_bank0 == '0) || bank_has[0]) && ((on_bank1 == '0) || bank_has[1]))
-  else $error("snd_tracker_alloc_chk %m: allocation from a bank with no free buffer (free banks %b)", $sampled(bank_has));
+  else $error("snd_tracker_alloc_chk %m: allocation from a bank with no free buffer (free banks %b)",
+                $sampled(bank_has));
 
   a_mask_count : assert property (@(posedge clk) disable iff (!rst_n) $countones(alloc_mask) == $countones(taken))
   else $error("snd_tracker_alloc_chk %m: %0d allocations for %0d buffers", $countones($sampled(taken)),
@@ -69,7 +66,8 @@ module snd_tracker_alloc_chk (
   for (genvar k = 0; k < 4; k++) begin : g_alloc
     a_buf_bank : assert property (@(posedge clk) disable iff (!rst_n)
         taken[k] |-> (bufs[k][0] == banks[k]) && (bufs[k] == (banks[k] ? pick1 : pick0)))
-    else $error("snd_tracker_alloc_chk %m: allocation %0d takes buffer %0d outside its bank pick", k + 1, $sampled(bufs[k]));
+    else $error("snd_tracker_alloc_chk %m: allocation %0d takes buffer %0d outside its bank pick", k + 1,
+                $sampled(bufs[k]));
   end
 
   // --------------------------------------------------------------------------
@@ -84,11 +82,6 @@ module snd_tracker_alloc_chk (
       dec_valid |-> ent_state[dec_entry] inside {ENT_FILL, ENT_RUN})
   else $error("snd_tracker_alloc_chk %m: decoded fill for entry %0d in state %0d", $sampled(dec_entry),
                 $sampled(ent_state[dec_entry]));
-
-  a_done_target : assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> ent_state[done_id] == ENT_WB_WAIT)
-  else $error("snd_tracker_alloc_chk %m: write completion for entry %0d in state %0d", $sampled(done_id),
-                $sampled(ent_state[done_id]));
 
   a_wb_target : assert property (@(posedge clk) disable iff (!rst_n) wb_go |-> ent_state[wb_entry] == ENT_IDLE)
   else $error("snd_tracker_alloc_chk %m: write-back of entry %0d in state %0d", $sampled(wb_entry),

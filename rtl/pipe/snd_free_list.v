@@ -6,20 +6,30 @@ module snd_free_list #(
     parameter N = 512,
     parameter W = 9
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Allocation
-    output wire         out_valid,
-    output wire [W-1:0] out_index,
-    input  wire         take,
-
-    // Return
-    input wire         free_valid,
-    input wire [W-1:0] free_index
+    clk,
+    rst_n,
+    out_valid,
+    out_index,
+    take,
+    free_valid,
+    free_index
 );
 
-  localparam PF_DEPTH = 2;
+  input wire clk;
+  input wire rst_n;
+
+  // Allocation
+  output wire out_valid;
+  output wire [W-1:0] out_index;
+  input wire take;
+
+  // Return
+  input wire free_valid;
+  input wire [W-1:0] free_index;
+
+  localparam PF_DEPTH = 3;
+  localparam PF_CNT_W = 2;
+  localparam [PF_CNT_W-1:0] PF_ISSUE_MAX = PF_DEPTH - 1;
   localparam [W:0] LAST = N;
 
   // ==========================================================================
@@ -28,27 +38,30 @@ module snd_free_list #(
 
   // Indices 0 to N-1 are handed out in order after reset, so no loop fills
   // the list. Returned indices come back through the RAM queue below.
-  reg  [  W:0] fl_fresh_q;
-  wire         fl_fresh_avail = (fl_fresh_q != LAST);
+  reg [W:0] fl_fresh_q;
+  wire fl_fresh_avail = (fl_fresh_q != LAST);
 
   // ==========================================================================
   // Returned indices
   // ==========================================================================
 
-  reg  [W-1:0] fl_wr_ptr_q;
-  reg  [W-1:0] fl_rd_ptr_q;
-  reg  [  W:0] fl_ram_cnt_q;
-  reg          fl_land_q;
-  reg  [  1:0] fl_pf_cnt_q;
-  reg  [W-1:0] fl_pf_q                                                                   [0:PF_DEPTH-1];
+  reg [W-1:0] fl_wr_ptr_q;
+  reg [W-1:0] fl_rd_ptr_q;
+  reg [W:0] fl_ram_cnt_q;
+  reg fl_land_q;
+  reg [PF_CNT_W-1:0] fl_pf_cnt_q;
+  reg [W-1:0] fl_pf_q[0:PF_DEPTH-1];
   wire [W-1:0] fl_ram_rd_data;
 
-  wire         fl_pop_fresh = take && fl_fresh_avail;
-  wire         fl_pop_pf = take && !fl_fresh_avail;
+  wire fl_pop_fresh = take && fl_fresh_avail;
+  wire fl_pop_pf = take && !fl_fresh_avail;
 
-  // Prefetch occupancy at the end of this cycle, before the next read lands
-  wire [  1:0] fl_pf_after = fl_pf_cnt_q - {1'b0, fl_pop_pf} + {1'b0, fl_land_q};
-  wire         fl_rd_issue = (fl_ram_cnt_q != {(W + 1) {1'b0}}) && (fl_pf_after <= 2'd1);
+  // Prefetch occupancy at the end of this cycle, before the next read lands.
+  // A read is issued on registered counts alone, taking no credit for a pop
+  // in this cycle, so that the caller's take does not reach the RAM address.
+  // Three prefetch places then keep one index a cycle flowing.
+  wire [PF_CNT_W-1:0] fl_pf_after = fl_pf_cnt_q - {1'b0, fl_pop_pf} + {1'b0, fl_land_q};
+  wire fl_rd_issue = (fl_ram_cnt_q != {(W + 1) {1'b0}}) && ((fl_pf_cnt_q + {1'b0, fl_land_q}) <= PF_ISSUE_MAX);
 
   assign out_valid = fl_fresh_avail || (fl_pf_cnt_q != 2'd0);
   assign out_index = fl_fresh_avail ? fl_fresh_q[W-1:0] : fl_pf_q[0];
@@ -92,15 +105,18 @@ module snd_free_list #(
     end
   end
 
-  // Prefetch queue, head in slot 0
+  // Prefetch queue, head in slot 0. A landing word goes behind the words
+  // that stay.
+  wire [PF_CNT_W-1:0] fl_land_at = fl_pf_cnt_q - {1'b0, fl_pop_pf};
+
+  integer p;
   always @(posedge clk) begin
-    if (fl_pop_pf) begin
-      fl_pf_q[0] <= (fl_land_q && (fl_pf_cnt_q == 2'd1)) ? fl_ram_rd_data : fl_pf_q[1];
-    end else if (fl_land_q && (fl_pf_cnt_q == 2'd0)) begin
-      fl_pf_q[0] <= fl_ram_rd_data;
-    end
-    if (fl_land_q && (fl_pf_after == 2'd2)) begin
-      fl_pf_q[1] <= fl_ram_rd_data;
+    for (p = 0; p < PF_DEPTH; p = p + 1) begin
+      if (fl_land_q && (fl_land_at == p[1:0])) begin
+        fl_pf_q[p] <= fl_ram_rd_data;
+      end else if (fl_pop_pf && (p < PF_DEPTH - 1)) begin
+        fl_pf_q[p] <= fl_pf_q[p+1];
+      end
     end
   end
 

@@ -3,57 +3,91 @@
 // ============================================================================
 
 module snd_line_buffer (
-    input wire clk,
-    input wire rst_n,
-
-    // Allocation clears a buffer's state
-    input wire [63:0] alloc_mask,
-
-    // Fill: only bytes without a valid bit take the fill data
-    input wire         fill_valid,
-    input wire [  5:0] fill_buf,
-    input wire         fill_all,
-    input wire [511:0] fill_data,
-    input wire         fill_poison,
-    input wire         fill_dirty,
-    input wire         fill_corrected,
-
-    // Immediate merge of a write
-    input wire         merge_valid,
-    input wire [  5:0] merge_buf,
-    input wire [511:0] merge_data,
-    input wire [ 63:0] merge_strb,
-    input wire         merge_full,
-
-    // Save of a working line
-    input wire         save_valid,
-    input wire [  5:0] save_buf,
-    input wire [511:0] save_data,
-    input wire         save_poison,
-    input wire         save_dirty,
-    input wire         save_corrected,
-
-    // One read per bank, data in the next cycle
-    input  wire         rd0_valid,
-    input  wire [  4:0] rd0_row,
-    output wire [511:0] rd0_data,
-    input  wire         rd1_valid,
-    input  wire [  4:0] rd1_row,
-    output wire [511:0] rd1_data,
-
-    // State
-    input  wire [ 5:0] vmask_buf,
-    output wire [63:0] vmask,
-    output wire [63:0] poison,
-    output wire [63:0] dirty,
-    output wire [63:0] corrected,
-    output wire [63:0] full_write
+    clk,
+    rst_n,
+    alloc_mask,
+    fill_valid,
+    fill_buf,
+    fill_all,
+    fill_data,
+    fill_poison,
+    fill_dirty,
+    fill_corrected,
+    merge_valid,
+    merge_buf,
+    merge_data,
+    merge_strb,
+    merge_full,
+    save_valid,
+    save_buf,
+    save_data,
+    save_poison,
+    save_dirty,
+    save_corrected,
+    rd0_valid,
+    rd0_row,
+    rd0_data,
+    rd1_valid,
+    rd1_row,
+    rd1_data,
+    vmask_buf,
+    vmask,
+    poison,
+    dirty,
+    corrected,
+    full_write
 );
 
   `include "snd_params.vh"
+  `include "snd_ops.vh"
+  `include "snd_pipe.vh"
 
-  localparam ROWS = BUFFERS / 2;
-  localparam ROW_W = BUF_W - 1;
+  input wire clk;
+  input wire rst_n;
+
+  // Allocation clears a buffer's state
+  input wire [BUFFERS-1:0] alloc_mask;
+
+  // Fill: only bytes without a valid bit take the fill data
+  input wire fill_valid;
+  input wire [BUF_W-1:0] fill_buf;
+  input wire fill_all;
+  input wire [LINE_W-1:0] fill_data;
+  input wire fill_poison;
+  input wire fill_dirty;
+  input wire fill_corrected;
+
+  // Immediate merge of a write
+  input wire merge_valid;
+  input wire [BUF_W-1:0] merge_buf;
+  input wire [LINE_W-1:0] merge_data;
+  input wire [STRB_W-1:0] merge_strb;
+  input wire merge_full;
+
+  // Save of a working line
+  input wire save_valid;
+  input wire [BUF_W-1:0] save_buf;
+  input wire [LINE_W-1:0] save_data;
+  input wire save_poison;
+  input wire save_dirty;
+  input wire save_corrected;
+
+  // One read per bank, data in the next cycle
+  input wire rd0_valid;
+  input wire [ROW_W-1:0] rd0_row;
+  output wire [LINE_W-1:0] rd0_data;
+  input wire rd1_valid;
+  input wire [ROW_W-1:0] rd1_row;
+  output wire [LINE_W-1:0] rd1_data;
+
+  // State
+  input wire [BUF_W-1:0] vmask_buf;
+  output wire [STRB_W-1:0] vmask;
+  output wire [BUFFERS-1:0] poison;
+  output wire [BUFFERS-1:0] dirty;
+  output wire [BUFFERS-1:0] corrected;
+  output wire [BUFFERS-1:0] full_write;
+
 
   // ==========================================================================
   // Write ports by bank: fill, then merge, then save

@@ -3,26 +3,38 @@
 // ============================================================================
 
 module snd_merge (
-    input wire [511:0] line,
-    input wire [  5:0] offset,
-    input wire [  2:0] size,
-    input wire         enable,
-
-    // Atomic result, right-aligned
-    input wire [127:0] result,
-
-    // Write data and strobes, used instead of the result when write_sel is set
-    input wire         write_sel,
-    input wire [511:0] write_data,
-    input wire [ 63:0] write_strb,
-
-    output wire [127:0] old_value,
-    output wire [ 63:0] lane_mask,
-    output wire [511:0] new_line
+    line,
+    offset,
+    size,
+    enable,
+    result,
+    write_sel,
+    write_data,
+    write_strb,
+    old_value,
+    lane_mask,
+    new_line
 );
 
   `include "snd_params.vh"
   `include "snd_ops.vh"
+
+  input wire [LINE_W-1:0] line;
+  input wire [OFFSET_W-1:0] offset;
+  input wire [SIZE_W-1:0] size;
+  input wire enable;
+
+  // Atomic result, right-aligned
+  input wire [OPND_W-1:0] result;
+
+  // Write data and strobes, used instead of the result when write_sel is set
+  input wire write_sel;
+  input wire [LINE_W-1:0] write_data;
+  input wire [STRB_W-1:0] write_strb;
+
+  output wire [OPND_W-1:0] old_value;
+  output wire [STRB_W-1:0] lane_mask;
+  output wire [LINE_W-1:0] new_line;
 
   localparam LANES = LINE_BYTES / LANE_BYTES;
   localparam LANE_W = 8 * LANE_BYTES;

@@ -3,53 +3,84 @@
 // ============================================================================
 
 module snd_op_pool (
-    input wire clk,
-    input wire rst_n,
-
-    // Slot allocation and enqueue
-    output wire         pool_slot_valid,
-    output wire [  8:0] pool_slot,
-    input  wire         enq_valid,
-    input  wire [287:0] enq_payload,
-    input  wire         link_valid,
-    input  wire [  8:0] link_slot,
-
-    // Write data store allocation
-    output wire         store_valid,
-    output wire [  5:0] store_idx,
-    input  wire         store_take,
-    input  wire [511:0] store_data,
-    input  wire [ 63:0] store_strb,
-
-    // Cancel marks of partial-write runs
-    input wire [6:0] mark_entry,
-    input wire       mark_open,
-    input wire       mark_cancel,
-    input wire       mark_close,
-
-    // Queue walk
-    input  wire         fetch_valid,
-    input  wire [  8:0] fetch_slot,
-    output wire [  8:0] fetch_next,
-    output wire [287:0] fetch_payload,
-
-    // Store read
-    input  wire         st_rd_valid,
-    input  wire [  5:0] st_rd_idx,
-    output wire [511:0] st_rd_data,
-    output wire [ 63:0] st_rd_strb,
-    output wire         st_rd_cancel,
-
-    // Returns
-    input wire       slot_free_valid,
-    input wire [8:0] slot_free,
-    input wire       store_free_valid,
-    input wire [5:0] store_free
+    clk,
+    rst_n,
+    pool_slot_valid,
+    pool_slot,
+    enq_valid,
+    enq_payload,
+    link_valid,
+    link_slot,
+    store_valid,
+    store_idx,
+    store_take,
+    store_data,
+    store_strb,
+    mark_entry,
+    mark_open,
+    mark_cancel,
+    mark_close,
+    fetch_valid,
+    fetch_slot,
+    fetch_next,
+    fetch_payload,
+    st_rd_valid,
+    st_rd_idx,
+    st_rd_data,
+    st_rd_strb,
+    st_rd_cancel,
+    slot_free_valid,
+    slot_free,
+    store_free_valid,
+    store_free
 );
 
   `include "snd_params.vh"
   `include "snd_ops.vh"
   `include "snd_pipe.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Slot allocation and enqueue
+  output wire pool_slot_valid;
+  output wire [SLOT_W-1:0] pool_slot;
+  input wire enq_valid;
+  input wire [PAY_W-1:0] enq_payload;
+  input wire link_valid;
+  input wire [SLOT_W-1:0] link_slot;
+
+  // Write data store allocation
+  output wire store_valid;
+  output wire [STORE_W-1:0] store_idx;
+  input wire store_take;
+  input wire [LINE_W-1:0] store_data;
+  input wire [STRB_W-1:0] store_strb;
+
+  // Cancel marks of partial-write runs
+  input wire [ENTRY_W-1:0] mark_entry;
+  input wire mark_open;
+  input wire mark_cancel;
+  input wire mark_close;
+
+  // Queue walk
+  input wire fetch_valid;
+  input wire [SLOT_W-1:0] fetch_slot;
+  output wire [SLOT_W-1:0] fetch_next;
+  output wire [PAY_W-1:0] fetch_payload;
+
+  // Store read
+  input wire st_rd_valid;
+  input wire [STORE_W-1:0] st_rd_idx;
+  output wire [LINE_W-1:0] st_rd_data;
+  output wire [STRB_W-1:0] st_rd_strb;
+  output wire st_rd_cancel;
+
+  // Returns
+  input wire slot_free_valid;
+  input wire [SLOT_W-1:0] slot_free;
+  input wire store_free_valid;
+  input wire [STORE_W-1:0] store_free;
 
   // ==========================================================================
   // Free lists
@@ -104,18 +135,27 @@ module snd_op_pool (
   // Next pointers
   // ==========================================================================
 
-  // Kept in flops so that a queue is walked at one slot per cycle without a
-  // RAM read address coming from a RAM output. A link written in the cycle
-  // its slot is walked is passed straight through.
-  reg [SLOT_W-1:0] pool_next_q[0:SLOTS-1];
+  // One register per slot, so that a queue is walked at one slot per cycle
+  // without a RAM read address coming from a RAM output. A link written in
+  // the cycle its slot is walked is passed straight through.
+  wire [SLOTS*SLOT_W-1:0] pool_next_all;
 
-  always @(posedge clk) begin
-    if (link_valid) begin
-      pool_next_q[link_slot] <= pool_slot;
+  genvar n;
+  generate
+    for (n = 0; n < SLOTS; n = n + 1) begin : g_next
+      reg [SLOT_W-1:0] pool_next_q;
+
+      always @(posedge clk) begin
+        if (link_valid && (link_slot == n)) begin
+          pool_next_q <= pool_slot;
+        end
+      end
+
+      assign pool_next_all[n*SLOT_W+:SLOT_W] = pool_next_q;
     end
-  end
+  endgenerate
 
-  assign fetch_next = (link_valid && (link_slot == fetch_slot)) ? pool_slot : pool_next_q[fetch_slot];
+  assign fetch_next = (link_valid && (link_slot == fetch_slot)) ? pool_slot : pool_next_all[fetch_slot*SLOT_W+:SLOT_W];
 
   // ==========================================================================
   // Write data store

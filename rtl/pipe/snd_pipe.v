@@ -8,96 +8,76 @@ module snd_pipe #(
     parameter SUB = 0
     // verilator lint_on UNUSEDPARAM
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Configuration
-    input wire        cfg_strict,
-    input wire        cfg_ue_error,
-    input wire        cfg_demand_scrub,
-    input wire [15:0] cfg_wb_delay,
-    input wire        cfg_mark_valid,
-    input wire [ 3:0] cfg_mark_device,
-
-    // Atomic intake
-    input  wire         amo_valid,
-    output wire         amo_ready,
-    input  wire [ 32:0] amo_line,
-    input  wire [  5:0] amo_offset,
-    input  wire [  3:0] amo_op,
-    input  wire [  2:0] amo_size,
-    input  wire [  9:0] amo_tag,
-    input  wire [127:0] amo_operand0,
-    input  wire [127:0] amo_operand1,
-
-    // AXI read beats
-    input  wire        rd_valid,
-    output wire        rd_ready,
-    input  wire [32:0] rd_line,
-    input  wire [ 6:0] rd_rob,
-
-    // AXI write beats
-    input  wire         wr_valid,
-    output wire         wr_ready,
-    input  wire [ 32:0] wr_line,
-    input  wire [511:0] wr_data,
-    input  wire [ 63:0] wr_strb,
-    output wire         wr_accept,
-
-    // Patrol scrub
-    input  wire        scrub_valid,
-    output wire        scrub_ready,
-    input  wire [32:0] scrub_line,
-
-    // Read lines to the reorder buffer
-    output wire         rob_wr_valid,
-    output wire [  6:0] rob_wr_slot,
-    output wire [511:0] rob_wr_data,
-    output wire         rob_wr_poison,
-    output wire         rob_wr_error,
-
-    // Atomic responses
-    output wire         rsp_valid,
-    input  wire         rsp_ready,
-    output wire [  9:0] rsp_tag,
-    output wire [127:0] rsp_data,
-    output wire [  1:0] rsp_status,
-
-    // Error events
-    output wire        err_valid,
-    output wire [32:0] err_line,
-    output wire [ 1:0] err_status,
-    output wire [ 3:0] err_device,
-    output wire        err_patrol,
-
-    // Tracker accept interface, the engine arrival order
-    output wire         acc_valid,
-    output wire [  2:0] acc_kind,
-    output wire [ 32:0] acc_line,
-    output wire [  5:0] acc_offset,
-    output wire [  3:0] acc_op,
-    output wire [  2:0] acc_size,
-    output wire [  9:0] acc_ref,
-    output wire [127:0] acc_operand0,
-    output wire [127:0] acc_operand1,
-    output wire [511:0] acc_wdata,
-    output wire [ 63:0] acc_wstrb,
-
-    // Scheduler
-    output wire         sch_rd_cmd_valid,
-    output wire [ 32:0] sch_rd_cmd_addr,
-    output wire [  6:0] sch_rd_cmd_id,
-    input  wire         sch_rd_credit,
-    output wire         sch_wr_cmd_valid,
-    output wire [ 32:0] sch_wr_cmd_addr,
-    output wire [  6:0] sch_wr_cmd_id,
-    output wire [639:0] sch_wr_cmd_data,
-    input  wire         sch_wr_credit,
-    input  wire         sch_rd_data_valid,
-    input  wire [  6:0] sch_rd_data_id,
-    input  wire [639:0] sch_rd_data,
-    input  wire         sch_wr_done_valid,
-    input  wire [  6:0] sch_wr_done_id
+    clk,
+    rst_n,
+    cfg_strict,
+    cfg_ue_error,
+    cfg_demand_scrub,
+    cfg_wb_delay,
+    cfg_mark_valid,
+    cfg_mark_device,
+    amo_valid,
+    amo_ready,
+    amo_line,
+    amo_offset,
+    amo_op,
+    amo_size,
+    amo_tag,
+    amo_operand0,
+    amo_operand1,
+    rd_valid,
+    rd_ready,
+    rd_line,
+    rd_rob,
+    wr_valid,
+    wr_ready,
+    wr_line,
+    wr_data,
+    wr_strb,
+    wr_accept,
+    scrub_valid,
+    scrub_ready,
+    scrub_line,
+    rob_wr_valid,
+    rob_wr_slot,
+    rob_wr_data,
+    rob_wr_poison,
+    rob_wr_error,
+    rsp_valid,
+    rsp_ready,
+    rsp_tag,
+    rsp_data,
+    rsp_status,
+    err_valid,
+    err_line,
+    err_status,
+    err_device,
+    err_patrol,
+    acc_valid,
+    acc_kind,
+    acc_line,
+    acc_offset,
+    acc_op,
+    acc_size,
+    acc_ref,
+    acc_operand0,
+    acc_operand1,
+    acc_wdata,
+    acc_wstrb,
+    sch_rd_cmd_valid,
+    sch_rd_cmd_addr,
+    sch_rd_cmd_id,
+    sch_rd_credit,
+    sch_wr_cmd_valid,
+    sch_wr_cmd_addr,
+    sch_wr_cmd_id,
+    sch_wr_cmd_data,
+    sch_wr_credit,
+    sch_rd_data_valid,
+    sch_rd_data_id,
+    sch_rd_data,
+    sch_wr_done_valid,
+    sch_wr_done_id
 );
 
   `include "snd_params.vh"
@@ -105,8 +85,100 @@ module snd_pipe #(
   `include "snd_ecc.vh"
   `include "snd_pipe.vh"
 
+  input wire clk;
+  input wire rst_n;
+
+  // Configuration
+  input wire cfg_strict;
+  input wire cfg_ue_error;
+  input wire cfg_demand_scrub;
+  input wire [WB_DELAY_W-1:0] cfg_wb_delay;
+  input wire cfg_mark_valid;
+  input wire [DEV_W-1:0] cfg_mark_device;
+
+  // Atomic intake
+  input wire amo_valid;
+  output wire amo_ready;
+  input wire [SUB_LINE_W-1:0] amo_line;
+  input wire [OFFSET_W-1:0] amo_offset;
+  input wire [OP_W-1:0] amo_op;
+  input wire [SIZE_W-1:0] amo_size;
+  input wire [TAG_W-1:0] amo_tag;
+  input wire [OPND_W-1:0] amo_operand0;
+  input wire [OPND_W-1:0] amo_operand1;
+
+  // AXI read beats
+  input wire rd_valid;
+  output wire rd_ready;
+  input wire [SUB_LINE_W-1:0] rd_line;
+  input wire [ROB_W-1:0] rd_rob;
+
+  // AXI write beats
+  input wire wr_valid;
+  output wire wr_ready;
+  input wire [SUB_LINE_W-1:0] wr_line;
+  input wire [LINE_W-1:0] wr_data;
+  input wire [STRB_W-1:0] wr_strb;
+  output wire wr_accept;
+
+  // Patrol scrub
+  input wire scrub_valid;
+  output wire scrub_ready;
+  input wire [SUB_LINE_W-1:0] scrub_line;
+
+  // Read lines to the reorder buffer
+  output wire rob_wr_valid;
+  output wire [ROB_W-1:0] rob_wr_slot;
+  output wire [LINE_W-1:0] rob_wr_data;
+  output wire rob_wr_poison;
+  output wire rob_wr_error;
+
+  // Atomic responses
+  output wire rsp_valid;
+  input wire rsp_ready;
+  output wire [TAG_W-1:0] rsp_tag;
+  output wire [OPND_W-1:0] rsp_data;
+  output wire [STATUS_W-1:0] rsp_status;
+
+  // Error events
+  output wire err_valid;
+  output wire [SUB_LINE_W-1:0] err_line;
+  output wire [DEC_W-1:0] err_status;
+  output wire [DEV_W-1:0] err_device;
+  output wire err_patrol;
+
+  // Tracker accept interface, the engine arrival order
+  output wire acc_valid;
+  output wire [KIND_W-1:0] acc_kind;
+  output wire [SUB_LINE_W-1:0] acc_line;
+  output wire [OFFSET_W-1:0] acc_offset;
+  output wire [OP_W-1:0] acc_op;
+  output wire [SIZE_W-1:0] acc_size;
+  output wire [TAG_W-1:0] acc_ref;
+  output wire [OPND_W-1:0] acc_operand0;
+  output wire [OPND_W-1:0] acc_operand1;
+  output wire [LINE_W-1:0] acc_wdata;
+  output wire [STRB_W-1:0] acc_wstrb;
+
+  // Scheduler
+  output wire sch_rd_cmd_valid;
+  output wire [SUB_LINE_W-1:0] sch_rd_cmd_addr;
+  output wire [SCH_ID_W-1:0] sch_rd_cmd_id;
+  input wire sch_rd_credit;
+  output wire sch_wr_cmd_valid;
+  output wire [SUB_LINE_W-1:0] sch_wr_cmd_addr;
+  output wire [SCH_ID_W-1:0] sch_wr_cmd_id;
+  output wire [CW_W-1:0] sch_wr_cmd_data;
+  input wire sch_wr_credit;
+  input wire sch_rd_data_valid;
+  input wire [SCH_ID_W-1:0] sch_rd_data_id;
+  input wire [CW_W-1:0] sch_rd_data;
+  input wire sch_wr_done_valid;
+  input wire [SCH_ID_W-1:0] sch_wr_done_id;
+
   localparam SOURCES = 4;
   localparam INTAKE_DEPTH = 2;
+  localparam INTAKE_CNT_W = 2;
   localparam AMO_REQ_W = SUB_LINE_W + OFFSET_W + OP_W + SIZE_W + TAG_W + 2 * OPND_W;
   localparam RD_REQ_W = SUB_LINE_W + ROB_W;
   localparam WR_REQ_W = SUB_LINE_W + LINE_W + STRB_W;
@@ -125,10 +197,10 @@ module snd_pipe #(
   wire [  RD_REQ_W-1:0] in_rd;
   wire [  WR_REQ_W-1:0] in_wr;
   wire [SUB_LINE_W-1:0] in_scrub;
-  wire [           1:0] in_amo_count_unused;
-  wire [           1:0] in_rd_count_unused;
-  wire [           1:0] in_wr_count_unused;
-  wire [           1:0] in_scrub_count_unused;
+  wire [INTAKE_CNT_W-1:0] in_amo_count_unused;
+  wire [INTAKE_CNT_W-1:0] in_rd_count_unused;
+  wire [INTAKE_CNT_W-1:0] in_wr_count_unused;
+  wire [INTAKE_CNT_W-1:0] in_scrub_count_unused;
 
   snd_fifo #(
       .WIDTH(AMO_REQ_W),
@@ -211,12 +283,15 @@ module snd_pipe #(
   wire [SOURCES-1:0] ar_grant;
 
   // A source held up by a missing entry or buffer sits out until one frees,
-  // so the other sources go on.
+  // so the other sources go on. A source waiting for a buffer is back in the
+  // cycle one is free, because under load a buffer left idle for a cycle
+  // between lines costs the RMW rate. The free flag comes from the buffer
+  // free mask register.
   reg [SOURCES-1:0] ar_wait_entry_q;
   reg [SOURCES-1:0] ar_wait_buf_q;
   reg [SCRUB_WAIT_W-1:0] ar_scrub_wait_q;
 
-  wire [SOURCES-1:0] ar_elig = in_valid & ~ar_wait_entry_q & ~ar_wait_buf_q &
+  wire [SOURCES-1:0] ar_elig = in_valid & ~ar_wait_entry_q & ~(ar_wait_buf_q & {SOURCES{!trk_buf_free}}) &
       {SOURCES{pool_slot_valid}} & ~({SOURCES{!store_valid}} & (4'b0001 << SRC_WRITE));
 
   // The scrubber goes when no other source is ready, or when it has waited
@@ -389,6 +464,8 @@ module snd_pipe #(
   wire [CONTEXTS*SUB_LINE_W-1:0] trk_ld_line;
   wire [CONTEXTS*SLOT_W-1:0] trk_ld_head;
   wire [CONTEXTS*QLEN_W-1:0] trk_ld_len;
+  wire [CONTEXTS-1:0] trk_ld_fetch;
+  wire [SLOT_W-1:0] trk_ld_fetch_head;
   wire [CONTEXTS-1:0] trk_ln_valid;
   wire [CONTEXTS*LN_SRC_W-1:0] trk_ln_src;
   wire [CONTEXTS-1:0] trk_ln_poison;
@@ -407,7 +484,7 @@ module snd_pipe #(
   wire trk_wb_cap_bank;
   wire [CTX_W-1:0] trk_enc_ctx;
   wire trk_enc_poison;
-  wire [ENTRY_W-1:0] trk_enc_entry;
+  wire [ENTRY_W-1:0] trk_enc_id;
   wire [SUB_LINE_W-1:0] trk_enc_line;
   wire trk_rd_valid;
   wire [SUB_LINE_W-1:0] trk_rd_line;
@@ -431,6 +508,7 @@ module snd_pipe #(
   wire [CONTEXTS-1:0] seq_end_req;
   wire [CONTEXTS-1:0] seq_strict;
   wire [CONTEXTS-1:0] seq_dirty;
+  wire [CONTEXTS-1:0] seq_land;
   wire [CONTEXTS-1:0] seq_poison;
   wire [CONTEXTS-1:0] seq_corrected;
   wire [CONTEXTS*SLOT_W-1:0] seq_head;
@@ -570,6 +648,7 @@ module snd_pipe #(
       .seq_end_req      (seq_end_req),
       .seq_strict       (seq_strict),
       .seq_dirty        (seq_dirty),
+      .seq_land         (seq_land),
       .seq_poison       (seq_poison),
       .seq_head         (seq_head),
       .seq_len          (seq_len),
@@ -578,6 +657,8 @@ module snd_pipe #(
       .ld_line          (trk_ld_line),
       .ld_head          (trk_ld_head),
       .ld_len           (trk_ld_len),
+      .ld_fetch         (trk_ld_fetch),
+      .ld_fetch_head    (trk_ld_fetch_head),
       .ln_valid         (trk_ln_valid),
       .ln_src           (trk_ln_src),
       .ln_poison        (trk_ln_poison),
@@ -596,7 +677,7 @@ module snd_pipe #(
       .enc_from_bank    (trk_enc_from_bank),
       .enc_ctx          (trk_enc_ctx),
       .enc_poison       (trk_enc_poison),
-      .enc_entry        (trk_enc_entry),
+      .enc_id           (trk_enc_id),
       .enc_line         (trk_enc_line),
       .wr_sent          (sch_wr_cmd_valid),
       .rd_valid         (trk_rd_valid),
@@ -698,6 +779,8 @@ module snd_pipe #(
       .ld_line         (trk_ld_line),
       .ld_head         (trk_ld_head),
       .ld_len          (trk_ld_len),
+      .ld_fetch        (trk_ld_fetch),
+      .ld_fetch_head   (trk_ld_fetch_head),
       .ln_valid        (trk_ln_valid),
       .ln_src          (trk_ln_src),
       .ln_poison       (trk_ln_poison),
@@ -722,6 +805,7 @@ module snd_pipe #(
       .ctx_end_req     (seq_end_req),
       .ctx_strict      (seq_strict),
       .ctx_dirty       (seq_dirty),
+      .ctx_land        (seq_land),
       .ctx_poison      (seq_poison),
       .ctx_corrected   (seq_corrected),
       .ctx_head        (seq_head),
@@ -815,7 +899,7 @@ module snd_pipe #(
       .in_valid    (trk_enc_valid),
       .in_line     (enc_in_line),
       .in_poison   (trk_enc_poison),
-      .in_meta     ({trk_enc_line, trk_enc_entry}),
+      .in_meta     ({trk_enc_line, trk_enc_id}),
       .out_valid   (enc_out_valid),
       .out_codeword(enc_out_codeword),
       .out_meta    (enc_out_meta)

@@ -3,91 +3,160 @@
 // ============================================================================
 
 module snd_replay_seq (
-    input wire clk,
-    input wire rst_n,
-    input wire cfg_strict,
-    input wire cfg_ue_error,
-    input wire ready_any,
-    input wire rob_busy,
-
-    // Loads and line arrivals
-    input wire [  3:0] ld_valid,
-    input wire [ 27:0] ld_entry,
-    input wire [131:0] ld_line,
-    input wire [ 35:0] ld_head,
-    input wire [ 39:0] ld_len,
-    input wire [  3:0] ln_valid,
-    input wire [  7:0] ln_src,
-    input wire [  3:0] ln_poison,
-    input wire [  3:0] ln_dirty,
-    input wire [  3:0] ln_corrected,
-    input wire [511:0] fill_line,
-    input wire [511:0] bank0_data,
-    input wire [511:0] bank1_data,
-
-    // Enqueue from the tracker
-    input wire         enq_valid,
-    input wire [  1:0] enq_ctx,
-    input wire         enq_fwd,
-    input wire [  8:0] enq_slot,
-    input wire [287:0] enq_payload,
-
-    // End of a turn
-    input wire [3:0] end_grant,
-    input wire [7:0] end_action,
-    input wire [3:0] enc_take,
-
-    // Context status
-    output wire [   7:0] ctx_state,
-    output wire [  27:0] ctx_entry,
-    output wire [ 131:0] ctx_line,
-    output wire [   3:0] ctx_more,
-    output wire [   3:0] ctx_can_fwd,
-    output wire [   3:0] ctx_end_req,
-    output wire [   3:0] ctx_strict,
-    output wire [   3:0] ctx_dirty,
-    output wire [   3:0] ctx_poison,
-    output wire [   3:0] ctx_corrected,
-    output wire [  35:0] ctx_head,
-    output wire [  39:0] ctx_len,
-    output wire [2047:0] ctx_data,
-
-    // Pool
-    output wire         fetch_valid,
-    output wire [  8:0] fetch_slot,
-    input  wire [  8:0] fetch_next,
-    input  wire [287:0] fetch_payload,
-    output wire         st_rd_valid,
-    output wire [  5:0] st_rd_idx,
-    input  wire [511:0] st_rd_data,
-    input  wire [ 63:0] st_rd_strb,
-    input  wire         st_rd_cancel,
-    output wire         slot_free_valid,
-    output wire [  8:0] slot_free,
-    output wire         store_free_valid,
-    output wire [  5:0] store_free,
-
-    // Read lines to the reorder buffer
-    output wire         rob_valid,
-    output wire [  6:0] rob_slot,
-    output wire [511:0] rob_data,
-    output wire         rob_poison,
-    output wire         rob_error,
-
-    // Atomic responses
-    output wire         rsp_valid,
-    input  wire         rsp_ready,
-    output wire [  9:0] rsp_tag,
-    output wire [127:0] rsp_data,
-    output wire [  1:0] rsp_status
+    clk,
+    rst_n,
+    cfg_strict,
+    cfg_ue_error,
+    ready_any,
+    rob_busy,
+    ld_valid,
+    ld_entry,
+    ld_line,
+    ld_head,
+    ld_len,
+    ld_fetch,
+    ld_fetch_head,
+    ln_valid,
+    ln_src,
+    ln_poison,
+    ln_dirty,
+    ln_corrected,
+    fill_line,
+    bank0_data,
+    bank1_data,
+    enq_valid,
+    enq_ctx,
+    enq_fwd,
+    enq_slot,
+    enq_payload,
+    end_grant,
+    end_action,
+    enc_take,
+    ctx_state,
+    ctx_entry,
+    ctx_line,
+    ctx_more,
+    ctx_can_fwd,
+    ctx_end_req,
+    ctx_strict,
+    ctx_dirty,
+    ctx_land,
+    ctx_poison,
+    ctx_corrected,
+    ctx_head,
+    ctx_len,
+    ctx_data,
+    fetch_valid,
+    fetch_slot,
+    fetch_next,
+    fetch_payload,
+    st_rd_valid,
+    st_rd_idx,
+    st_rd_data,
+    st_rd_strb,
+    st_rd_cancel,
+    slot_free_valid,
+    slot_free,
+    store_free_valid,
+    store_free,
+    rob_valid,
+    rob_slot,
+    rob_data,
+    rob_poison,
+    rob_error,
+    rsp_valid,
+    rsp_ready,
+    rsp_tag,
+    rsp_data,
+    rsp_status
 );
 
   `include "snd_params.vh"
   `include "snd_ops.vh"
   `include "snd_pipe.vh"
 
+  input wire clk;
+  input wire rst_n;
+  input wire cfg_strict;
+  input wire cfg_ue_error;
+  input wire ready_any;
+  input wire rob_busy;
+
+  // Loads and line arrivals
+  input wire [CONTEXTS-1:0] ld_valid;
+  input wire [CONTEXTS*ENTRY_W-1:0] ld_entry;
+  input wire [CONTEXTS*SUB_LINE_W-1:0] ld_line;
+  input wire [CONTEXTS*SLOT_W-1:0] ld_head;
+  input wire [CONTEXTS*QLEN_W-1:0] ld_len;
+  input wire [CONTEXTS-1:0] ld_fetch;
+  input wire [SLOT_W-1:0] ld_fetch_head;
+  input wire [CONTEXTS-1:0] ln_valid;
+  input wire [CONTEXTS*LN_SRC_W-1:0] ln_src;
+  input wire [CONTEXTS-1:0] ln_poison;
+  input wire [CONTEXTS-1:0] ln_dirty;
+  input wire [CONTEXTS-1:0] ln_corrected;
+  input wire [LINE_W-1:0] fill_line;
+  input wire [LINE_W-1:0] bank0_data;
+  input wire [LINE_W-1:0] bank1_data;
+
+  // Enqueue from the tracker
+  input wire enq_valid;
+  input wire [CTX_W-1:0] enq_ctx;
+  input wire enq_fwd;
+  input wire [SLOT_W-1:0] enq_slot;
+  input wire [PAY_W-1:0] enq_payload;
+
+  // End of a turn
+  input wire [CONTEXTS-1:0] end_grant;
+  input wire [CONTEXTS*END_W-1:0] end_action;
+  input wire [CONTEXTS-1:0] enc_take;
+
+  // Context status
+  output wire [CONTEXTS*CTX_ST_W-1:0] ctx_state;
+  output wire [CONTEXTS*ENTRY_W-1:0] ctx_entry;
+  output wire [CONTEXTS*SUB_LINE_W-1:0] ctx_line;
+  output wire [CONTEXTS-1:0] ctx_more;
+  output wire [CONTEXTS-1:0] ctx_can_fwd;
+  output wire [CONTEXTS-1:0] ctx_end_req;
+  output wire [CONTEXTS-1:0] ctx_strict;
+  output wire [CONTEXTS-1:0] ctx_dirty;
+  output wire [CONTEXTS-1:0] ctx_land;
+  output wire [CONTEXTS-1:0] ctx_poison;
+  output wire [CONTEXTS-1:0] ctx_corrected;
+  output wire [CONTEXTS*SLOT_W-1:0] ctx_head;
+  output wire [CONTEXTS*QLEN_W-1:0] ctx_len;
+  output wire [CONTEXTS*LINE_W-1:0] ctx_data;
+
+  // Pool
+  output wire fetch_valid;
+  output wire [SLOT_W-1:0] fetch_slot;
+  input wire [SLOT_W-1:0] fetch_next;
+  input wire [PAY_W-1:0] fetch_payload;
+  output wire st_rd_valid;
+  output wire [STORE_W-1:0] st_rd_idx;
+  input wire [LINE_W-1:0] st_rd_data;
+  input wire [STRB_W-1:0] st_rd_strb;
+  input wire st_rd_cancel;
+  output wire slot_free_valid;
+  output wire [SLOT_W-1:0] slot_free;
+  output wire store_free_valid;
+  output wire [STORE_W-1:0] store_free;
+
+  // Read lines to the reorder buffer
+  output wire rob_valid;
+  output wire [ROB_W-1:0] rob_slot;
+  output wire [LINE_W-1:0] rob_data;
+  output wire rob_poison;
+  output wire rob_error;
+
+  // Atomic responses
+  output wire rsp_valid;
+  input wire rsp_ready;
+  output wire [TAG_W-1:0] rsp_tag;
+  output wire [OPND_W-1:0] rsp_data;
+  output wire [STATUS_W-1:0] rsp_status;
+
   localparam FP_META_W = CTX_W;
-  localparam FP_W = 64;
   localparam [RSPQ_CNT_W:0] RSPQ_LIMIT = RSPQ_DEPTH;
 
   // Byte mask of an op, for overlap with FP adds in flight. Scrubs touch no
@@ -129,6 +198,8 @@ module snd_replay_seq (
   wire [   QOP_W-1:0] sq_head_qop                               [0:CONTEXTS-1];
   wire [  LINE_W-1:0] sq_line                                   [0:CONTEXTS-1];
   wire [  SLOT_W-1:0] sq_fetch_ptr                              [0:CONTEXTS-1];
+  wire [  SLOT_W-1:0] sq_fetch_addr                             [0:CONTEXTS-1];
+  wire [CONTEXTS-1:0] sq_dirty;
 
   reg                 sq_f1_valid_q;
   reg  [   CTX_W-1:0] sq_f1_ctx_q;
@@ -152,6 +223,8 @@ module snd_replay_seq (
           .ld_line         (ld_line[c*SUB_LINE_W+:SUB_LINE_W]),
           .ld_head         (ld_head[c*SLOT_W+:SLOT_W]),
           .ld_len          (ld_len[c*QLEN_W+:QLEN_W]),
+          .ld_fetch        (ld_fetch[c]),
+          .ld_fetch_head   (ld_fetch_head),
           .ln_valid        (ln_valid[c]),
           .ln_data         (ln_data),
           .ln_poison       (ln_poison[c]),
@@ -181,13 +254,14 @@ module snd_replay_seq (
           .can_fwd         (ctx_can_fwd[c]),
           .fetch_req       (sq_fetch_req[c]),
           .fetch_ptr       (sq_fetch_ptr[c]),
+          .fetch_addr      (sq_fetch_addr[c]),
           .unfetched       (ctx_len[c*QLEN_W+:QLEN_W]),
           .head_valid      (sq_head_valid[c]),
           .head_qop        (sq_head_qop[c]),
           .line_ready      (sq_line_ready[c]),
           .end_req         (ctx_end_req[c]),
           .strict          (ctx_strict[c]),
-          .dirty           (ctx_dirty[c]),
+          .dirty           (sq_dirty[c]),
           .poison          (ctx_poison[c]),
           .corrected       (ctx_corrected[c]),
           .data            (sq_line[c])
@@ -228,7 +302,7 @@ module snd_replay_seq (
 
   assign sq_fetch_grant = sq_fetch_pick;
   assign fetch_valid    = |sq_fetch_req;
-  assign fetch_slot     = sq_fetch_ptr[sq_fetch_ctx];
+  assign fetch_slot     = sq_fetch_addr[sq_fetch_ctx];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,10 +333,7 @@ module snd_replay_seq (
   reg [STRB_W-1:0] sq_fa1_bytes_q;
   reg [OFFSET_W-1:0] sq_fa_offset_q[1:FP_STAGES];
   reg [SIZE_W-1:0] sq_fa_size_q[1:FP_STAGES];
-  reg [TAG_W-1:0] sq_fa_tag_q[1:FP_STAGES];
-  reg [FP_W-1:0] sq_fa_old_q[1:FP_STAGES];
   reg sq_fa_write_q[1:FP_STAGES];
-  reg [STATUS_W-1:0] sq_fa_status_q[1:FP_STAGES];
 
   wire sq_fp_out_valid;
   wire [FP_META_W-1:0] sq_fp_out_meta;
@@ -279,9 +350,7 @@ module snd_replay_seq (
   // ==========================================================================
 
   wire [RSPQ_CNT_W-1:0] sq_rspq_count;
-  wire [               2:0] sq_rsp_inflight = {2'b00, sq_s1_amo} + {2'b00, sq_fa_valid_q[1]} +
-      {2'b00, sq_fa_valid_q[2]} + {2'b00, sq_fa3_valid};
-  wire sq_rsp_room = ({1'b0, sq_rspq_count} + {2'b00, sq_rsp_inflight}) < RSPQ_LIMIT;
+  wire sq_rsp_room = ({1'b0, sq_rspq_count} + {{RSPQ_CNT_W{1'b0}}, sq_s1_amo}) < RSPQ_LIMIT;
 
   wire [CONTEXTS-1:0] sq_cand;
   wire [STRB_W-1:0] sq_head_bytes[0:CONTEXTS-1];
@@ -436,8 +505,13 @@ module snd_replay_seq (
       assign sq_upd_line[c] = s1_here ? sq_s1_line : sq_fp_line;
       assign sq_upd_dirty[c] = (s1_here && sq_s1_dirty) || (fa_here && sq_fa3_write);
       assign sq_upd_clean[c] = s1_here && sq_s1_fw && !st_rd_cancel;
+      // An FP result landing this cycle does not hold the end back. The
+      // tracker grants such an end only as a write-back, which reads the
+      // line once the result is in it, and the line counts as dirty now.
       assign sq_exec_busy[c] = s1_here || (sq_fa_valid_q[1] && (sq_fa_ctx_q[1] == c)) ||
-          (sq_fa_valid_q[2] && (sq_fa_ctx_q[2] == c)) || fa_here;
+          (sq_fa_valid_q[2] && (sq_fa_ctx_q[2] == c)) || (fa_here && !sq_fa3_write);
+      assign ctx_land[c] = fa_here && sq_fa3_write;
+      assign ctx_dirty[c] = sq_dirty[c] || ctx_land[c];
     end
   endgenerate
 
@@ -487,20 +561,14 @@ module snd_replay_seq (
     sq_fa1_bytes_q    <= sq_s1_bytes_q;
     sq_fa_offset_q[1] <= sq_s1_offset;
     sq_fa_size_q[1]   <= sq_s1_size;
-    sq_fa_tag_q[1]    <= sq_s1_ref;
-    sq_fa_old_q[1]    <= sq_old_value[FP_W-1:0];
     sq_fa_write_q[1]  <= !sq_s1_poison;
-    sq_fa_status_q[1] <= sq_s1_status;
     for (k = 2; k <= FP_STAGES; k = k + 1) begin
       if (k < FP_STAGES) begin
         sq_fa_ctx_q[k] <= sq_fa_ctx_q[k-1];
       end
       sq_fa_offset_q[k] <= sq_fa_offset_q[k-1];
       sq_fa_size_q[k]   <= sq_fa_size_q[k-1];
-      sq_fa_tag_q[k]    <= sq_fa_tag_q[k-1];
-      sq_fa_old_q[k]    <= sq_fa_old_q[k-1];
       sq_fa_write_q[k]  <= sq_fa_write_q[k-1];
-      sq_fa_status_q[k] <= sq_fa_status_q[k-1];
     end
   end
 
@@ -508,23 +576,22 @@ module snd_replay_seq (
   // Responses
   // ==========================================================================
 
-  wire [RSP_W-1:0] sq_rsp_int = {sq_s1_ref, sq_old_value, sq_s1_status};
-  wire [RSP_W-1:0] sq_rsp_fp = {
-    sq_fa_tag_q[FP_STAGES], {(OPND_W - FP_W) {1'b0}}, sq_fa_old_q[FP_STAGES], sq_fa_status_q[FP_STAGES]
-  };
+  // Every atomic responds from the execute stage, an FP add too, because
+  // its response is the old value. One push per cycle never leaves a backlog
+  // behind a response while rsp_ready is high.
+  wire [RSP_W-1:0] sq_rsp_in = {sq_s1_ref, sq_old_value, sq_s1_status};
   wire [RSP_W-1:0] sq_rsp_out;
+  wire sq_rspq_ready_unused;
 
-  snd_rsp_queue #(
+  snd_fifo #(
       .WIDTH(RSP_W),
-      .DEPTH(RSPQ_DEPTH),
-      .CNT_W(RSPQ_CNT_W)
+      .DEPTH(RSPQ_DEPTH)
   ) u_rspq (
       .clk      (clk),
       .rst_n    (rst_n),
-      .a_valid  (sq_s1_int),
-      .a_data   (sq_rsp_int),
-      .b_valid  (sq_fa3_valid),
-      .b_data   (sq_rsp_fp),
+      .in_valid (sq_s1_amo),
+      .in_ready (sq_rspq_ready_unused),
+      .in_data  (sq_rsp_in),
       .out_valid(rsp_valid),
       .out_ready(rsp_ready),
       .out_data (sq_rsp_out),

@@ -6,13 +6,20 @@ module snd_rr_pick #(
     parameter N = 128,
     parameter W = 7
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [N-1:0] req,
-    input  wire         advance,
-    output wire         valid,
-    output wire [W-1:0] index
+    clk,
+    rst_n,
+    req,
+    advance,
+    valid,
+    index
 );
+
+  input wire clk;
+  input wire rst_n;
+  input wire [N-1:0] req;
+  input wire advance;
+  output wire valid;
+  output wire [W-1:0] index;
 
   // The search starts at the index after the last pick. Lowest set bit by
   // two's complement, so no ripple chain runs across the vector.

@@ -3,47 +3,78 @@
 // ============================================================================
 
 module snd_sched_if (
-    input wire clk,
-    input wire rst_n,
-
-    // Read commands from the tracker
-    input  wire        rd_valid,
-    output wire        rd_ready,
-    input  wire [32:0] rd_line,
-    input  wire [ 6:0] rd_id,
-
-    // Write commands from the encoder
-    input  wire         wr_valid,
-    output wire         wr_ready,
-    input  wire [ 32:0] wr_line,
-    input  wire [  6:0] wr_id,
-    input  wire [639:0] wr_codeword,
-
-    // Returns, never held back
-    output wire         fill_valid,
-    output wire [  6:0] fill_id,
-    output wire [639:0] fill_codeword,
-    output wire         done_valid,
-    output wire [  6:0] done_id,
-
-    // Scheduler
-    output wire         sch_rd_cmd_valid,
-    output wire [ 32:0] sch_rd_cmd_addr,
-    output wire [  6:0] sch_rd_cmd_id,
-    input  wire         sch_rd_credit,
-    output wire         sch_wr_cmd_valid,
-    output wire [ 32:0] sch_wr_cmd_addr,
-    output wire [  6:0] sch_wr_cmd_id,
-    output wire [639:0] sch_wr_cmd_data,
-    input  wire         sch_wr_credit,
-    input  wire         sch_rd_data_valid,
-    input  wire [  6:0] sch_rd_data_id,
-    input  wire [639:0] sch_rd_data,
-    input  wire         sch_wr_done_valid,
-    input  wire [  6:0] sch_wr_done_id
+    clk,
+    rst_n,
+    rd_valid,
+    rd_ready,
+    rd_line,
+    rd_id,
+    wr_valid,
+    wr_ready,
+    wr_line,
+    wr_id,
+    wr_codeword,
+    fill_valid,
+    fill_id,
+    fill_codeword,
+    done_valid,
+    done_id,
+    sch_rd_cmd_valid,
+    sch_rd_cmd_addr,
+    sch_rd_cmd_id,
+    sch_rd_credit,
+    sch_wr_cmd_valid,
+    sch_wr_cmd_addr,
+    sch_wr_cmd_id,
+    sch_wr_cmd_data,
+    sch_wr_credit,
+    sch_rd_data_valid,
+    sch_rd_data_id,
+    sch_rd_data,
+    sch_wr_done_valid,
+    sch_wr_done_id
 );
 
   `include "snd_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Read commands from the tracker
+  input wire rd_valid;
+  output wire rd_ready;
+  input wire [SUB_LINE_W-1:0] rd_line;
+  input wire [SCH_ID_W-1:0] rd_id;
+
+  // Write commands from the encoder
+  input wire wr_valid;
+  output wire wr_ready;
+  input wire [SUB_LINE_W-1:0] wr_line;
+  input wire [SCH_ID_W-1:0] wr_id;
+  input wire [CW_W-1:0] wr_codeword;
+
+  // Returns, never held back
+  output wire fill_valid;
+  output wire [SCH_ID_W-1:0] fill_id;
+  output wire [CW_W-1:0] fill_codeword;
+  output wire done_valid;
+  output wire [SCH_ID_W-1:0] done_id;
+
+  // Scheduler
+  output wire sch_rd_cmd_valid;
+  output wire [SUB_LINE_W-1:0] sch_rd_cmd_addr;
+  output wire [SCH_ID_W-1:0] sch_rd_cmd_id;
+  input wire sch_rd_credit;
+  output wire sch_wr_cmd_valid;
+  output wire [SUB_LINE_W-1:0] sch_wr_cmd_addr;
+  output wire [SCH_ID_W-1:0] sch_wr_cmd_id;
+  output wire [CW_W-1:0] sch_wr_cmd_data;
+  input wire sch_wr_credit;
+  input wire sch_rd_data_valid;
+  input wire [SCH_ID_W-1:0] sch_rd_data_id;
+  input wire [CW_W-1:0] sch_rd_data;
+  input wire sch_wr_done_valid;
+  input wire [SCH_ID_W-1:0] sch_wr_done_id;
 
   localparam RDQ_DEPTH = 4;
   localparam RDQ_W = SUB_LINE_W + ENTRY_W;

@@ -3,73 +3,128 @@
 // ============================================================================
 
 module snd_seq_context (
-    input wire clk,
-    input wire rst_n,
-    input wire cfg_strict,
-    input wire ready_any,
-
-    // Load: entry and queue handed over by the tracker
-    input wire        ld_valid,
-    input wire [ 6:0] ld_entry,
-    input wire [32:0] ld_line,
-    input wire [ 8:0] ld_head,
-    input wire [ 9:0] ld_len,
-
-    // Line arrival
-    input wire         ln_valid,
-    input wire [511:0] ln_data,
-    input wire         ln_poison,
-    input wire         ln_dirty,
-    input wire         ln_corrected,
-
-    // Enqueue to this line
-    input wire         enq_valid,
-    input wire         enq_fwd,
-    input wire [  8:0] enq_slot,
-    input wire [296:0] enq_qop,
-
-    // Queue walk
-    input wire         fetch_grant,
-    input wire [  8:0] fetch_next,
-    input wire         fetch_land,
-    input wire [296:0] fetch_qop,
-
-    // Issue and working-line update
-    input wire         issue_pop,
-    input wire         exec_busy,
-    input wire         upd_valid,
-    input wire [511:0] upd_line,
-    input wire         upd_dirty,
-    input wire         upd_clean_poison,
-
-    // End
-    input wire       end_grant,
-    input wire [1:0] end_action,
-    input wire       enc_take,
-
-    // Status
-    output wire [  1:0] state,
-    output wire [  6:0] entry,
-    output wire [ 32:0] line_addr,
-    output wire         more,
-    output wire         can_fwd,
-    output wire         fetch_req,
-    output wire [  8:0] fetch_ptr,
-    output wire [  9:0] unfetched,
-    output wire         head_valid,
-    output wire [296:0] head_qop,
-    output wire         line_ready,
-    output wire         end_req,
-    output wire         strict,
-    output wire         dirty,
-    output wire         poison,
-    output wire         corrected,
-    output wire [511:0] data
+    clk,
+    rst_n,
+    cfg_strict,
+    ready_any,
+    ld_valid,
+    ld_entry,
+    ld_line,
+    ld_head,
+    ld_len,
+    ld_fetch,
+    ld_fetch_head,
+    ln_valid,
+    ln_data,
+    ln_poison,
+    ln_dirty,
+    ln_corrected,
+    enq_valid,
+    enq_fwd,
+    enq_slot,
+    enq_qop,
+    fetch_grant,
+    fetch_next,
+    fetch_land,
+    fetch_qop,
+    issue_pop,
+    exec_busy,
+    upd_valid,
+    upd_line,
+    upd_dirty,
+    upd_clean_poison,
+    end_grant,
+    end_action,
+    enc_take,
+    state,
+    entry,
+    line_addr,
+    more,
+    can_fwd,
+    fetch_req,
+    fetch_ptr,
+    fetch_addr,
+    unfetched,
+    head_valid,
+    head_qop,
+    line_ready,
+    end_req,
+    strict,
+    dirty,
+    poison,
+    corrected,
+    data
 );
 
   `include "snd_params.vh"
   `include "snd_ops.vh"
   `include "snd_pipe.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire cfg_strict;
+  input wire ready_any;
+
+  // Load: entry and queue handed over by the tracker
+  input wire ld_valid;
+  input wire [ENTRY_W-1:0] ld_entry;
+  input wire [SUB_LINE_W-1:0] ld_line;
+  input wire [SLOT_W-1:0] ld_head;
+  input wire [QLEN_W-1:0] ld_len;
+  input wire ld_fetch;
+  input wire [SLOT_W-1:0] ld_fetch_head;
+
+  // Line arrival
+  input wire ln_valid;
+  input wire [LINE_W-1:0] ln_data;
+  input wire ln_poison;
+  input wire ln_dirty;
+  input wire ln_corrected;
+
+  // Enqueue to this line
+  input wire enq_valid;
+  input wire enq_fwd;
+  input wire [SLOT_W-1:0] enq_slot;
+  input wire [QOP_W-1:0] enq_qop;
+
+  // Queue walk
+  input wire fetch_grant;
+  input wire [SLOT_W-1:0] fetch_next;
+  input wire fetch_land;
+  input wire [QOP_W-1:0] fetch_qop;
+
+  // Issue and working-line update
+  input wire issue_pop;
+  input wire exec_busy;
+  input wire upd_valid;
+  input wire [LINE_W-1:0] upd_line;
+  input wire upd_dirty;
+  input wire upd_clean_poison;
+
+  // End
+  input wire end_grant;
+  input wire [END_W-1:0] end_action;
+  input wire enc_take;
+
+  // Status
+  output wire [CTX_ST_W-1:0] state;
+  output wire [ENTRY_W-1:0] entry;
+  output wire [SUB_LINE_W-1:0] line_addr;
+  output wire more;
+  output wire can_fwd;
+  output wire fetch_req;
+  output wire [SLOT_W-1:0] fetch_ptr;
+  output wire [SLOT_W-1:0] fetch_addr;
+  output wire [QLEN_W-1:0] unfetched;
+  output wire head_valid;
+  output wire [QOP_W-1:0] head_qop;
+  output wire line_ready;
+  output wire end_req;
+  output wire strict;
+  output wire dirty;
+  output wire poison;
+  output wire corrected;
+  output wire [LINE_W-1:0] data;
 
   localparam [TAKEN_W-1:0] TAKEN_MAX = {TAKEN_W{1'b1}};
   localparam [TAKEN_W-1:0] YIELD_AT = CTX_OP_LIMIT;
@@ -166,10 +221,15 @@ module snd_seq_context (
   assign unfetched = cx_unfetched_q;
 
   // A fetch lands in the cycle after its grant, so one in flight counts
-  // against the queue room, and a forward waits for it to land.
+  // against the queue room, and a forward waits for it to land. A READY line
+  // fetches in the cycle of its load, because its line arrives from its
+  // buffer in the next cycle and would otherwise wait for its head. A context
+  // is loaded only when it is neither WAIT nor RUN, so the two requests never
+  // meet.
   wire [OPQ_CNT_W:0] cx_opq_held = {1'b0, cx_opq_cnt_q} + {{OPQ_CNT_W{1'b0}}, fetch_land};
-  assign fetch_req = cx_active && more && !cx_stop && (cx_opq_held < OPQ_FULL);
-  assign can_fwd   = cx_active && !more && !cx_stop && !fetch_land && ({1'b0, cx_opq_cnt_q} != OPQ_FULL);
+  assign fetch_req  = ld_fetch || (cx_active && more && !cx_stop && (cx_opq_held < OPQ_FULL));
+  assign fetch_addr = ld_fetch ? ld_fetch_head : cx_fetch_ptr_q;
+  assign can_fwd    = cx_active && !more && !cx_stop && !fetch_land && ({1'b0, cx_opq_cnt_q} != OPQ_FULL);
 
   // ==========================================================================
   // Context state

@@ -10,23 +10,29 @@ rtl/amo/snd_fp_add.v
 rtl/pipe/snd_sched_if.v
 rtl/pipe/snd_free_list.v
 rtl/pipe/snd_rr_pick.v
-rtl/pipe/snd_rsp_queue.v
+rtl/pipe/snd_wr_pending.v
 rtl/pipe/snd_merge.v
 rtl/pipe/snd_op_pool.v
 rtl/pipe/snd_line_buffer.v
 rtl/pipe/snd_seq_context.v
 rtl/pipe/snd_replay_seq.v
 rtl/pipe/snd_buf_ctrl.v
+rtl/pipe/snd_entry_table.v
+rtl/pipe/snd_context_load.v
 rtl/pipe/snd_hazard_tracker.v
 rtl/pipe/snd_pipe.v
 dv/checkers/snd_fifo_chk.sv
 dv/checkers/snd_fifo_bind.sv
 dv/checkers/snd_sched_if_chk.sv
 dv/checkers/snd_sched_if_bind.sv
+dv/checkers/snd_free_list_chk.sv
+dv/checkers/snd_free_list_bind.sv
 dv/checkers/snd_pipe_chk.sv
 dv/checkers/snd_pipe_bind.sv
 dv/checkers/snd_hazard_tracker_chk.sv
 dv/checkers/snd_hazard_tracker_bind.sv
+dv/checkers/snd_pipe_cov.sv
+dv/checkers/snd_pipe_cov_bind.sv
 dv/model/snd_fp_ref.c
 dv/model/snd_ecc_model_pkg.sv
 dv/unit/pipe/snd_pipe_tb_pkg.sv

@@ -62,7 +62,8 @@ module snd_pipe_dram (
   op_t rd_pend[$];
   op_t wr_pend[$];
   bit  busy_line[line_addr_t];
-  bit  busy_id[int];
+  bit  busy_rd_id[int];
+  bit  busy_wr_id[int];
   int  rd_tokens;
   int  wr_tokens;
   int  rd_held;            // credits the engine holds
@@ -121,7 +122,8 @@ module snd_pipe_dram (
       rd_pend.delete();
       wr_pend.delete();
       busy_line.delete();
-      busy_id.delete();
+      busy_rd_id.delete();
+      busy_wr_id.delete();
       events.delete();
       rd_tokens     <= rd_credits;
       wr_tokens     <= wr_credits;
@@ -163,12 +165,12 @@ module snd_pipe_dram (
           $error("dram: read of line %h while an operation on it is outstanding", rd_cmd_addr);
           errors++;
         end
-        if (busy_id.exists(rd_cmd_id)) begin
+        if (busy_rd_id.exists(rd_cmd_id)) begin
           $error("dram: read id %0d already outstanding", rd_cmd_id);
           errors++;
         end
         busy_line[rd_cmd_addr] = 1;
-        busy_id[rd_cmd_id] = 1;
+        busy_rd_id[rd_cmd_id] = 1;
         o.due  = cycle + lat(rd_lat_min, rd_lat_max);
         o.id   = rd_cmd_id;
         o.line = rd_cmd_addr;
@@ -188,12 +190,12 @@ module snd_pipe_dram (
           $error("dram: write of line %h while an operation on it is outstanding", wr_cmd_addr);
           errors++;
         end
-        if (busy_id.exists(wr_cmd_id)) begin
+        if (busy_wr_id.exists(wr_cmd_id)) begin
           $error("dram: write id %0d already outstanding", wr_cmd_id);
           errors++;
         end
         busy_line[wr_cmd_addr] = 1;
-        busy_id[wr_cmd_id] = 1;
+        busy_wr_id[wr_cmd_id] = 1;
         o.due  = cycle + lat(wr_lat_min, wr_lat_max);
         o.id   = wr_cmd_id;
         o.line = wr_cmd_addr;
@@ -235,7 +237,7 @@ module snd_pipe_dram (
             events.push_back(ev);
           end
           busy_line.delete(o.line);
-          busy_id.delete(o.id);
+          busy_rd_id.delete(o.id);
           rd_data_valid <= 1'b1;
           rd_data_id    <= o.id;
           rd_data       <= cw;
@@ -256,7 +258,7 @@ module snd_pipe_dram (
           wr_pend.delete(pick);
           mem[o.line] = o.cw;
           busy_line.delete(o.line);
-          busy_id.delete(o.id);
+          busy_wr_id.delete(o.id);
           wr_done_valid <= 1'b1;
           wr_done_id    <= o.id;
         end

@@ -555,9 +555,9 @@ module snd_pipe_tb;
 
   function automatic bit engine_idle();
     for (int e = 0; e < 128; e++) begin
-      if (u_dut.u_tracker.ent_state_q[e] != 0) return 0;
+      if (u_dut.u_tracker.u_table.ent_state_q[e] != 0) return 0;
     end
-    return 1;
+    return (u_dut.u_tracker.u_wr_pending.wp_busy_q == '0);
   endfunction
 
   task automatic drain(int limit = 50000);
@@ -727,7 +727,7 @@ module snd_pipe_tb;
   endtask
 
   always @(posedge clk) begin
-    if (sch_rd_data_valid && u_dut.u_tracker.ent_line_q[sch_rd_data_id] == fold_line) fold_fill_cycle = cyc;
+    if (sch_rd_data_valid && u_dut.u_tracker.u_table.ent_line_q[sch_rd_data_id] == fold_line) fold_fill_cycle = cyc;
   end
 
   // Dependent FP adds to one word, then independent ones
@@ -781,13 +781,24 @@ module snd_pipe_tb;
     end
   end
 
-  // Read-modify-write lines at 0.5 per cycle with a 120-cycle read
+  // Cycle of every write command, for the RMW rate
+  int wr_cmd_cycle[$];
+  always @(posedge clk) begin
+    if (rst_n && sch_wr_cmd_valid) wr_cmd_cycle.push_back(cyc);
+  end
+
+  // Read-modify-write rate with a 120-cycle read. Every line is queued at
+  // once, so the sources stay full and the pipeline runs at its own pace.
+  // The rate is the number of write commands per cycle between the tenth
+  // and the ninetieth percentile of the writes, which leaves out the start
+  // and the drain.
   task automatic test_rmw_rate(bit use_writes, bit with_reads = 0);
     int lines = n_ops;
     int start;
-    int stop;
-    int accepted_at_start;
+    int first;
+    int last;
     int wlat;
+    real rate;
     bit [9:0] tag;
     u_dram.rd_lat_min = 120;
     u_dram.rd_lat_max = 120;
@@ -799,34 +810,35 @@ module snd_pipe_tb;
     end
     u_dram.rd_credits = 200;
     u_dram.wr_credits = 32;
+    void'($value$plusargs("wr_credits=%d", u_dram.wr_credits));
     reset_engine();
     repeat (220) @(posedge clk);
     start = cyc;
-    accepted_at_start = n_acc;
     hold_sum = 0;
     hold_max = 0;
     hold_n = 0;
-    fork
-      begin
-        for (int i = 0; i < lines; i++) begin
-          line_addr_t line = 33'h0_0100_0000 + i;
-          if (use_writes) send_write(line, rand_line(), 64'h0000_0000_ffff_0000);
-          else send_amo(line, 0, OP_ADD, 3, i, 0, tag);
-          @(posedge clk);
-          if (with_reads) send_read(33'h0_0200_0000 + i);
-          @(posedge clk);
-        end
-      end
-    join
-    while ((amo_q.size() || wr_q.size() || rd_q.size()) && cyc - start < 40 * lines) @(posedge clk);
-    stop = cyc;
-    if (with_reads) accepted_at_start += lines;
-    $display("MEASURE rmw_rate %s%s: %0d lines accepted in %0d cycles, %0.3f lines per cycle (target 0.5)",
-             use_writes ? "partial writes" : "atomics", with_reads ? " with a read per line" : "",
-             n_acc - accepted_at_start, stop - start, real'(n_acc - accepted_at_start) / real'(stop - start));
+    wr_cmd_cycle.delete();
+    for (int i = 0; i < lines; i++) begin
+      line_addr_t line = 33'h0_0100_0000 + i;
+      if (use_writes) send_write(line, rand_line(), 64'h0000_0000_ffff_0000);
+      else send_amo(line, 0, OP_ADD, 3, i, 0, tag);
+      if (with_reads) send_read(33'h0_0200_0000 + i);
+    end
+    while ((amo_q.size() || wr_q.size() || rd_q.size() || wr_cmd_cycle.size() < lines) && cyc - start < 40 * lines)
+      @(posedge clk);
+    if (wr_cmd_cycle.size() < lines) begin
+      fail($sformatf("%0d of %0d RMW lines written back", wr_cmd_cycle.size(), lines));
+      return;
+    end
+    first = lines / 10;
+    last  = lines * 9 / 10;
+    rate  = real'(last - first) / real'(wr_cmd_cycle[last] - wr_cmd_cycle[first]);
+    $display("MEASURE rmw_rate %s%s: writes %0d to %0d in cycles %0d to %0d, %0.3f lines per cycle (target 0.5)",
+             use_writes ? "partial writes" : "atomics", with_reads ? " with a read per line" : "", first, last,
+             wr_cmd_cycle[first] - start, wr_cmd_cycle[last] - start, rate);
     $display("MEASURE rmw_rate buffer hold: mean %0.1f cycles, longest %0d, over %0d buffers", real'(hold_sum) /
              real'((hold_n == 0) ? 1 : hold_n), hold_max, hold_n);
-    if (real'(n_acc - accepted_at_start) / real'(stop - start) < 0.49) fail("RMW rate below 0.5 lines per cycle");
+    if (rate < 0.5) fail("RMW rate below 0.5 lines per cycle");
   endtask
 
   // A dirty IDLE line's write-back, with ops at every offset around it
@@ -845,6 +857,39 @@ module snd_pipe_tb;
       u_dram.hold_wr_credits = 0;
       drain();
     end
+  endtask
+
+  // Requests to a line at every offset around the completion of its
+  // write-back, which the line waits out in the write-pending table
+  int wp_done_races = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_tracker.req_valid && u_dut.u_tracker.tk_wp && u_dut.u_tracker.done_valid &&
+        (u_dut.u_tracker.done_id == u_dut.u_tracker.wp_idx)) begin
+      wp_done_races++;
+    end
+  end
+
+  task automatic test_wp_race();
+    bit [9:0] tag;
+    u_dram.rd_lat_min = 30;
+    u_dram.rd_lat_max = 30;
+    cfg_wb_delay <= 16'd0;
+    for (int off = 0; off < 96; off++) begin
+      line_addr_t line = 33'h0_0011_0000 + off;
+      u_dram.wr_lat_min = 30 + off % 2;
+      u_dram.wr_lat_max = 30 + off % 2;
+      send_amo(line, 0, OP_ADD, 3, 1, 0, tag);
+      repeat (30 + off / 2) @(posedge clk);
+      send_write(line, rand_line(), 64'h0000_ff00_0000_0f00);
+      send_amo(line, 8, OP_ADD, 3, 2, 0, tag);
+      send_read(line);
+      if (off % 3 == 0) send_write(line, rand_line(), '1);
+      send_amo(line, 0, OP_ADD, 3, 3, 0, tag);
+      drain();
+    end
+    $display("MEASURE wp_race: %0d requests met the completion of their line's write", wp_done_races);
+    if (wp_done_races == 0) fail("no request met the write completion of its line");
+    cfg_wb_delay <= 16'd64;
   endtask
 
   // The last op of a clean line races an atomic at every offset around its
@@ -1146,6 +1191,7 @@ module snd_pipe_tb;
       "rmw_pwrite":     test_rmw_rate(1);
       "rmw_mixed":      test_rmw_rate(0, 1);
       "wb_race":        test_wb_race();
+      "wp_race":        test_wp_race();
       "release_race":   test_release_race();
       "poison_timing":  test_poison_timing();
       "strict_dirty":   test_strict_dirty();

@@ -1,0 +1,597 @@
+// ============================================================================
+// snd_entry_table.v : tracker entries, line CAM and entry pickers
+// ============================================================================
+
+module snd_entry_table (
+    clk,
+    rst_n,
+    req_valid,
+    req_line,
+    hit,
+    hit_entry,
+    hit_state,
+    hit_lone,
+    hit_buf,
+    hit_len,
+    hit_ctx,
+    hit_head,
+    hit_tail,
+    hit_rob,
+    hit_done,
+    free_any,
+    free_entry,
+    low_entries,
+    ready_any,
+    rc_ready,
+    rc_entry,
+    rc_line,
+    rc_buf,
+    rc_head,
+    rc_len,
+    qc_want,
+    qc_entry,
+    fill_id,
+    f0_lone,
+    f0_has_buf,
+    f0_buf,
+    f0_line,
+    f0_head,
+    f0_len,
+    f2_entry,
+    f2_lone,
+    dec_valid,
+    dec_entry,
+    f3_lone,
+    f3_buf,
+    f3_empty,
+    f3_line,
+    f3_rob,
+    f3_patrol,
+    wc_entry,
+    wc_line,
+    acc_go,
+    acc_entry,
+    acc_wp,
+    acc_read,
+    acc_fwrite,
+    acc_patrol,
+    acc_enq,
+    acc_pre,
+    acc_load,
+    acc_ctx,
+    acc_buf,
+    acc_rob,
+    acc_slot,
+    acc_wp_slot,
+    fill_load,
+    fill_ctx,
+    f3_to_ctx,
+    lone_load,
+    lone_ctx,
+    lone_save,
+    lone_buf,
+    lone_want,
+    f3_dirty,
+    ready_load,
+    ready_ctx,
+    end_valid,
+    end_entry,
+    end_state,
+    end_len,
+    end_head,
+    end_save,
+    end_buf,
+    end_wp_slot,
+    wb_go,
+    done_valid,
+    done_id,
+    reread_go,
+    reread_buf,
+    rd_valid,
+    rd_line,
+    rd_id,
+    rd_ready
+);
+
+  `include "snd_params.vh"
+  `include "snd_ops.vh"
+  `include "snd_pipe.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Lookup of the presented request
+  input wire req_valid;
+  input wire [SUB_LINE_W-1:0] req_line;
+  output wire hit;
+  output reg [ENTRY_W-1:0] hit_entry;
+  output wire [ENT_ST_W-1:0] hit_state;
+  output wire hit_lone;
+  output wire [BUF_W-1:0] hit_buf;
+  output wire [QLEN_W-1:0] hit_len;
+  output wire [CTX_W-1:0] hit_ctx;
+  output wire [SLOT_W-1:0] hit_head;
+  output wire [SLOT_W-1:0] hit_tail;
+  output wire [ROB_W-1:0] hit_rob;
+  output wire hit_done;
+
+  // Free entries
+  output wire free_any;
+  output wire [ENTRY_W-1:0] free_entry;
+  output reg low_entries;
+
+  // READY candidate, picked last cycle
+  output wire ready_any;
+  output wire rc_ready;
+  output reg [ENTRY_W-1:0] rc_entry;
+  output wire [SUB_LINE_W-1:0] rc_line;
+  output wire [BUF_W-1:0] rc_buf;
+  output wire [SLOT_W-1:0] rc_head;
+  output wire [QLEN_W-1:0] rc_len;
+
+  // REREAD candidate, picked last cycle
+  output wire qc_want;
+  output reg [ENTRY_W-1:0] qc_entry;
+
+  // Fill entering the decoder
+  input wire [ENTRY_W-1:0] fill_id;
+  output wire f0_lone;
+  output wire f0_has_buf;
+  output wire [BUF_W-1:0] f0_buf;
+  output wire [SUB_LINE_W-1:0] f0_line;
+  output wire [SLOT_W-1:0] f0_head;
+  output wire [QLEN_W-1:0] f0_len;
+
+  // Fill one cycle ahead of the decoder output
+  input wire [ENTRY_W-1:0] f2_entry;
+  output wire f2_lone;
+
+  // Fill leaving the decoder
+  input wire dec_valid;
+  input wire [ENTRY_W-1:0] dec_entry;
+  output wire f3_lone;
+  output wire [BUF_W-1:0] f3_buf;
+  output wire f3_empty;
+  output wire [SUB_LINE_W-1:0] f3_line;
+  output wire [ROB_W-1:0] f3_rob;
+  output wire f3_patrol;
+
+  // IDLE write-back candidate
+  input wire [ENTRY_W-1:0] wc_entry;
+  output wire [SUB_LINE_W-1:0] wc_line;
+
+  // Accept and the lone-read join
+  input wire acc_go;
+  input wire [ENTRY_W-1:0] acc_entry;
+  input wire acc_wp;
+  input wire acc_read;
+  input wire acc_fwrite;
+  input wire acc_patrol;
+  input wire acc_enq;
+  input wire acc_pre;
+  input wire acc_load;
+  input wire [CTX_W-1:0] acc_ctx;
+  input wire [BUF_W-1:0] acc_buf;
+  input wire [ROB_W-1:0] acc_rob;
+  input wire [SLOT_W-1:0] acc_slot;
+  input wire [WP_W-1:0] acc_wp_slot;
+
+  // Fill events
+  input wire fill_load;
+  input wire [CTX_W-1:0] fill_ctx;
+  input wire f3_to_ctx;
+  input wire lone_load;
+  input wire [CTX_W-1:0] lone_ctx;
+  input wire lone_save;
+  input wire [BUF_W-1:0] lone_buf;
+  input wire lone_want;
+  input wire f3_dirty;
+
+  // READY load
+  input wire ready_load;
+  input wire [CTX_W-1:0] ready_ctx;
+
+  // Context end
+  input wire end_valid;
+  input wire [ENTRY_W-1:0] end_entry;
+  input wire [ENT_ST_W-1:0] end_state;
+  input wire [QLEN_W-1:0] end_len;
+  input wire [SLOT_W-1:0] end_head;
+  input wire end_save;
+  input wire [BUF_W-1:0] end_buf;
+  input wire [WP_W-1:0] end_wp_slot;
+
+  // IDLE write-back, write completion and re-read
+  input wire wb_go;
+  input wire done_valid;
+  input wire [WP_W-1:0] done_id;
+  input wire reread_go;
+  input wire [BUF_W-1:0] reread_buf;
+
+  // Read commands
+  output wire rd_valid;
+  output wire [SUB_LINE_W-1:0] rd_line;
+  output wire [ENTRY_W-1:0] rd_id;
+  input wire rd_ready;
+
+  localparam [ENT_CNT_W-1:0] LOW_ENTRIES = BUF_LOW_MARK;
+
+  // Lowest set index of an entry vector
+  function [ENTRY_W-1:0] first_entry;
+    input [ENTRIES-1:0] vec;
+    integer i;
+    begin
+      first_entry = {ENTRY_W{1'b0}};
+      for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+        if (vec[i]) begin
+          first_entry = i[ENTRY_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Entries
+  // ==========================================================================
+
+  reg     [  ENT_ST_W-1:0] ent_state_q   [0:ENTRIES-1];
+  reg     [SUB_LINE_W-1:0] ent_line_q    [0:ENTRIES-1];
+  reg     [     BUF_W-1:0] ent_buf_q     [0:ENTRIES-1];
+  reg     [     ROB_W-1:0] ent_rob_q     [0:ENTRIES-1];
+  reg     [     CTX_W-1:0] ent_ctx_q     [0:ENTRIES-1];
+  reg     [    SLOT_W-1:0] ent_head_q    [0:ENTRIES-1];
+  reg     [    SLOT_W-1:0] ent_tail_q    [0:ENTRIES-1];
+  reg     [    QLEN_W-1:0] ent_len_q     [0:ENTRIES-1];
+  reg     [      WP_W-1:0] ent_wp_q      [0:ENTRIES-1];
+  reg     [   ENTRIES-1:0] ent_has_buf_q;
+  reg     [   ENTRIES-1:0] ent_lone_q;
+  reg     [   ENTRIES-1:0] ent_patrol_q;
+  reg     [   ENTRIES-1:0] ent_rd_pend_q;
+
+  reg     [   ENTRIES-1:0] ent_free_v;
+  reg     [   ENTRIES-1:0] ent_ready_v;
+  reg     [   ENTRIES-1:0] ent_reread_v;
+
+  integer                  v;
+  always @(*) begin
+    for (v = 0; v < ENTRIES; v = v + 1) begin
+      ent_free_v[v]   = (ent_state_q[v] == ENT_FREE);
+      ent_ready_v[v]  = (ent_state_q[v] == ENT_READY);
+      ent_reread_v[v] = (ent_state_q[v] == ENT_REREAD);
+    end
+  end
+
+  assign ready_any  = (ent_ready_v != {ENTRIES{1'b0}});
+  assign free_any   = (ent_free_v != {ENTRIES{1'b0}});
+  assign free_entry = first_entry(ent_free_v);
+
+  // Dirty lines are written back at once while entries run short too, so
+  // that lines waiting out WB_DELAY do not hold off new misses. The count
+  // is registered, a watermark one cycle late is harmless.
+  reg [ENT_CNT_W-1:0] et_free_cnt;
+
+  always @(*) begin
+    et_free_cnt = {ENT_CNT_W{1'b0}};
+    for (v = 0; v < ENTRIES; v = v + 1) begin
+      et_free_cnt = et_free_cnt + {{(ENT_CNT_W - 1) {1'b0}}, ent_free_v[v]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_entries <= 1'b0;
+    end else begin
+      low_entries <= (et_free_cnt < LOW_ENTRIES);
+    end
+  end
+
+  // ==========================================================================
+  // Line CAM
+  // ==========================================================================
+
+  reg [ENTRIES-1:0] tk_hit_v;
+  always @(*) begin
+    hit_entry = {ENTRY_W{1'b0}};
+    for (v = 0; v < ENTRIES; v = v + 1) begin
+      tk_hit_v[v] = !ent_free_v[v] && (ent_line_q[v] == req_line);
+      if (tk_hit_v[v]) begin
+        hit_entry = hit_entry | v[ENTRY_W-1:0];
+      end
+    end
+  end
+
+  assign hit       = (tk_hit_v != {ENTRIES{1'b0}});
+  assign hit_state = ent_state_q[hit_entry];
+  assign hit_lone  = ent_lone_q[hit_entry];
+  assign hit_buf   = ent_buf_q[hit_entry];
+  assign hit_len   = ent_len_q[hit_entry];
+  assign hit_ctx   = ent_ctx_q[hit_entry];
+  assign hit_head  = ent_head_q[hit_entry];
+  assign hit_tail  = ent_tail_q[hit_entry];
+  assign hit_rob   = ent_rob_q[hit_entry];
+
+  wire h_empty = (hit_len == {QLEN_W{1'b0}});
+  wire h_run = (hit_state == ENT_RUN);
+
+  // Entries in WB_WAIT on the write that completes this cycle
+  reg [ENTRIES-1:0] dn_hit_v;
+  always @(*) begin
+    for (v = 0; v < ENTRIES; v = v + 1) begin
+      dn_hit_v[v] = done_valid && (ent_state_q[v] == ENT_WB_WAIT) && (ent_wp_q[v] == done_id);
+    end
+  end
+
+  assign hit_done   = ((tk_hit_v & dn_hit_v) != {ENTRIES{1'b0}});
+
+  // ==========================================================================
+  // Lookups by index
+  // ==========================================================================
+
+  assign f0_lone    = ent_lone_q[fill_id];
+  assign f0_has_buf = ent_has_buf_q[fill_id];
+  assign f0_buf     = ent_buf_q[fill_id];
+  assign f0_line    = ent_line_q[fill_id];
+  assign f0_head    = ent_head_q[fill_id];
+  assign f0_len     = ent_len_q[fill_id];
+
+  assign f2_lone    = ent_lone_q[f2_entry];
+
+  assign f3_lone    = ent_lone_q[dec_entry];
+  assign f3_buf     = ent_buf_q[dec_entry];
+  assign f3_empty   = (ent_len_q[dec_entry] == {QLEN_W{1'b0}});
+  assign f3_line    = ent_line_q[dec_entry];
+  assign f3_rob     = ent_rob_q[dec_entry];
+  assign f3_patrol  = ent_patrol_q[dec_entry];
+
+  assign wc_line    = ent_line_q[wc_entry];
+
+  // ==========================================================================
+  // READY and REREAD pickers
+  // ==========================================================================
+
+  // Same-line checks for these internal requests compare line addresses,
+  // so they do not wait for the CAM.
+  wire               rp_valid;
+  wire [ENTRY_W-1:0] rp_index;
+  reg                rc_valid_q;
+  wire               qp_valid;
+  wire [ENTRY_W-1:0] qp_index;
+  reg                qc_valid_q;
+
+  snd_rr_pick #(
+      .N(ENTRIES),
+      .W(ENTRY_W)
+  ) u_ready_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (ent_ready_v),
+      .advance(1'b1),
+      .valid  (rp_valid),
+      .index  (rp_index)
+  );
+
+  snd_rr_pick #(
+      .N(ENTRIES),
+      .W(ENTRY_W)
+  ) u_reread_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (ent_reread_v),
+      .advance(1'b1),
+      .valid  (qp_valid),
+      .index  (qp_index)
+  );
+
+  assign rc_ready = rc_valid_q && ent_ready_v[rc_entry];
+  assign rc_line  = ent_line_q[rc_entry];
+  assign rc_buf   = ent_buf_q[rc_entry];
+  assign rc_head  = ent_head_q[rc_entry];
+  assign rc_len   = ent_len_q[rc_entry];
+
+  wire qc_blocked = req_valid && (req_line == ent_line_q[qc_entry]);
+  assign qc_want = qc_valid_q && ent_reread_v[qc_entry] && !qc_blocked;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_valid_q <= 1'b0;
+      qc_valid_q <= 1'b0;
+    end else begin
+      rc_valid_q <= rp_valid;
+      qc_valid_q <= qp_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    rc_entry <= rp_index;
+    qc_entry <= qp_index;
+  end
+
+  // ==========================================================================
+  // Read commands
+  // ==========================================================================
+
+  snd_rr_pick #(
+      .N(ENTRIES),
+      .W(ENTRY_W)
+  ) u_read_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (ent_rd_pend_q),
+      .advance(rd_ready),
+      .valid  (rd_valid),
+      .index  (rd_id)
+  );
+
+  assign rd_line = ent_line_q[rd_id];
+  wire rd_take = rd_valid && rd_ready;
+
+  // ==========================================================================
+  // Entry state
+  // ==========================================================================
+
+  // Every event below touches its own entry: the same-cycle accept is held
+  // off by the collision and same-line checks of the accept decision.
+  integer e;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        ent_state_q[e] <= ENT_FREE;
+        ent_len_q[e]   <= {QLEN_W{1'b0}};
+      end
+      ent_has_buf_q <= {ENTRIES{1'b0}};
+      ent_lone_q    <= {ENTRIES{1'b0}};
+      ent_patrol_q  <= {ENTRIES{1'b0}};
+      ent_rd_pend_q <= {ENTRIES{1'b0}};
+    end else begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+
+        // Accept and the lone-read join
+        if (acc_go && (acc_entry == e[ENTRY_W-1:0])) begin
+          if (!hit) begin
+            ent_state_q[e]   <= acc_wp ? ENT_WB_WAIT : acc_fwrite ? ENT_IDLE : ENT_FILL;
+            ent_has_buf_q[e] <= !acc_wp && !acc_read;
+            ent_lone_q[e]    <= !acc_wp && acc_read;
+            ent_patrol_q[e]  <= acc_patrol;
+            ent_rd_pend_q[e] <= !acc_wp && !acc_fwrite;
+            ent_len_q[e]     <= {{(QLEN_W - 1) {1'b0}}, acc_enq};
+          end else if (acc_pre) begin
+            ent_has_buf_q[e] <= 1'b1;
+            ent_lone_q[e]    <= 1'b0;
+            ent_len_q[e]     <= {{(QLEN_W - 1) {1'b0}}, 1'b1};
+          end else if (acc_enq) begin
+            if (acc_load) begin
+              ent_state_q[e]   <= ENT_RUN;
+              ent_has_buf_q[e] <= 1'b0;
+            end else if (hit_state == ENT_IDLE) begin
+              ent_state_q[e] <= ENT_READY;
+            end
+            if (!h_run) begin
+              ent_len_q[e] <= hit_len + 1'b1;
+            end
+          end
+        end
+
+        // Fill entering the decoder with a context
+        if (fill_load && (fill_id == e[ENTRY_W-1:0])) begin
+          ent_state_q[e] <= ENT_RUN;
+        end
+
+        // Fill leaving the decoder
+        if (dec_valid && (dec_entry == e[ENTRY_W-1:0])) begin
+          ent_patrol_q[e] <= 1'b0;
+          if (f3_to_ctx) begin
+            ent_has_buf_q[e] <= 1'b0;
+          end else if (f3_lone) begin
+            ent_lone_q[e] <= 1'b0;
+            if (lone_load) begin
+              ent_state_q[e] <= ENT_RUN;
+            end else if (lone_save) begin
+              ent_state_q[e]   <= ENT_IDLE;
+              ent_has_buf_q[e] <= 1'b1;
+            end else if (lone_want) begin
+              ent_state_q[e] <= ENT_REREAD;
+            end else begin
+              ent_state_q[e] <= ENT_FREE;
+            end
+          end else if (!f3_empty) begin
+            ent_state_q[e] <= ENT_READY;
+          end else if (f3_dirty) begin
+            ent_state_q[e] <= ENT_IDLE;
+          end else begin
+            ent_state_q[e]   <= ENT_FREE;
+            ent_has_buf_q[e] <= 1'b0;
+          end
+        end
+
+        // READY line loaded by the picker
+        if (ready_load && (rc_entry == e[ENTRY_W-1:0])) begin
+          ent_state_q[e]   <= ENT_RUN;
+          ent_has_buf_q[e] <= 1'b0;
+        end
+
+        // Context end
+        if (end_valid && (end_entry == e[ENTRY_W-1:0])) begin
+          ent_state_q[e]   <= end_state;
+          ent_has_buf_q[e] <= end_save;
+          ent_len_q[e]     <= end_len;
+        end
+
+        // IDLE write-back decided, the line moves to the write-pending table
+        if (wb_go && (wc_entry == e[ENTRY_W-1:0])) begin
+          ent_state_q[e]   <= ENT_FREE;
+          ent_has_buf_q[e] <= 1'b0;
+        end
+
+        // Write completion
+        if (dn_hit_v[e]) begin
+          ent_state_q[e] <= (ent_len_q[e] == {QLEN_W{1'b0}}) ? ENT_FREE : ENT_REREAD;
+        end
+
+        // Re-read with a fresh buffer
+        if (reread_go && (qc_entry == e[ENTRY_W-1:0])) begin
+          ent_state_q[e]   <= ENT_FILL;
+          ent_has_buf_q[e] <= 1'b1;
+          ent_rd_pend_q[e] <= 1'b1;
+        end
+
+        // Read command sent
+        if (rd_take && (rd_id == e[ENTRY_W-1:0])) begin
+          ent_rd_pend_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Entry fields without reset, valid only with the state
+  always @(posedge clk) begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if (acc_go && (acc_entry == e[ENTRY_W-1:0])) begin
+        if (!hit) begin
+          ent_line_q[e] <= req_line;
+          ent_buf_q[e]  <= acc_buf;
+          ent_rob_q[e]  <= acc_rob;
+          ent_head_q[e] <= acc_slot;
+          ent_tail_q[e] <= acc_slot;
+          ent_wp_q[e]   <= acc_wp_slot;
+        end else begin
+          if (acc_pre) begin
+            ent_buf_q[e] <= acc_buf;
+          end
+          if (acc_enq) begin
+            ent_tail_q[e] <= acc_slot;
+            if (!h_run && h_empty) begin
+              ent_head_q[e] <= acc_slot;
+            end
+            if (acc_load) begin
+              ent_ctx_q[e] <= acc_ctx;
+            end
+          end
+        end
+      end
+      if (fill_load && (fill_id == e[ENTRY_W-1:0])) begin
+        ent_ctx_q[e] <= fill_ctx;
+      end
+      if (dec_valid && (dec_entry == e[ENTRY_W-1:0]) && f3_lone) begin
+        if (lone_load) begin
+          ent_ctx_q[e] <= lone_ctx;
+        end else if (lone_save) begin
+          ent_buf_q[e] <= lone_buf;
+        end
+      end
+      if (ready_load && (rc_entry == e[ENTRY_W-1:0])) begin
+        ent_ctx_q[e] <= ready_ctx;
+      end
+      if (end_valid && (end_entry == e[ENTRY_W-1:0])) begin
+        ent_head_q[e] <= end_head;
+        ent_wp_q[e]   <= end_wp_slot;
+        if (end_save) begin
+          ent_buf_q[e] <= end_buf;
+        end
+      end
+      if (reread_go && (qc_entry == e[ENTRY_W-1:0])) begin
+        ent_buf_q[e] <= reread_buf;
+      end
+    end
+  end
+
+endmodule
