@@ -43,6 +43,7 @@ package snd_tb_pkg;
     int           take_max = 3;
     int           grant_gap = 0;
     bit           hold_wr = 0;
+    bit           hold_done = 0;
     bit           write_lands_on_reset = 0;
     int           pm_bit = 0;
     int           pm_device = 0;
@@ -82,6 +83,9 @@ package snd_tb_pkg;
     int           n_ue_injected;
     int           n_skipped;
     int           n_forced;
+    int           n_id_shared;
+    int           wr_out;
+    int           wr_out_most;
     longint       last_cmd_cycle;
     longint       wr_done_cycle[bit [33:0]];
 
@@ -111,6 +115,7 @@ package snd_tb_pkg;
       wr_ret.delete();
       id_busy.delete();
       line_busy.delete();
+      wr_out      = 0;
       rd_owed     = rd_credits;
       wr_owed     = wr_credits;
       engine_rd   = 0;
@@ -267,6 +272,11 @@ package snd_tb_pkg;
     // Commands from the engine
     // ------------------------------------------------------------------------
 
+    // Read and write IDs are separate spaces
+    function int id_key(bit is_write, bit [6:0] id);
+      return {is_write, id};
+    endfunction
+
     function void command(bit is_write, bit [32:0] addr, bit [6:0] id, cw_t data);
       sched_cmd c = new();
       c.is_write = is_write;
@@ -279,18 +289,22 @@ package snd_tb_pkg;
         n_wr++;
         if (engine_wr <= 0) fail($sformatf("sub %0d write command without a write credit", sub));
         engine_wr--;
+        wr_out++;
+        if (wr_out > wr_out_most) wr_out_most = wr_out;
       end else begin
         n_rd++;
         if (engine_rd <= 0) fail($sformatf("sub %0d read command without a read credit", sub));
         engine_rd--;
       end
-      if (id_busy.exists(int'(id)))
-        fail($sformatf("sub %0d id %0d reused while its DRAM operation is outstanding", sub, id));
+      if (id_busy.exists(id_key(is_write, id)))
+        fail($sformatf("sub %0d %s id %0d reused while its DRAM operation is outstanding", sub,
+                       is_write ? "write" : "read", id));
       if (line_busy.exists(c.line))
         fail($sformatf("sub %0d line %h: %s command while a %s is outstanding", sub, c.line,
                        is_write ? "write" : "read",
                        line_busy[c.line].is_write ? "write" : "read"));
-      id_busy[int'(id)] = 1;
+      if (id_busy.exists(id_key(!is_write, id))) n_id_shared++;
+      id_busy[id_key(is_write, id)] = 1;
       line_busy[c.line] = c;
       if (is_write) begin
         c.data = data;
@@ -335,7 +349,7 @@ package snd_tb_pkg;
       keep.delete();
       foreach (flight[i]) begin
         sched_cmd c = flight[i];
-        if (cycle >= c.t_due) begin
+        if (cycle >= c.t_due && !(c.is_write && hold_done)) begin
           if (c.is_write) begin
             model.dram.write(c.line, c.data);
             wr_ret.push_back(c);
@@ -357,7 +371,7 @@ package snd_tb_pkg;
         o_rd_id    = c.id;
         o_rd_data  = c.data;
         last_rd_line = c.line;
-        id_busy.delete(int'(c.id));
+        id_busy.delete(id_key(0, c.id));
         line_busy.delete(c.line);
       end
       if (wr_ret.size() > 0) begin
@@ -365,7 +379,8 @@ package snd_tb_pkg;
         wr_done_cycle[c.line] = cycle + 1;
         o_wr_done = 1;
         o_wr_id   = c.id;
-        id_busy.delete(int'(c.id));
+        wr_out--;
+        id_busy.delete(id_key(1, c.id));
         line_busy.delete(c.line);
       end
 

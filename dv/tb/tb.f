@@ -29,7 +29,15 @@ dv/checkers/snd_rr_pick_chk.sv
 dv/checkers/snd_rr_pick_bind.sv
 dv/checkers/snd_sched_if_chk.sv
 dv/checkers/snd_sched_if_bind.sv
+dv/checkers/snd_sched_line_chk.sv
+dv/checkers/snd_sched_line_bind.sv
+dv/checkers/snd_free_list_chk.sv
+dv/checkers/snd_free_list_bind.sv
 dv/checkers/snd_scrubber_chk.sv
 dv/checkers/snd_scrubber_bind.sv
 dv/checkers/snd_tracker_alloc_chk.sv
 dv/checkers/snd_tracker_alloc_bind.sv
+dv/checkers/snd_pipe_cov.sv
+dv/checkers/snd_pipe_cov_bind.sv
+dv/checkers/snd_top_cov.sv
+dv/checkers/snd_top_cov_bind.sv

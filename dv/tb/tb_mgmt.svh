@@ -41,6 +41,7 @@ bit [23:0] rm_ivl;
 bit [33:0] rm_base;
 bit [33:0] rm_limit;
 bit [33:0] rm_pos;
+bit [1:0]  rm_pos_hi;
 bit [31:0] rm_passes;
 bit [1:0]  rm_irq_status;
 bit [1:0]  rm_irq_enable;
@@ -99,6 +100,7 @@ function automatic void mgmt_reset();
   rm_base       = 0;
   rm_limit      = 0;
   rm_pos        = 0;
+  rm_pos_hi     = 0;
   rm_passes     = 0;
   rm_irq_status = 0;
   rm_irq_enable = 0;
@@ -140,7 +142,7 @@ function automatic bit [31:0] rm_read(bit [11:0] addr, output bit mapped);
     REG_PATROL_LIM_LO:  return rm_limit[31:0];
     REG_PATROL_LIM_HI:  return 32'(rm_limit[33:32]);
     REG_PATROL_POS_LO:  return rm_pos[31:0];
-    REG_PATROL_POS_HI:  return 32'(rm_pos[33:32]);
+    REG_PATROL_POS_HI:  return 32'(rm_pos_hi);
     REG_PATROL_PASSES:  return rm_passes;
     REG_MARK0:          return rm_mark[0];
     REG_MARK1:          return rm_mark[1];
@@ -339,6 +341,9 @@ function automatic void mgmt_sample();
     mon_read_pending = !apb_pwrite;
     mon_read_addr    = apb_paddr;
     mon_read_value   = rm_read(apb_paddr, mon_read_mapped);
+
+    // A read of the low half takes the high half of the same position
+    if (!apb_pwrite && apb_paddr == REG_PATROL_POS_LO) rm_pos_hi = rm_pos[33:32];
   end
 
   // Access phase: check, then the write's action ahead of the cycle's events

@@ -449,7 +449,6 @@ endtask
 task automatic t_reset_mid();
   line_pool p = mixed_pool(6, 32);
   bit done = 0;
-  first_cycle_check = 1;
   set_errors(20, 40, 40);
   fork
     begin

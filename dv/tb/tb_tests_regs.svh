@@ -160,7 +160,6 @@ task automatic t_regs_reset();
   line_pool  p = mixed_pool(6, 24);
   bit        done = 0;
   reg_map_build();
-  first_cycle_check = 1;
   for (int round = 0; round < 4; round++) begin
     // Settings away from their reset values, the walk on and errors logged
     set_mode(round % 2, round / 2 % 2, 0);

@@ -229,8 +229,9 @@ module tb_top;
   int           resets_done = 0;
   bit           in_reset = 1;
   int           reset_hold = 0;
-  bit           first_cycle_check = 0;
-  bit           first_cycle_armed = 0;
+  int           after_reset = -1;
+  int           first_aw_after_reset = -1;
+  bit           reset_noise = 0;
 
   `include "tb_acc.svh"
   `include "tb_err.svh"
@@ -251,17 +252,22 @@ module tb_top;
       in_reset = 1;
       check_outputs_in_reset();
       drive_idle();
+      if (reset_noise) drive_noise();
       if (reset_hold > 0) reset_hold--;
       if (reset_hold == 0) begin
         // Release now, and present traffic in the first cycle after it
         rst_n <= 1;
         in_reset = 0;
         resets_done++;
-        first_cycle_armed = first_cycle_check;
+        after_reset = check_reset_outputs ? 0 : -1;
+        first_aw_after_reset = -1;
         if (apb_first_armed) begin
           apb_first_armed = 0;
           apb_first_state = 1;
           apb_first_step();
+        end else if (reset_noise) begin
+          apb_psel    <= 0;
+          apb_penable <= 0;
         end
         sched_drive();
         axi_drive();
@@ -272,7 +278,7 @@ module tb_top;
       if (monitor_acc) err_sample();
       mgmt_sample();
       sched_sample();
-      if (first_cycle_armed) check_first_cycle();
+      if (after_reset >= 0) check_first_cycle();
       if (apb_first_state != 0) apb_first_step();
       axi_sample();
       amo_sample();
@@ -346,13 +352,65 @@ module tb_top;
     sch_wr_done_valid <= '{0, 0};
   endfunction
 
-  // Every port must take a transfer in the first cycle after reset
+  // Requests on every channel while in reset, none of which may be taken
+  function automatic void drive_noise();
+    axi_awvalid      <= 1;
+    axi_awaddr       <= {$urandom(), $urandom()};
+    axi_awlen        <= 8'($urandom());
+    axi_awsize       <= 3'($urandom_range(0, 6));
+    axi_awburst      <= 2'($urandom_range(0, 1));
+    axi_wvalid       <= 1;
+    axi_wdata        <= {16{$urandom()}};
+    axi_wstrb        <= {$urandom(), $urandom()};
+    axi_wlast        <= 1'($urandom());
+    axi_arvalid      <= 1;
+    axi_araddr       <= {$urandom(), $urandom()};
+    axi_arlen        <= 8'($urandom());
+    axi_arsize       <= 3'($urandom_range(0, 6));
+    axi_arburst      <= 2'($urandom_range(0, 1));
+    axi_bready       <= 1;
+    axi_rready       <= 1;
+    amo_req_valid    <= 1;
+    amo_req_tag      <= 10'($urandom());
+    amo_req_op       <= 4'($urandom_range(0, 10));
+    amo_req_size     <= 3'($urandom_range(2, 3));
+    amo_req_addr     <= {$urandom(), $urandom()} & ~40'h7;
+    amo_req_operand0 <= {4{$urandom()}};
+    amo_rsp_ready    <= 1;
+    apb_psel         <= 1;
+    apb_penable      <= 1'($urandom());
+    apb_pwrite       <= 1;
+    apb_paddr        <= REG_WB_DELAY;
+    apb_pwdata       <= $urandom();
+    apb_pstrb        <= 4'hf;
+  endfunction
+
+  // Readies after reset. Cycle 0 is the first cycle with rst_n high. Every
+  // ready is low in it, AWREADY, ARREADY, amo_req_ready and PREADY are high
+  // in cycle 1, and WREADY rises in the cycle after the first AW handshake.
   function automatic void check_first_cycle();
-    first_cycle_armed = 0;
-    if (aw_shown && !axi_awready) fail("AWREADY low in the first cycle after reset");
-    if (!apb_pready) fail("PREADY low in the first cycle after reset");
-    if (ar_shown && !axi_arready) fail("ARREADY low in the first cycle after reset");
-    if (amo_shown && !amo_req_ready) fail("amo_req_ready low in the first cycle after reset");
+    int n = after_reset;
+    after_reset++;
+    if (n == 0) begin
+      if (axi_awready || axi_arready || amo_req_ready || axi_wready || apb_pready)
+        fail($sformatf("ready high in cycle 0 after reset: awready %b arready %b amo_req_ready %b wready %b pready %b",
+                       axi_awready, axi_arready, amo_req_ready, axi_wready, apb_pready));
+    end
+    if (n == 1) begin
+      if (!axi_awready) fail("AWREADY low in cycle 1 after reset");
+      if (!axi_arready) fail("ARREADY low in cycle 1 after reset");
+      if (!amo_req_ready) fail("amo_req_ready low in cycle 1 after reset");
+      if (!apb_pready) fail("PREADY low in cycle 1 after reset");
+    end
+    if (first_aw_after_reset < 0) begin
+      if (axi_wready) fail($sformatf("WREADY high in cycle %0d after reset, before any AW handshake", n));
+      if (axi_awvalid && axi_awready) first_aw_after_reset = n;
+      else if (n > 5000) after_reset = -1;
+    end else begin
+      if (!axi_wready)
+        fail($sformatf("WREADY low in cycle %0d after reset, the cycle after the first AW handshake", n));
+      after_reset = -1;
+    end
   endfunction
 
   // ==========================================================================
@@ -412,6 +470,8 @@ module tb_top;
   `include "tb_tests_ecc.svh"
   `include "tb_tests_regs.svh"
   `include "tb_tests_mgmt.svh"
+  `include "tb_tests_wp.svh"
+  `include "tb_tests_model.svh"
   `include "tb_dispatch.svh"
 
   function automatic void summary();
@@ -426,6 +486,8 @@ module tb_top;
                s, sched[s].n_rd, sched[s].n_wr, sched[s].n_injected[ERR_BIT],
                sched[s].n_injected[ERR_DEVICE], sched[s].n_injected[ERR_TWO_DEVICES],
                sched[s].n_injected[ERR_UNIFORM], sched[s].n_ue_injected, sched[s].n_skipped);
+    $display("summary: most writes outstanding at the scheduler %0d and %0d, port stalls AW %0d W %0d AR %0d",
+             sched[0].wr_out_most, sched[1].wr_out_most, n_aw_stall, n_w_stall, n_ar_stall);
   endfunction
 
   initial begin
@@ -442,6 +504,8 @@ module tb_top;
     gen      = new(model);
     if ($value$plusargs("RD_CREDITS=%d", sched[0].rd_credits)) sched[1].rd_credits = sched[0].rd_credits;
     if ($value$plusargs("WR_CREDITS=%d", sched[0].wr_credits)) sched[1].wr_credits = sched[0].wr_credits;
+    if ($value$plusargs("WR_LAT_MIN=%d", sched[0].wr_lat_min)) sched[1].wr_lat_min = sched[0].wr_lat_min;
+    if ($value$plusargs("WR_LAT_MAX=%d", sched[0].wr_lat_max)) sched[1].wr_lat_max = sched[0].wr_lat_max;
     sched[0].reset();
     sched[1].reset();
     amo_free_all();
