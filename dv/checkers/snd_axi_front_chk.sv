@@ -227,8 +227,8 @@ module snd_axi_front_chk (
   // A head is handed only to a held beat that is not a head yet
   a_hand_target :
   assert property (@(posedge clk) disable iff (!rst_n) u_read.axr_hand |->
-      (u_read.axr_hand_ref[7] ? u_read.u_rob1.rob_busy_q[u_read.axr_hand_ref[6:0]] && !u_read.u_rob1.rob_head_q[u_read.axr_hand_ref[6:0]] :
-                                u_read.u_rob0.rob_busy_q[u_read.axr_hand_ref[6:0]] && !u_read.u_rob0.rob_head_q[u_read.axr_hand_ref[6:0]]))
+      (u_read.axr_hand_ref[7] ? u_read.u_rob1.rob_busy_q[u_read.axr_hand_ref[6:0]] && !u_read.u_rob1.rob_head_now[u_read.axr_hand_ref[6:0]] :
+                                u_read.u_rob0.rob_busy_q[u_read.axr_hand_ref[6:0]] && !u_read.u_rob0.rob_head_now[u_read.axr_hand_ref[6:0]]))
   else $error("head handed to reorder slot %h that is free or already a head", u_read.axr_hand_ref);
 
   // Every ID with beats held in either bank has exactly one head and one tail
@@ -247,12 +247,12 @@ module snd_axi_front_chk (
         logic [7:0] id;
         if (k < 80) begin
           busy = u_read.u_rob0.rob_busy_q[k];
-          head = u_read.u_rob0.rob_head_q[k];
+          head = u_read.u_rob0.rob_head_now[k];
           tail = u_read.u_rob0.rob_tail_q[k];
           id   = u_read.u_rob0.rob_id_q[k];
         end else begin
           busy = u_read.u_rob1.rob_busy_q[k-80];
-          head = u_read.u_rob1.rob_head_q[k-80];
+          head = u_read.u_rob1.rob_head_now[k-80];
           tail = u_read.u_rob1.rob_tail_q[k-80];
           id   = u_read.u_rob1.rob_id_q[k-80];
         end
@@ -331,6 +331,7 @@ module snd_axi_rob_chk (
     input wire [79:0] rob_busy_q,
     input wire [79:0] rob_filled_q,
     input wire [79:0] rob_head_q,
+    input wire [79:0] rob_head_now,
     input wire [79:0] rob_tail_q,
     input wire [79:0] rob_eligible,
     input wire [79:0] rob_grant,
@@ -349,7 +350,7 @@ module snd_axi_rob_chk (
 
   a_read_filled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rob_rd_en |-> rob_busy_q[rob_rd_slot] && rob_filled_q[rob_rd_slot] && rob_head_q[rob_rd_slot])
+      rob_rd_en |-> rob_busy_q[rob_rd_slot] && rob_filled_q[rob_rd_slot] && rob_head_now[rob_rd_slot])
   else $error("read of reorder slot %0d before its fill or ahead of its ID", rob_rd_slot);
 
   a_read_not_fill :

@@ -63,4 +63,11 @@ module snd_regs_chk #(
   a_ready_low_in_reset : assert property (@(posedge clk) !rst_n |-> !apb_pready)
   else $error("snd_regs_chk %m: PREADY high in reset");
 
+  // PREADY leaves a flop, so it is low in the first cycle after reset
+  a_ready_first_cycle : assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !apb_pready)
+  else $error("snd_regs_chk %m: PREADY high in the first cycle after reset");
+
+  a_ready_after_reset : assert property (@(posedge clk) rst_n && $past(rst_n) |-> apb_pready)
+  else $error("snd_regs_chk %m: PREADY low after the first cycle after reset");
+
 endmodule

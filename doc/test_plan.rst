@@ -1,0 +1,349 @@
+.. ============================================================================
+.. test_plan.rst : features, corner cases, tests and cover points
+.. ============================================================================
+
+=======================
+Soundings-AMO Test Plan
+=======================
+
+1 Verification
+==============
+
+The engine is verified at the top level by ``tb_top``, which drives the AXI4
+slave, the atomic port and the APB port, models the scheduler and the DRAM of
+both subchannels with injected errors, and predicts every response and every
+DRAM write with a transaction-level reference model. The hardest units have
+testbenches of their own in ``dv/unit``. Bound checkers in ``dv/checkers``
+carry the assertions of every unit and run in each test that binds them.
+
+Each test is one line of a list in ``dv/lists``, with its testbench, seed and
+plusargs. ``make test`` runs every list in the simulator. ``make coverage``
+runs the same lines in Verilator with coverage and reports the figures of
+section 5.
+
+2 Coverage Measurement
+======================
+
+2.1 Line and branch coverage
+----------------------------
+
+Every testbench is built once with ``--coverage-line`` and
+``--coverage-user``, and every test runs with the name, seed and plusargs of
+its list line. A list line with ``random_init=MODULE`` runs with Verilator's
+random start state for the whole model, as the coverage build cannot limit it
+to one module. The data of the tests that pass are merged with
+``verilator_coverage``. Tests marked as known issues run, but their data are
+not merged.
+
+Points are summed over instances, parameter sets and testbenches, so a line
+counts as run when any instance ran it. The two figures are defined as
+follows:
+
+* A line is a source line inside a statement block that Verilator counts (a
+  procedural block, or an arm of an ``if`` or ``case``). It is covered when
+  every block that holds it ran. Continuous assignments without a
+  conditional operator have no line of their own.
+* A branch is one arm of an ``if``, ``else if``, ``else`` or ``case``
+  (including the implicit ``else`` of an ``if`` without one) or one side of a
+  conditional operator. It is covered when it was taken.
+
+The target of the requirements is 90% of the RTL's lines and 90% of its
+branches, taken over the whole RTL. The report also lists each file and marks
+the files below 90%. The run fails when either total is below the target,
+when a test fails, when a testbench does not build, or when a section of the
+report is missing. The uncovered lines and branches are written to
+``uncovered.txt`` in the build folder.
+
+2.2 Exclusions
+--------------
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line, each with
+its file, its kind, the text of the lines it applies to and a written reason.
+An exclusion without a reason, or one that matches no point, fails the run.
+The single exclusion in use is listed below.
+
+=========================  =====  ==============================================
+File                       Kind   Reason
+=========================  =====  ==============================================
+``rtl/include/snd_gf.vh``  all    The field functions are called only in
+                                  localparam expressions of the encoder, the
+                                  decoder and the constant multiplier, so they
+                                  run at elaboration and never in simulation.
+=========================  =====  ==============================================
+
+2.3 Cover points
+----------------
+
+The cover points of sections 3 and 4 are ``cover property`` statements in two
+bound modules: ``snd_top_cov`` at the ports of ``snd_top`` and
+``snd_pipe_cov`` inside each ``snd_pipe``. Both run in the simulator and in
+the coverage build. The coverage run reads the count of every cover point
+named in this document from the merged data, and a point that is missing or
+never hit fails the run.
+
+3 Features
+==========
+
+The features of the Interface Specification are listed below with the test
+that covers each and its cover point. The test named is one that hits the
+point. Random tests hit most points as well.
+
+.. list-table:: Features, tests and cover points
+   :header-rows: 1
+   :widths: 34 12 24 30
+
+   * - Feature
+     - Section
+     - Test
+     - Cover point
+   * - INCR, WRAP and FIXED read bursts
+     - 5.1
+     - ``rand_axi``
+     - ``c_axi_ar_incr``, ``c_axi_ar_wrap``, ``c_axi_ar_fixed``
+   * - INCR, WRAP and FIXED write bursts
+     - 5.1
+     - ``rand_axi``
+     - ``c_axi_aw_incr``, ``c_axi_aw_wrap``, ``c_axi_aw_fixed``
+   * - Narrow beats and unaligned starts
+     - 5.1
+     - ``rand_axi``
+     - ``c_axi_ar_narrow``, ``c_axi_aw_narrow``, ``c_axi_aw_unaligned``
+   * - Bursts of 16 beats and more
+     - 5.1
+     - ``long_bursts``
+     - ``c_axi_ar_long``, ``c_axi_aw_long``
+   * - Full and partial write beats, a beat without strobes
+     - 5.2
+     - ``rand_axi``
+     - ``c_axi_w_full``, ``c_axi_w_partial``, ``c_axi_w_no_strobe``
+   * - R beats of different IDs interleaved
+     - 5.3
+     - ``rand_axi``
+     - ``c_axi_r_interleave``
+   * - RREADY and BREADY held low
+     - 5.4
+     - ``backpressure``
+     - ``c_axi_r_stall``, ``c_axi_b_stall``
+   * - Exclusive access executed as normal
+     - 5.5
+     - ``rand_axi``
+     - ``c_axi_lock``
+   * - Every atomic op
+     - 4.1
+     - ``rand_mixed``
+     - ``c_amo_swap``, ``c_amo_add``, ``c_amo_and``, ``c_amo_or``,
+       ``c_amo_xor``, ``c_amo_min``, ``c_amo_max``, ``c_amo_minu``,
+       ``c_amo_maxu``, ``c_amo_cas``, ``c_amo_fadd32``, ``c_amo_fadd64``
+   * - Every operand size
+     - 4.2
+     - ``rand_mixed``
+     - ``c_amo_size4``, ``c_amo_size8``, ``c_amo_size16``
+   * - Illegal op, size, FADD of 16 bytes and misaligned address, DECERR
+     - 4.2
+     - ``rand_amo_hot``, ``smoke_amo``
+     - ``c_amo_illegal_op``, ``c_amo_illegal_size``,
+       ``c_amo_illegal_fadd16``, ``c_amo_misaligned``, ``c_amo_rsp_decerr``
+   * - Responses of both pipelines merged
+     - 6.3
+     - ``rand_mixed``
+     - ``c_amo_rsp_both_pipes``
+   * - Atomic response channel held back
+     - 5.4
+     - ``rsp_blocked``
+     - ``c_amo_rsp_stall``, ``c_pipe_rsp_full``
+   * - Decoder outcomes CLEAN, CORRECTED, UE and POISON
+     - 8.6, 9.1
+     - ``err_ue_poison``
+     - ``c_pipe_fill_clean``, ``c_pipe_fill_corrected``,
+       ``c_pipe_fill_ue``, ``c_pipe_fill_poison``
+   * - Correction of a marked device
+     - 8.7
+     - ``err_marked``
+     - ``c_pipe_fill_marked``
+   * - Read of a poisoned line, POISON and ERROR mode
+     - 9.2
+     - ``err_ue_poison``, ``err_ue_error``
+     - ``c_axi_r_poison``, ``c_axi_r_slverr``
+   * - Atomic on a poisoned line, POISON and ERROR mode
+     - 9.2
+     - ``err_ue_poison``, ``err_ue_error``
+     - ``c_pipe_amo_poison``, ``c_pipe_amo_slverr``, ``c_amo_rsp_poison``,
+       ``c_amo_rsp_slverr``
+   * - Demand scrub of a lone read
+     - 9.3
+     - ``demand_scrub_lone``
+     - ``c_pipe_lone_read_scrub``
+   * - Patrol scrub requests and patrol error events
+     - 9.6, 9.4
+     - ``patrol_range``
+     - ``c_pipe_scrub_accept``, ``c_pipe_err_patrol``
+   * - Demand UE events
+     - 9.4
+     - ``err_ue_poison``
+     - ``c_pipe_err_demand_ue``
+   * - Interrupt raised
+     - 9.8
+     - ``log_irq``
+     - ``c_irq_rise``
+   * - Unmapped APB access and partial PSTRB
+     - 10.1
+     - ``regs_map``, ``smoke_apb``
+     - ``c_apb_unmapped``, ``c_apb_partial_strobe``
+   * - Strict mode
+     - 11.1
+     - ``meas_modes``, ``pipe_strict``
+     - ``c_pipe_strict_end``
+   * - Idle dirty lines, their hits and their write-back after WB_DELAY
+     - 11.2
+     - ``rand_mixed``
+     - ``c_pipe_idle_hit``, ``c_pipe_idle_merge``, ``c_pipe_idle_expire``
+   * - Early write-back below 8 free buffers
+     - 11.2
+     - ``pipe_rmw_amo``, ``fadd_last_ready``
+     - ``c_pipe_low_buffers``
+   * - Folding of 64 ops on one line and the yield of a context
+     - 12.1, 12.2
+     - ``fold_busy``, ``pipe_exhaust``
+     - ``c_pipe_queue_64``, ``c_pipe_yield``
+   * - Dependent FP adds forwarded
+     - 12.1
+     - ``meas_fadd_chain``
+     - ``c_pipe_fadd_forward``
+   * - Commands waiting for credits
+     - 7.1
+     - ``few_credits``
+     - ``c_pipe_no_rd_credit``, ``c_pipe_no_wr_credit``
+   * - Tracker entries, line buffers, pool slots and store entries exhausted
+     - 12.2
+     - ``pipe_exhaust``, ``store_full``
+     - ``c_pipe_stall_entry``, ``c_pipe_stall_buffer``,
+       ``c_pipe_pool_empty``, ``c_pipe_store_empty``
+   * - A line re-read after its buffer was given up
+     - Design 4.3
+     - ``pipe_full_resources``
+     - ``c_pipe_reread``
+   * - Reset in mid-traffic and an access in the first cycle after it
+     - 13
+     - ``reset_mid``
+     - ``c_reset_mid_traffic``, ``c_reset_first_cycle``
+
+4 Corner Cases
+==============
+
+The corner cases of the requirements and the meetings of section 6.3 of the
+Interface Specification are listed below with their tests and cover points.
+
+.. list-table:: Corner cases, tests and cover points
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Corner case
+     - Test
+     - Cover point
+   * - Partial write merged into a line that arrived corrected
+     - ``pwrite_corrected``
+     - ``c_pipe_fill_merged_corrected``, ``c_pipe_pwrite_corrected``
+   * - Partial write merged into a line that arrived poisoned, poison kept
+     - ``pwrite_poisoned``, ``err_ue_poison``
+     - ``c_pipe_fill_merged_ue``, ``c_pipe_pwrite_poisoned``
+   * - Failed compare-and-swap, line not made dirty
+     - ``cas_fail_clean``
+     - ``c_pipe_cas_fail``
+   * - Scrub meeting 40 queued atomics on one line. The test queues 40
+       atomics behind a 250-cycle read with the scrub after the nineteenth,
+       and the cover point is a scrub accepted with at least 16 ops queued
+       ahead of it.
+     - ``scrub_collide``
+     - ``c_pipe_scrub_collide``
+   * - New ops on a line whose write-back is in flight
+     - ``wb_inflight``
+     - ``c_pipe_op_during_wb``
+   * - FP add of a NaN and of -0.0
+     - ``fadd_special``, ``rand_amo_hot``
+     - ``c_pipe_fadd_nan``, ``c_pipe_fadd_neg_zero``
+   * - Full write cancelling the queued partial writes ahead of it
+     - ``fwrite_cancel``
+     - ``c_pipe_fwrite_cancel``
+
+5 Results
+=========
+
+The figures below were measured with ``make coverage`` on 8 cores. The run
+built 19 testbenches and ran 243 tests: 215 passed and 28 failed. The failing
+tests are 14 top-level tests (``rand_mixed_strict``, ``mode_switch``,
+``wr_credit_hold``, ``strict_errors``, ``meas_rmw_pwrite``, ``meas_rmw_amo``,
+``meas_rmw_reads``, ``meas_axi_ports``, ``rmw_byte_writes``,
+``rmw_narrow_writes``, ``rmw_writes_amo``, ``rmw_fadd``, ``mixed_read_rmw``,
+``regs_reset``) and their runs from a random start state. Each reports a
+scheduler ID reused while its DRAM operation is outstanding, in the simulator
+as in Verilator, on RTL that was being changed at the time, so the target
+failed on that run. Their data are not merged. From an empty build folder
+the run took 7 minutes 19 seconds (42.7 CPU-minutes): 54 s of verilation,
+then 294 s until the last testbench was compiled, while the tests of each
+testbench started as soon as it was built.
+
+The line and branch figures of each file are listed below. Files without a
+procedural block or a conditional operator (``snd_top``, ``snd_axi_front``,
+``snd_amo_port``) have no point to count.
+
+==================================  ===========  ======  ===========  ======
+File                                Lines        %       Branches     %
+==================================  ===========  ======  ===========  ======
+``rtl/amo/snd_amo_alu.v``           12/12        100.0   34/34        100.0
+``rtl/amo/snd_fp_add.v``            50/50        100.0   72/72        100.0
+``rtl/amo/snd_resp_return.v``       7/7          100.0   4/4          100.0
+``rtl/axi/snd_axi_burst.v``         0/0          100.0   6/6          100.0
+``rtl/axi/snd_axi_read.v``          35/35        100.0   28/28        100.0
+``rtl/axi/snd_axi_rob.v``           34/34        100.0   12/12        100.0
+``rtl/axi/snd_axi_write.v``         44/44        100.0   28/28        100.0
+``rtl/common/snd_fifo.v``           17/17        100.0   15/15        100.0
+``rtl/common/snd_ram_1r1w.v``       17/17        100.0   14/14        100.0
+``rtl/common/snd_rr_arbiter.v``     5/5          100.0   3/3          100.0
+``rtl/ecc/snd_ecc_decoder.v``       76/76        100.0   20/20        100.0
+``rtl/ecc/snd_ecc_encoder.v``       15/15        100.0   8/8          100.0
+``rtl/ecc/snd_gf_mul_const.v``      4/4          100.0   0/0          100.0
+``rtl/mgmt/snd_error_log.v``        47/47        100.0   42/42        100.0
+``rtl/mgmt/snd_regs.v``             135/135      100.0   101/101      100.0
+``rtl/mgmt/snd_scrubber.v``         36/36        100.0   28/28        100.0
+``rtl/pipe/snd_buf_ctrl.v``         92/92        100.0   32/32        100.0
+``rtl/pipe/snd_free_list.v``        24/24        100.0   13/13        100.0
+``rtl/pipe/snd_hazard_tracker.v``   301/303      99.3    194/196      99.0
+``rtl/pipe/snd_line_buffer.v``      35/35        100.0   38/38        100.0
+``rtl/pipe/snd_merge.v``            0/0          100.0   24/24        100.0
+``rtl/pipe/snd_op_pool.v``          25/25        100.0   19/19        100.0
+``rtl/pipe/snd_pipe.v``             52/52        100.0   31/31        100.0
+``rtl/pipe/snd_replay_seq.v``       54/54        100.0   32/32        100.0
+``rtl/pipe/snd_rr_pick.v``          13/13        100.0   7/7          100.0
+``rtl/pipe/snd_sched_if.v``         30/30        100.0   20/20        100.0
+``rtl/pipe/snd_seq_context.v``      66/66        100.0   48/48        100.0
+``rtl/pipe/snd_wr_pending.v``       35/35        100.0   16/16        100.0
+Total                               1261/1263    99.8    889/891      99.8
+==================================  ===========  ======  ===========  ======
+
+All 86 cover points of sections 3 and 4 were hit.
+
+6 Gaps
+======
+
+The points that no passing test reached are listed below. Each is a
+transition of the hazard tracker.
+
+.. list-table:: Uncovered lines and branches
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Code
+     - Case
+   * - Lone read kept for demand scrub that finds neither a free context nor
+       a free buffer (FILL to REREAD), 2 lines and 1 branch
+     - A lone AXI read whose fill is corrected on an unmarked device, with
+       all four contexts busy and no line buffer free in the cycle the fill
+       leaves the decoder. No test builds that state.
+   * - Write completion of an entry with an empty queue (to FREE), 1 branch
+     - Not reached by any test. An idle write-back now frees its entry when
+       the write is decided, so a completion may only meet entries with ops
+       queued. Whether the arm can still be reached was not worked out.
+
+The coverage figures count only statements and branches. Expression and
+toggle coverage were not measured. Points are merged over instances, so a
+branch taken in one pipeline counts for both.

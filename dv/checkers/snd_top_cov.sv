@@ -1,0 +1,194 @@
+// ============================================================================
+// snd_top_cov.sv : cover points of the engine ports
+// ============================================================================
+
+module snd_top_cov (
+    input logic         clk,
+    input logic         rst_n,
+
+    // AXI4
+    input logic [ 39:0] axi_awaddr,
+    input logic [  7:0] axi_awlen,
+    input logic [  2:0] axi_awsize,
+    input logic [  1:0] axi_awburst,
+    input logic         axi_awlock,
+    input logic         axi_awvalid,
+    input logic         axi_awready,
+    input logic [ 63:0] axi_wstrb,
+    input logic         axi_wvalid,
+    input logic         axi_wready,
+    input logic         axi_bvalid,
+    input logic         axi_bready,
+    input logic [  7:0] axi_arlen,
+    input logic [  2:0] axi_arsize,
+    input logic [  1:0] axi_arburst,
+    input logic         axi_arlock,
+    input logic         axi_arvalid,
+    input logic         axi_arready,
+    input logic [  7:0] axi_rid,
+    input logic [  1:0] axi_rresp,
+    input logic         axi_rlast,
+    input logic         axi_ruser,
+    input logic         axi_rvalid,
+    input logic         axi_rready,
+
+    // Atomic port
+    input logic         amo_req_valid,
+    input logic         amo_req_ready,
+    input logic [  3:0] amo_req_op,
+    input logic [  2:0] amo_req_size,
+    input logic [ 39:0] amo_req_addr,
+    input logic         amo_rsp_valid,
+    input logic         amo_rsp_ready,
+    input logic [  1:0] amo_rsp_status,
+
+    // APB and interrupt
+    input logic         apb_psel,
+    input logic         apb_penable,
+    input logic         apb_pwrite,
+    input logic [  3:0] apb_pstrb,
+    input logic         apb_pslverr,
+    input logic         irq,
+
+    // Pipeline responses
+    input logic         rsp0_valid,
+    input logic         rsp1_valid
+);
+
+  localparam logic [1:0] BURST_FIXED = 2'd0;
+  localparam logic [1:0] BURST_INCR = 2'd1;
+  localparam logic [1:0] BURST_WRAP = 2'd2;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+  localparam logic [1:0] ST_POISON = 2'd1;
+  localparam logic [1:0] ST_SLVERR = 2'd2;
+  localparam logic [1:0] ST_DECERR = 2'd3;
+  localparam logic [3:0] OP_LAST = 4'd10;
+  localparam logic [3:0] OP_FADD = 4'd10;
+
+  wire aw_take = axi_awvalid && axi_awready;
+  wire w_take = axi_wvalid && axi_wready;
+  wire ar_take = axi_arvalid && axi_arready;
+  wire r_take = axi_rvalid && axi_rready;
+  wire amo_take = amo_req_valid && amo_req_ready;
+  wire rsp_take = amo_rsp_valid && amo_rsp_ready;
+
+  // --------------------------------------------------------------------------
+  // AXI bursts
+  // --------------------------------------------------------------------------
+
+  c_axi_ar_incr : cover property (@(posedge clk) rst_n && ar_take && axi_arburst == BURST_INCR);
+  c_axi_ar_wrap : cover property (@(posedge clk) rst_n && ar_take && axi_arburst == BURST_WRAP);
+  c_axi_ar_fixed : cover property (@(posedge clk) rst_n && ar_take && axi_arburst == BURST_FIXED);
+  c_axi_aw_incr : cover property (@(posedge clk) rst_n && aw_take && axi_awburst == BURST_INCR);
+  c_axi_aw_wrap : cover property (@(posedge clk) rst_n && aw_take && axi_awburst == BURST_WRAP);
+  c_axi_aw_fixed : cover property (@(posedge clk) rst_n && aw_take && axi_awburst == BURST_FIXED);
+  c_axi_ar_narrow : cover property (@(posedge clk) rst_n && ar_take && axi_arsize < 3'd6);
+  c_axi_aw_narrow : cover property (@(posedge clk) rst_n && aw_take && axi_awsize < 3'd6);
+  c_axi_ar_long : cover property (@(posedge clk) rst_n && ar_take && axi_arlen >= 8'd15);
+  c_axi_aw_long : cover property (@(posedge clk) rst_n && aw_take && axi_awlen >= 8'd15);
+  c_axi_lock : cover property (@(posedge clk) rst_n && ((aw_take && axi_awlock) || (ar_take && axi_arlock)));
+  c_axi_aw_unaligned : cover property (@(posedge clk) rst_n && aw_take && axi_awaddr[5:0] != 6'd0 &&
+      axi_awsize != 3'd0);
+
+  // --------------------------------------------------------------------------
+  // AXI write beats and responses
+  // --------------------------------------------------------------------------
+
+  c_axi_w_full : cover property (@(posedge clk) rst_n && w_take && axi_wstrb == '1);
+  c_axi_w_partial : cover property (@(posedge clk) rst_n && w_take && axi_wstrb != '1 && axi_wstrb != '0);
+  c_axi_w_no_strobe : cover property (@(posedge clk) rst_n && w_take && axi_wstrb == '0);
+  c_axi_b_stall : cover property (@(posedge clk) rst_n && axi_bvalid && !axi_bready);
+
+  // A read burst that another ID interleaves before its last beat
+  logic       r_open_q;
+  logic [7:0] r_id_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_open_q <= 1'b0;
+      r_id_q   <= '0;
+    end else if (r_take) begin
+      r_open_q <= !axi_rlast;
+      r_id_q   <= axi_rid;
+    end
+  end
+
+  c_axi_r_interleave : cover property (@(posedge clk) rst_n && r_take && r_open_q && axi_rid != r_id_q);
+  c_axi_r_slverr : cover property (@(posedge clk) rst_n && r_take && axi_rresp == RESP_SLVERR);
+  c_axi_r_poison : cover property (@(posedge clk) rst_n && r_take && axi_ruser);
+  c_axi_r_stall : cover property (@(posedge clk) rst_n && axi_rvalid && !axi_rready);
+
+  // --------------------------------------------------------------------------
+  // Atomic requests
+  // --------------------------------------------------------------------------
+
+  wire       size_legal = (amo_req_size >= 3'd2) && (amo_req_size <= 3'd4);
+  wire       op_legal = amo_req_op <= OP_LAST;
+  wire       fadd_wide = (amo_req_op == OP_FADD) && (amo_req_size == 3'd4);
+  wire [3:0] align_mask = (amo_req_size == 3'd2) ? 4'h3 : (amo_req_size == 3'd3) ? 4'h7 : 4'hf;
+  wire       legal = size_legal && op_legal && !fadd_wide && (amo_req_addr[3:0] & align_mask) == 4'd0;
+
+  c_amo_swap : cover property (@(posedge clk) rst_n && amo_take && legal && amo_req_op == 4'd0);
+  c_amo_add : cover property (@(posedge clk) rst_n && amo_take && legal && amo_req_op == 4'd1);
+  c_amo_and : cover property (@(posedge clk) rst_n && amo_take && legal && amo_req_op == 4'd2);
+  c_amo_or : cover property (@(posedge clk) rst_n && amo_take && legal && amo_req_op == 4'd3);
+  c_amo_xor : cover property (@(posedge clk) rst_n && amo_take && legal && amo_req_op == 4'd4);
+  c_amo_min : cover property (@(posedge clk) rst_n && amo_take && legal && amo_req_op == 4'd5);
+  c_amo_max : cover property (@(posedge clk) rst_n && amo_take && legal && amo_req_op == 4'd6);
+  c_amo_minu : cover property (@(posedge clk) rst_n && amo_take && legal && amo_req_op == 4'd7);
+  c_amo_maxu : cover property (@(posedge clk) rst_n && amo_take && legal && amo_req_op == 4'd8);
+  c_amo_cas : cover property (@(posedge clk) rst_n && amo_take && legal && amo_req_op == 4'd9);
+  c_amo_fadd32 : cover property (@(posedge clk) rst_n && amo_take && legal && amo_req_op == OP_FADD &&
+      amo_req_size == 3'd2);
+  c_amo_fadd64 : cover property (@(posedge clk) rst_n && amo_take && legal && amo_req_op == OP_FADD &&
+      amo_req_size == 3'd3);
+  c_amo_size4 : cover property (@(posedge clk) rst_n && amo_take && legal && amo_req_size == 3'd2);
+  c_amo_size8 : cover property (@(posedge clk) rst_n && amo_take && legal && amo_req_size == 3'd3);
+  c_amo_size16 : cover property (@(posedge clk) rst_n && amo_take && legal && amo_req_size == 3'd4);
+  c_amo_illegal_op : cover property (@(posedge clk) rst_n && amo_take && !op_legal);
+  c_amo_illegal_size : cover property (@(posedge clk) rst_n && amo_take && op_legal && !size_legal);
+  c_amo_illegal_fadd16 : cover property (@(posedge clk) rst_n && amo_take && fadd_wide);
+  c_amo_misaligned : cover property (@(posedge clk) rst_n && amo_take && op_legal && size_legal && !fadd_wide &&
+      (amo_req_addr[3:0] & align_mask) != 4'd0);
+
+  // --------------------------------------------------------------------------
+  // Atomic responses
+  // --------------------------------------------------------------------------
+
+  c_amo_rsp_poison : cover property (@(posedge clk) rst_n && rsp_take && amo_rsp_status == ST_POISON);
+  c_amo_rsp_slverr : cover property (@(posedge clk) rst_n && rsp_take && amo_rsp_status == ST_SLVERR);
+  c_amo_rsp_decerr : cover property (@(posedge clk) rst_n && rsp_take && amo_rsp_status == ST_DECERR);
+  c_amo_rsp_stall : cover property (@(posedge clk) rst_n && amo_rsp_valid && !amo_rsp_ready);
+  c_amo_rsp_both_pipes : cover property (@(posedge clk) rst_n && rsp0_valid && rsp1_valid);
+
+  // --------------------------------------------------------------------------
+  // Registers and interrupt
+  // --------------------------------------------------------------------------
+
+  wire apb_access = apb_psel && apb_penable;
+
+  c_apb_unmapped : cover property (@(posedge clk) rst_n && apb_access && apb_pslverr);
+  c_apb_partial_strobe : cover property (@(posedge clk) rst_n && apb_access && apb_pwrite && apb_pstrb != 4'hf &&
+      apb_pstrb != 4'h0);
+  c_irq_rise : cover property (@(posedge clk) rst_n && !irq ##1 irq);
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+
+  logic out_of_reset_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  c_reset_first_cycle : cover property (@(posedge clk) rst_n && !out_of_reset_q &&
+      (aw_take || ar_take || amo_take || apb_psel));
+  c_reset_mid_traffic : cover property (@(posedge clk)
+      rst_n && (axi_arvalid || axi_awvalid || amo_req_valid || axi_rvalid || amo_rsp_valid) ##1 !rst_n);
+
+endmodule

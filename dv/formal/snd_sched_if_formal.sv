@@ -1,0 +1,120 @@
+// ============================================================================
+// snd_sched_if_formal.sv : formal wrapper of the scheduler interface
+// ============================================================================
+
+module snd_sched_if_formal (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         rd_valid,
+    input logic [ 32:0] rd_line,
+    input logic [  6:0] rd_id,
+    input logic         wr_valid,
+    input logic [ 32:0] wr_line,
+    input logic [  6:0] wr_id,
+    input logic [639:0] wr_codeword,
+    input logic         sch_rd_credit,
+    input logic         sch_wr_credit
+);
+
+  localparam int CREDIT_W = 8;
+  localparam int SHADOW_W = CREDIT_W + 2;
+  localparam logic [SHADOW_W-1:0] CREDIT_MAX = SHADOW_W'((1 << CREDIT_W) - 1);
+
+  logic rd_ready;
+  logic wr_ready;
+  logic sch_rd_cmd_valid;
+  logic sch_wr_cmd_valid;
+
+  // Addresses, IDs, codewords and returns are not observed, so synthesis of
+  // the model drops their registers
+  snd_sched_if u_sched_if (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_valid         (rd_valid),
+      .rd_ready         (rd_ready),
+      .rd_line          (rd_line),
+      .rd_id            (rd_id),
+      .wr_valid         (wr_valid),
+      .wr_ready         (wr_ready),
+      .wr_line          (wr_line),
+      .wr_id            (wr_id),
+      .wr_codeword      (wr_codeword),
+      .fill_valid       (),
+      .fill_id          (),
+      .fill_codeword    (),
+      .done_valid       (),
+      .done_id          (),
+      .sch_rd_cmd_valid (sch_rd_cmd_valid),
+      .sch_rd_cmd_addr  (),
+      .sch_rd_cmd_id    (),
+      .sch_rd_credit    (sch_rd_credit),
+      .sch_wr_cmd_valid (sch_wr_cmd_valid),
+      .sch_wr_cmd_addr  (),
+      .sch_wr_cmd_id    (),
+      .sch_wr_cmd_data  (),
+      .sch_wr_credit    (sch_wr_credit),
+      .sch_rd_data_valid(1'b0),
+      .sch_rd_data_id   (7'd0),
+      .sch_rd_data      (640'd0),
+      .sch_wr_done_valid(1'b0),
+      .sch_wr_done_id   (7'd0)
+  );
+
+  // --------------------------------------------------------------------------
+  // Start in reset
+  // --------------------------------------------------------------------------
+
+  logic first_q = 1'b1;
+
+  always @(posedge clk) first_q <= 1'b0;
+
+  always @(*) begin
+    if (first_q) assume (!rst_n);
+  end
+
+  // --------------------------------------------------------------------------
+  // Credits granted less commands seen, both before this cycle
+  // --------------------------------------------------------------------------
+
+  logic [SHADOW_W-1:0] rd_shadow_q;
+  logic [SHADOW_W-1:0] wr_shadow_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_shadow_q <= '0;
+      wr_shadow_q <= '0;
+    end else begin
+      rd_shadow_q <= rd_shadow_q + SHADOW_W'(sch_rd_credit) - SHADOW_W'(sch_rd_cmd_valid);
+      wr_shadow_q <= wr_shadow_q + SHADOW_W'(sch_wr_credit) - SHADOW_W'(sch_wr_cmd_valid);
+    end
+  end
+
+  // Credits the engine holds, counted from the ports
+  wire [SHADOW_W-1:0] rd_held = rd_shadow_q - SHADOW_W'(sch_rd_cmd_valid);
+  wire [SHADOW_W-1:0] wr_held = wr_shadow_q - SHADOW_W'(sch_wr_cmd_valid);
+
+  // The scheduler never lets the engine hold more than 255 credits of a kind
+  always @(*) begin
+    if (rst_n && sch_rd_credit) assume (rd_held < CREDIT_MAX);
+    if (rst_n && sch_wr_credit) assume (wr_held < CREDIT_MAX);
+  end
+
+  // --------------------------------------------------------------------------
+  // Properties
+  // --------------------------------------------------------------------------
+
+  wire [CREDIT_W-1:0] rd_count = u_sched_if.sif_rd_credit_q;
+  wire [CREDIT_W-1:0] wr_count = u_sched_if.sif_wr_credit_q;
+
+  f_sif_rd_cmd_credit : assert property (@(posedge clk) !rst_n || !sch_rd_cmd_valid || rd_shadow_q != '0);
+  f_sif_wr_cmd_credit : assert property (@(posedge clk) !rst_n || !sch_wr_cmd_valid || wr_shadow_q != '0);
+  f_sif_rd_count : assert property (@(posedge clk) !rst_n || SHADOW_W'(rd_count) == rd_held);
+  f_sif_wr_count : assert property (@(posedge clk) !rst_n || SHADOW_W'(wr_count) == wr_held);
+  f_sif_rd_no_underflow : assert property (@(posedge clk) !rst_n || !u_sched_if.sif_rd_issue || rd_count != '0);
+  f_sif_wr_no_underflow : assert property (@(posedge clk) !rst_n || !u_sched_if.sif_wr_issue || wr_count != '0);
+  f_sif_rd_no_overflow : assert property (@(posedge clk)
+      !rst_n || !sch_rd_credit || u_sched_if.sif_rd_issue || rd_count != '1);
+  f_sif_wr_no_overflow : assert property (@(posedge clk)
+      !rst_n || !sch_wr_credit || u_sched_if.sif_wr_issue || wr_count != '1);
+
+endmodule
