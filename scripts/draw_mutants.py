@@ -4,7 +4,10 @@
 # ============================================================================
 """Draws lines once and appends rows to the mutant table.
 
-Usage: draw_mutants.py TABLE COUNT SEED
+Usage: draw_mutants.py TABLE COUNT SEED [CONTROL]
+
+CONTROL is the number of control lines in the draw, half of COUNT by
+default, so that a later draw can restore the balance of the table.
 
 Each row names the test that should catch it: the unit's own test from
 TESTS_BY_FILE, or the default for the file's folder.
@@ -13,13 +16,17 @@ Candidate lines are statements in the unit RTL (not include files or common
 modules). A line is control logic when it drives or tests a valid, ready,
 state, enable, count, pointer or condition; the rest are data. Half of the
 draw comes from each class. Each line takes the first operator from the fixed
-list below that applies to it. Rows already in the table are kept and lines
-already drawn are never drawn again.
+list below that applies to it. Rows already in the table are kept, and the
+line of every row, found where it now stands by the mutant runner's search,
+is never drawn again. New rows take the ids after the highest id in the table,
+rows left as comments included. A row whose old text occurs more than once in
+rtl/ gets the lines above it as its context.
 """
 import os
 import re
 import subprocess
 import sys
+import tempfile
 
 UNIT_DIRS = ["rtl/axi", "rtl/amo", "rtl/ecc", "rtl/pipe", "rtl/mgmt", "rtl/top"]
 
@@ -128,39 +135,65 @@ def mutate(text, pattern, replacement):
 def shuf(lines, count, seed):
     source = subprocess.run(["openssl", "enc", "-aes-128-ctr", "-pass", "pass:" + seed, "-nosalt", "-pbkdf2"],
                             input=b"\0" * 65536, capture_output=True, check=True).stdout
-    with open("/tmp/mutant_seed.bin", "wb") as handle:
+    with tempfile.NamedTemporaryFile(suffix=".bin") as handle:
         handle.write(source)
-    result = subprocess.run(["shuf", "-n", str(count), "--random-source=/tmp/mutant_seed.bin"],
-                            input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+        handle.flush()
+        result = subprocess.run(["shuf", "-n", str(count), "--random-source=" + handle.name],
+                                input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
     return [line for line in result.stdout.splitlines() if line]
 
 
 def main():
+    from run_mutants import Place, locate, read_table, rtl_files, strict_key, unique_context
+
     table, count, seed = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-    existing = []
+    control = int(sys.argv[4]) if len(sys.argv) > 4 else count // 2
+    rows, _ = read_table(table) if os.path.exists(table) else ([], [])
+    ids = [int(row["id"][1:]) for row in rows]
     if os.path.exists(table):
         with open(table) as handle:
-            existing = [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#") and line.strip()]
-    taken = {(row[1], row[2]) for row in existing}
-    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+            ids += [int(match.group(1)) for match in re.finditer(r"^# M(\d+) ", handle.read(), re.M)]
+
+    # Lines of the table where they stand now
+    taken, cache = set(), {}
+    for row in rows:
+        place, problem = locate(row, ".", cache)
+        if problem:
+            raise SystemExit(f"{row['id']}: {problem}; relocate the table before a draw")
+        taken.add((place.path, place.line))
+    pool = [c for c in candidates() if (c[0], c[1]) not in taken]
+
     picked = []
     for kind in ("control", "data"):
         keys = [f"{c[0]}:{c[1]}" for c in pool if c[3] == kind]
-        want = count // 2 if kind == "control" else count - count // 2
+        want = control if kind == "control" else count - control
         for key in shuf(keys, want, seed + kind):
             path, number = key.rsplit(":", 1)
             picked.append(next(c for c in pool if c[0] == path and c[1] == int(number)))
-    next_id = len(existing) + 1
+
+    files = rtl_files(".")
+    next_id = max(ids, default=0) + 1
     with open(table, "a") as handle:
-        if not existing:
+        if not rows:
             handle.write("# Deliberate test bugs: each row is one fault applied to a copy of the RTL, never to the product.\n")
-            handle.write("# id\tfile\tline\tclass\toperator\told\tnew\ttest\n")
+            handle.write("# id\tfile\tline\tclass\toperator\told\tnew\ttest\tcontext\tnote\n")
         for path, number, text, kind in picked:
             name, pattern, replacement = operator_for(text.split("//", 1)[0])
             new = mutate(text, pattern, replacement)
             test = TESTS_BY_FILE.get(path, TESTS_BY_DIR[os.path.dirname(path)])
-            handle.write(f"M{next_id:02d}\t{path}\t{number}\t{kind}\t{name}\t{text.strip()}\t{new.strip()}\t{test}\n")
+            hits = sum(1 for other in files for line in open(other) if strict_key(line) == strict_key(text))
+            context = ""
+            if hits > 1:
+                place = Place(path, number - 1, text + "\n", [], None)
+                context = unique_context(".", place, cache, files)
+                if context is None:
+                    raise SystemExit(f"{path}:{number}: no context singles the line out")
+            fields = [f"M{next_id:02d}", path, str(number), kind, name, text.strip(), new.strip(), test]
+            if context:
+                fields.append(context)
+            handle.write("\t".join(fields) + "\n")
             next_id += 1
+    print(f"draw: {len(picked)} rows appended, seed {seed}, {control} control and {count - control} data asked")
 
 
 if __name__ == "__main__":
