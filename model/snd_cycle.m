@@ -14,12 +14,14 @@ const
   SLOTS       : 2;      -- op pool slots
   BUFFERS     : 1;
   CONTEXTS    : 1;
+  WP_SLOTS    : 2;      -- write-pending slots, the ids of write commands
+  WP_IDLE     : 2;      -- free slots an IDLE write-back waits for
   WORDS       : 2;
   YIELD_OPS   : 1;      -- ops before a context yields to a waiting line
   WB_DELAY    : 1;      -- idle cycles before an idle dirty line is written
   LOW_MARK    : 1;      -- write back early below this many free buffers
   RD_LAT      : 1;      -- read command to read data
-  WR_LAT      : 1;      -- write command to completion
+  WR_LAT      : 2;      -- write command to completion
   DEC_LAT     : 3;      -- read data to decoder output
   FP_LAT      : 3;      -- FP add issue to result
   STALL_CHECK : false;  -- count cycles without progress
@@ -30,8 +32,7 @@ const
   RULE_FULL_BEATS_FILL : true;   -- a full write in the buffer beats any poisoned fill
   RULE_QUEUE_AT_RETURN : true;   -- no merge at once once the codeword has returned
   RULE_FREE_SEES_ACCEPT: true;   -- an entry is never freed beside an accept
-  RULE_LONE_GIVES_BUF  : true;   -- a lone read written back gives back a buffer
-                                 -- an accept took in the same cycle
+  RULE_WP_DONE_STALL   : true;   -- no accept for a line whose write completes
 
   -- Rules of the design review. Each false shows the fault the rule fixes.
   RULE_DR2_REFUSE      : true;   -- no grant beside an accept for the line
@@ -51,12 +52,14 @@ type
   slots_t  : 0..SLOTS;
   bufs_t   : 0..BUFFERS;
   ctx_t    : 0..CONTEXTS-1;
+  wp_t     : 0..WP_SLOTS-1;
+  wps_t    : 0..WP_SLOTS;
   lines_t  : 0..LINES;
   stall_t  : 0..MAX_STALL;
 
   kind_t  : enum {K_READ, K_PWRITE, K_FWRITE, K_ADD, K_FADD, K_SCRUB};
   fill_t  : enum {F_CLEAN, F_CORRECTED, F_UE, F_POISON};
-  state_t : enum {E_MISS, E_FILL, E_READY, E_RUN, E_IDLE, E_WB_WAIT};
+  state_t : enum {E_MISS, E_FILL, E_READY, E_RUN, E_IDLE, E_WB_WAIT, E_REREAD};
   end_t   : enum {END_NONE, END_EMPTY, END_YIELD, END_STRICT};
   decide_t: enum {D_NONE, D_RELEASE, D_WB, D_SAVE_IDLE, D_SAVE_READY, D_REREAD,
                   D_IDLE_WB};
@@ -85,7 +88,7 @@ type
     dirty     : boolean;
     corrected : boolean;
     ctx       : ctx_t;
-    wb_out    : boolean;
+    wp        : wp_t;         -- write-pending slot waited on in WB_WAIT
     idle_left : 0..WB_DELAY;
     fresh     : boolean;      -- tail op not yet linked for the sequencer
     dec_left  : 0..DEC_LAT;   -- codeword in the decoder, 1 is the output cycle
@@ -109,12 +112,23 @@ type
     fp_poison : boolean;
   end;
 
+  -- A read carries the entry index, which is the line here
   dram_t : record
     current  : boolean;   -- DRAM holds the reference line
     poison   : boolean;
     rd_left  : 0..RD_LAT; -- read in flight, 1 is the return cycle
-    wr_left  : 0..WR_LAT;
-    wr_poison: boolean;
+  end;
+
+  -- Write-pending table and the write commands the scheduler holds, by slot
+  slot_t : record
+    busy     : boolean;
+    line     : line_t;
+  end;
+
+  write_t : record
+    left     : 0..WR_LAT; -- 1 is the completion cycle
+    line     : line_t;
+    poison   : boolean;
   end;
 
   ghost_t : record
@@ -133,6 +147,8 @@ var
   entry      : array[line_t] of entry_t;
   ctx        : array[ctx_t] of context_t;
   dram       : array[line_t] of dram_t;
+  wp         : array[wp_t] of slot_t;
+  wr_cmd     : array[wp_t] of write_t;
   ghost      : array[line_t] of ghost_t;
   ready      : array[line_t] of line_t;   -- ready list, oldest first
   ready_n    : lines_t;
@@ -318,22 +334,67 @@ begin
   undefine ready[ready_n];
 end;
 
+-- Write-pending table
+function wr_out(l: line_t): boolean;
+begin
+  return exists s: wp_t do wp[s].busy & wp[s].line = l end;
+end;
+
+function wp_slot(l: line_t): wp_t;
+var found: wp_t;
+begin
+  for s: wp_t do
+    if wp[s].busy & wp[s].line = l then found := s; end;
+  end;
+  return found;
+end;
+
+function free_wp(): wps_t;
+var n: wps_t;
+begin
+  n := 0;
+  for s: wp_t do
+    if !wp[s].busy then n := n + 1; end;
+  end;
+  return n;
+end;
+
+-- A write of line l completes in this cycle
+function wr_done(l: line_t): boolean;
+begin
+  return exists s: wp_t do wr_cmd[s].left = 1 & wr_cmd[s].line = l end;
+end;
+
+-- A context end takes the lowest free slot, an IDLE write-back the highest
+function pick_wp(highest: boolean): wp_t;
+var found: wp_t; seen: boolean;
+begin
+  seen := false;
+  for s: wp_t do
+    if !wp[s].busy & (highest | !seen) then found := s; seen := true; end;
+  end;
+  assert seen "write-back with no free write-pending slot";
+  return found;
+end;
+
 procedure issue_read(l: line_t);
 begin
-  assert dram[l].rd_left = 0 & dram[l].wr_left = 0
-    "second DRAM operation on a line";
+  assert dram[l].rd_left = 0 & !wr_out(l) "second DRAM operation on a line";
   dram[l].rd_left := RD_LAT;
 end;
 
-procedure issue_write(l: line_t; d: data_t; p: boolean);
+procedure issue_write(l: line_t; d: data_t; p: boolean; s: wp_t);
 begin
-  assert dram[l].rd_left = 0 & dram[l].wr_left = 0
-    "second DRAM operation on a line";
+  assert dram[l].rd_left = 0 & !wr_out(l) "second DRAM operation on a line";
+  assert !wp[s].busy & wr_cmd[s].left = 0 "write id in use";
   assert !ghost[l].fill_due "write-back of a line never filled";
   assert ghost[l].poison = p "written poison differs from reference";
   assert ghost[l].data = d "written data differs from reference";
-  dram[l].wr_left := WR_LAT;
-  dram[l].wr_poison := p;
+  wp[s].busy := true;
+  wp[s].line := l;
+  wr_cmd[s].left := WR_LAT;
+  wr_cmd[s].line := l;
+  wr_cmd[s].poison := p;
 end;
 
 procedure clear_buf(l: line_t);
@@ -377,24 +438,31 @@ begin
   entry[l].dec_left := 0;
   entry[l].fresh := false;
   -- a quiet line restarts from the initial value
-  if ghost[l].count = 0 & dram[l].rd_left = 0 & dram[l].wr_left = 0
+  if ghost[l].count = 0 & dram[l].rd_left = 0 & !wr_out(l)
      & dram[l].current then
     for w: word_t do ghost[l].data[w] := 0; end;
   end;
 end;
 
-procedure start_wb(l: line_t; d: data_t; p: boolean);
+-- The line moves to the write-pending table. The entry is freed at once,
+-- or waits in WB_WAIT on the slot while ops are queued.
+procedure start_wb(l: line_t; d: data_t; p: boolean; highest: boolean);
+var s: wp_t;
 begin
-  issue_write(l, d, p);
-  entry[l].state := E_WB_WAIT;
-  entry[l].wb_out := true;
+  s := pick_wp(highest);
+  issue_write(l, d, p, s);
   line_gone(l);
+  if entry[l].length = 0 then
+    free_entry(l);
+  else
+    entry[l].state := E_WB_WAIT;
+    entry[l].wp := s;
+  end;
 end;
 
 procedure start_reread(l: line_t);
 begin
-  entry[l].state := E_WB_WAIT;
-  entry[l].wb_out := false;
+  entry[l].state := E_REREAD;
   line_gone(l);
 end;
 
@@ -462,8 +530,6 @@ begin
     dram[l].current := true;
     dram[l].poison := false;
     dram[l].rd_left := 0;
-    dram[l].wr_left := 0;
-    undefine dram[l].wr_poison;
     for w: word_t do ghost[l].data[w] := 0; end;
     undefine ghost[l].poison;
     undefine ghost[l].pend;
@@ -471,6 +537,12 @@ begin
     ghost[l].fill_due := true;
   end;
   for c: ctx_t do free_ctx(c); end;
+  for s: wp_t do
+    undefine wp[s];
+    wp[s].busy := false;
+    undefine wr_cmd[s];
+    wr_cmd[s].left := 0;
+  end;
   undefine ready;
   ready_n := 0;
   rr := 0;
@@ -583,15 +655,20 @@ begin
   return END_NONE;
 end;
 
+-- An IDLE write-back waits for WP_IDLE free write-pending slots
 function idle_wants_wb(l: line_t): boolean;
 begin
-  return entry[l].state = E_IDLE
+  return entry[l].state = E_IDLE & free_wp() >= WP_IDLE
          & (entry[l].idle_left = 0 | free_bufs < LOW_MARK);
 end;
 
--- What the tracker does with the end of context c
+-- What the tracker does with the end of context c. A dirty context does not
+-- end while the write-pending table is full.
 function decide(c: ctx_t): decide_t;
 begin
+  if ctx[c].valid then
+    if ctx[c].dirty & free_wp() = 0 then return D_NONE; end;
+  end;
   switch end_reason(c)
   case END_EMPTY:
     if !ctx[c].dirty then return D_RELEASE; end;
@@ -644,7 +721,7 @@ end;
 
 function wants_reread(l: line_t): boolean;
 begin
-  return entry[l].state = E_WB_WAIT & !entry[l].wb_out & entry[l].length > 0;
+  return entry[l].state = E_REREAD;
 end;
 
 -- Buffers left for the accept after saves and re-reads, which go first
@@ -666,10 +743,11 @@ end;
 
 function merges_now(l: line_t; k: kind_t): boolean;
 begin
-  return entry[l].state = E_FILL
-         & (k = K_PWRITE | k = K_FWRITE) & entry[l].length = 0
-         & !(RULE_LONE_READ_AHEAD & entry[l].lone)
-         & !(RULE_QUEUE_AT_RETURN & codeword_back(l));
+  if k != K_PWRITE & k != K_FWRITE then return false; end;
+  return (entry[l].state = E_FILL & entry[l].length = 0
+          & !(RULE_LONE_READ_AHEAD & entry[l].lone)
+          & !(RULE_QUEUE_AT_RETURN & codeword_back(l)))
+         | entry[l].state = E_IDLE;
 end;
 
 function choice_kind(nc: choice_t): kind_t;
@@ -690,13 +768,17 @@ function accepts_now(nc: choice_t; l: line_t): boolean;
 var k: kind_t; needs_slot, needs_buf: boolean;
 begin
   if nc = N_NONE | !free_id() then return false; end;
+  if RULE_WP_DONE_STALL & wr_done(l) then return false; end;
   k := choice_kind(nc);
   switch entry[l].state
   case E_MISS:
-    needs_buf := k != K_READ;
-    needs_slot := k = K_ADD | k = K_FADD | k = K_SCRUB;
+    needs_buf := k != K_READ & !wr_out(l);
+    needs_slot := k = K_ADD | k = K_FADD | k = K_SCRUB | wr_out(l);
   case E_FILL:
     needs_buf := !entry[l].has_buf;
+    needs_slot := !merges_now(l, k);
+  case E_IDLE:
+    needs_buf := false;
     needs_slot := !merges_now(l, k);
   else
     needs_buf := false;
@@ -741,6 +823,7 @@ var
   E          : array[line_t] of entry_t;   -- state at the start of the cycle
   C          : array[ctx_t] of context_t;
   D          : array[line_t] of dram_t;
+  W          : array[wp_t] of write_t;
   free0      : bufs_t;
   ready0     : lines_t;
   acc        : boolean;
@@ -771,6 +854,9 @@ var
   d, fill    : data_t;
   waiting0   : count_t;
   aw         : word_t;
+  scrub      : boolean;
+  wd         : data_t;
+  wpoison    : boolean;
 begin
   -- ------------------------------------------------------------------
   -- Everything decided from the start of the cycle
@@ -779,6 +865,7 @@ begin
   E := entry;
   C := ctx;
   D := dram;
+  W := wr_cmd;
   free0 := free_bufs;
   ready0 := ready_n;
   slots_back := 0;
@@ -909,7 +996,8 @@ begin
     case D_WB:
       cover "a strict line written back" ctx[pc].strict;
       cover "a yield with no free buffer writes the line back" end_reason(pc) = END_YIELD; -- one buffer, one context
-      start_wb(pl, ctx[pc].data, ctx[pc].poison);
+      cover "a line written back with ops queued waits in WB_WAIT" entry[pl].length > 0;
+      start_wb(pl, ctx[pc].data, ctx[pc].poison, false);
       free_ctx(pc);
     case D_SAVE_IDLE:
       cover "a dirty line saved as IDLE" true;
@@ -926,16 +1014,18 @@ begin
     case D_IDLE_WB:
       cover "an idle line written back after WB_DELAY" entry[pl].idle_left = 0 & free0 >= LOW_MARK; -- two buffers
       cover "an idle line written back at the watermark" free0 < LOW_MARK;
-      start_wb(pl, entry[pl].buf_data, entry[pl].poison);
+      wd := entry[pl].buf_data;
+      wpoison := entry[pl].poison;
       clear_buf(pl);
       bufs_back := bufs_back + 1;
+      start_wb(pl, wd, wpoison, true);
     end;
   end;
 
-  -- re-reads take buffers ahead of the accept
+  -- re-reads take buffers ahead of the accept, and wait while a request for
+  -- their line is presented
   for l: line_t do
-    if E[l].state = E_WB_WAIT & !E[l].wb_out & E[l].length > 0
-       & free_bufs > 0 then
+    if E[l].state = E_REREAD & free_bufs > 0 & !(acc & al = l) then
       free_bufs := free_bufs - 1;
       new_buf(l);
       entry[l].state := E_FILL;
@@ -968,8 +1058,13 @@ begin
       entry[al].poison := false;
       entry[al].dirty := false;
       entry[al].corrected := false;
-      entry[al].wb_out := false;
-      if ak = K_READ then
+      if wr_out(al) then
+        -- the line waits for its write, and every kind is queued
+        cover "a request waits for the write pending on its line" true;
+        entry[al].state := E_WB_WAIT;
+        entry[al].wp := wp_slot(al);
+        enqueue(al, ar);
+      elsif ak = K_READ then
         entry[al].state := E_FILL;
         entry[al].lone := true;
         entry[al].lone_id := ar;
@@ -983,8 +1078,8 @@ begin
         end;
         entry[al].buf_full := true;
         entry[al].dirty := true;
-        entry[al].state := E_READY;
-        ready_push(al);
+        entry[al].state := E_IDLE;
+        entry[al].idle_left := WB_DELAY;
         req[ar].applied := true;
         ghost[al].fill_due := false;
       else
@@ -1025,7 +1120,7 @@ begin
         enqueue(al, ar);
       end;
 
-    case E_READY, E_WB_WAIT:
+    case E_READY, E_WB_WAIT, E_REREAD:
       enqueue(al, ar);
 
     case E_RUN:
@@ -1033,11 +1128,23 @@ begin
       entry[al].fresh := !RULE_FORWARD;
 
     case E_IDLE:
-      cover "an idle line hit becomes READY" true;
-      enqueue(al, ar);
-      entry[al].state := E_READY;
-      undefine entry[al].idle_left;
-      ready_push(al);
+      if merges_now(al, ak) then
+        cover "a write merged at once into an IDLE line" true;
+        if ak = K_PWRITE then
+          entry[al].buf_data[aw] := written(ar);
+        else
+          for i: word_t do entry[al].buf_data[i] := written(ar); end;
+          entry[al].poison := false;
+        end;
+        entry[al].idle_left := WB_DELAY;
+        req[ar].applied := true;
+      else
+        cover "an idle line hit becomes READY" true;
+        enqueue(al, ar);
+        entry[al].state := E_READY;
+        undefine entry[al].idle_left;
+        ready_push(al);
+      end;
     end;
 
     fold(al);
@@ -1085,34 +1192,51 @@ begin
       -- lone read, straight to its reorder buffer slot
       answer_read(E[ol].lone_id, fill, bad);
       cover "a lone read answered beside an accept for its line" acc & al = ol;
-      cover "a lone read corrected and written back" fk = F_CORRECTED & demand;
       entry[ol].lone := false;
       undefine entry[ol].lone_id;
       fold(ol);
-      if (fk = F_CORRECTED & demand) | q_now = 0 then
-        if entry[ol].has_buf & (RULE_LONE_GIVES_BUF | q_now = 0) then
+      scrub := fk = F_CORRECTED & demand;
+      if !scrub & q_now = 0 then
+        if entry[ol].has_buf then
           -- buffer taken by an accept in this cycle
           clear_buf(ol);
           bufs_back := bufs_back + 1;
         end;
-      end;
-      if fk = F_CORRECTED & demand then
-        start_wb(ol, fill, false);
-      elsif q_now = 0 then
         line_gone(ol);
         free_entry(ol);
       else
+        -- the corrected line goes to a context, else a buffer, else it is
+        -- read again, so that it is written back
         entry[ol].poison := bad;
-        entry[ol].dirty := false;
+        entry[ol].dirty := scrub;
         if fill_ctx then
+          cover "a corrected lone read goes to a context" scrub & q_now = 0;
           load_ctx(fill_c, ol, fill, strict);
-          clear_buf(ol);
-          bufs_back := bufs_back + 1;
-        else
-          entry[ol].state := E_READY;
+          if entry[ol].has_buf then
+            clear_buf(ol);
+            bufs_back := bufs_back + 1;
+          end;
+        elsif entry[ol].has_buf then
           entry[ol].buf_data := fill;
           for i: word_t do entry[ol].buf_valid[i] := true; end;
-          ready_push(ol);
+          if entry[ol].length > 0 then
+            entry[ol].state := E_READY;
+            ready_push(ol);
+          else
+            entry[ol].state := E_IDLE;
+            entry[ol].idle_left := WB_DELAY;
+          end;
+        elsif free_bufs > 0 then
+          cover "a corrected lone read is saved as IDLE" true; -- one context
+          free_bufs := free_bufs - 1;
+          new_buf(ol);
+          entry[ol].buf_data := fill;
+          for i: word_t do entry[ol].buf_valid[i] := true; end;
+          entry[ol].state := E_IDLE;
+          entry[ol].idle_left := WB_DELAY;
+        else
+          cover "a corrected lone read is read again" true; -- one context, one buffer
+          start_reread(ol);
         end;
       end;
     else
@@ -1146,12 +1270,24 @@ begin
         load_ctx(fill_c, ol, d, strict);
         clear_buf(ol);
         bufs_back := bufs_back + 1;
+      elsif q_now = 0 & !entry[ol].dirty then
+        cover "a clean fill with an empty queue is released" true; -- one context, one buffer
+        clear_buf(ol);
+        bufs_back := bufs_back + 1;
+        line_gone(ol);
+        free_entry(ol);
       else
-        entry[ol].state := E_READY;
         entry[ol].buf_data := d;
         for i: word_t do entry[ol].buf_valid[i] := true; end;
         entry[ol].buf_full := false;
-        ready_push(ol);
+        if q_now = 0 then
+          cover "a dirty fill with an empty queue waits as IDLE" true; -- one context
+          entry[ol].state := E_IDLE;
+          entry[ol].idle_left := WB_DELAY;
+        else
+          entry[ol].state := E_READY;
+          ready_push(ol);
+        end;
       end;
       fold(ol);
     end;
@@ -1164,29 +1300,50 @@ begin
   -- Write completions
   -- ------------------------------------------------------------------
 
-  for l: line_t do
-    if D[l].wr_left = 1 then
-      dram[l].wr_left := 0;
-      dram[l].current := true;
-      dram[l].poison := dram[l].wr_poison;
-      undefine dram[l].wr_poison;
-      if entry[l].state != E_WB_WAIT then
-        error "write completion in a state with no write";
-      elsif !entry[l].wb_out then
-        error "write completion with no write in flight";
+  -- A completion carries its slot, frees it and wakes the entry that waited
+  -- on it at the start of the cycle
+  for s: wp_t do
+    if W[s].left = 1 then
+      rl := W[s].line;
+      wr_cmd[s].left := 0;
+      undefine wr_cmd[s].line;
+      undefine wr_cmd[s].poison;
+      if !wp[s].busy then
+        error "write completion for a free write-pending slot";
+      elsif wp[s].line != rl then
+        error "write completion for a slot that holds another line";
       end;
-      if RULE_FREE_SEES_ACCEPT then
-        q_now := entry[l].length;
+      undefine wp[s];
+      wp[s].busy := false;
+      dram[rl].current := true;
+      dram[rl].poison := W[s].poison;
+      switch E[rl].state
+      case E_MISS:
+        cover "a write completes for a line with no entry" true;
+        if entry[rl].state = E_MISS then
+          free_entry(rl);
+        end;
+      case E_WB_WAIT:
+        if E[rl].wp != s then
+          error "write completion for a line that waits on another slot";
+        end;
+        cover "a write completion wakes a line in WB_WAIT" true;
+        if RULE_FREE_SEES_ACCEPT then
+          q_now := entry[rl].length;
+        else
+          q_now := E[rl].length;
+        end;
+        if q_now = 0 then
+          free_entry(rl);
+        else
+          entry[rl].state := E_REREAD;
+          undefine entry[rl].wp;
+        end;
       else
-        q_now := E[l].length;
+        error "write completion for a line that the tracker holds";
       end;
-      entry[l].wb_out := false;
-      if q_now = 0 then
-        free_entry(l);
-      end;
-      cover "a write completion beside an accept for its line" acc & al = l & E[l].length = 0;
-    elsif D[l].wr_left > 1 then
-      dram[l].wr_left := dram[l].wr_left - 1;
+    elsif W[s].left > 1 then
+      wr_cmd[s].left := W[s].left - 1;
     end;
   end;
 
@@ -1249,13 +1406,40 @@ end;
 -- ----------------------------------------------------------------------------
 
 invariant "at most one DRAM operation per line"
-  forall l: line_t do !(dram[l].rd_left > 0 & dram[l].wr_left > 0) end;
+  forall l: line_t do !(dram[l].rd_left > 0 & wr_out(l)) end;
 
+invariant "a line holds at most one write-pending slot"
+  forall s: wp_t do forall t: wp_t do
+    (s < t & wp[s].busy & wp[t].busy) -> wp[s].line != wp[t].line
+  end end;
+
+invariant "write-pending slots and write commands agree"
+  forall s: wp_t do
+    (wp[s].busy = (wr_cmd[s].left > 0))
+    & (wp[s].busy -> wp[s].line = wr_cmd[s].line)
+  end;
+
+-- A line with a write pending has no entry, or one that waits in WB_WAIT on
+-- that write and reads nothing
 invariant "DRAM traffic only for lines the tracker holds"
   forall l: line_t do
     (dram[l].rd_left > 0 -> entry[l].state = E_FILL)
-    & (dram[l].wr_left > 0 -> entry[l].state = E_WB_WAIT & entry[l].wb_out)
+    & (wr_out(l) -> (entry[l].state = E_MISS
+                     | (entry[l].state = E_WB_WAIT & entry[l].wp = wp_slot(l))))
+    & (entry[l].state = E_WB_WAIT -> wr_out(l))
   end;
+
+function end_waits_for_slot(): boolean;
+begin
+  return exists c: ctx_t do ctx[c].valid & end_reason(c) != END_NONE
+    & ctx[c].dirty & free_wp() = 0 end;
+end;
+
+cover "a write-back waits for a write-pending slot" end_waits_for_slot(); -- one slot
+
+cover "a read and a write carry the same id"
+  exists l: line_t do exists s: wp_t do
+    dram[l].rd_left > 0 & wr_cmd[s].left > 0 & s = l end end;
 
 invariant "each request held exactly once"
   forall r: req_t do

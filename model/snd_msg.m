@@ -15,6 +15,8 @@ const
   SLOTS       : 2;      -- op pool slots
   BUFFERS     : 2;
   CONTEXTS    : 1;
+  WP_SLOTS    : 1;      -- write-pending slots, the ids of write commands
+  WP_IDLE     : 1;      -- free slots an IDLE write-back waits for
   WORDS       : 2;
   YIELD_OPS   : 1;      -- ops before a context yields to a waiting line
 
@@ -35,12 +37,14 @@ type
   slots_t  : 0..SLOTS;
   bufs_t   : 0..BUFFERS;
   ctx_t    : 0..CONTEXTS-1;
+  wp_t     : 0..WP_SLOTS-1;
+  wps_t    : 0..WP_SLOTS;
 
   data_t : array[word_t] of value_t;
 
   kind_t  : enum {K_READ, K_PWRITE, K_FWRITE, K_ADD, K_SCRUB};
   fill_t  : enum {F_CLEAN, F_CORRECTED, F_UE, F_POISON};
-  state_t : enum {E_MISS, E_FILL, E_READY, E_RUN, E_IDLE, E_WB_WAIT};
+  state_t : enum {E_MISS, E_FILL, E_READY, E_RUN, E_IDLE, E_WB_WAIT, E_REREAD};
   cstate_t: enum {C_FREE, C_RUN, C_ENDING, C_OTHER};
   reason_t: enum {END_EMPTY, END_YIELD, END_STRICT};
 
@@ -68,7 +72,7 @@ type
     dirty     : boolean;
     corrected : boolean;
     ctx       : ctx_t;
-    wb_out    : boolean;  -- write-back in flight
+    wp        : wp_t;     -- write-pending slot waited on in WB_WAIT
   end;
 
   context_t : record
@@ -85,12 +89,26 @@ type
 
   -- DRAM keeps no data of its own. It holds the reference line whenever
   -- current is set, and a fill of a line that is not current is an error.
+  -- A read carries the entry index, which is the line here.
   dram_t : record
     current  : boolean;
     poison   : boolean;
     rd_out   : boolean;
-    wr_out   : boolean;
-    wr_poison: boolean;
+  end;
+
+  -- Write-pending table of the tracker, and the write commands that the
+  -- scheduler holds, both by slot. Other lines hold slots too.
+  slot_t : record
+    busy     : boolean;
+    other    : boolean;
+    line     : line_t;
+  end;
+
+  write_t : record
+    out      : boolean;
+    other    : boolean;
+    line     : line_t;
+    poison   : boolean;
   end;
 
   -- Reference memory in engine arrival order. A fill pending means the next
@@ -108,6 +126,8 @@ var
   entry   : array[line_t] of entry_t;
   ctx     : array[ctx_t] of context_t;
   dram    : array[line_t] of dram_t;
+  wp      : array[wp_t] of slot_t;
+  wr_cmd  : array[wp_t] of write_t;
   ghost   : array[line_t] of ghost_t;
   free_slots : slots_t;
   free_bufs  : bufs_t;
@@ -280,21 +300,64 @@ begin
   return r;
 end;
 
+-- Write-pending table
+function wr_out(l: line_t): boolean;
+begin
+  return exists s: wp_t do wp[s].busy & !wp[s].other & wp[s].line = l end;
+end;
+
+function wp_slot(l: line_t): wp_t;
+var found: wp_t;
+begin
+  for s: wp_t do
+    if wp[s].busy & !wp[s].other & wp[s].line = l then found := s; end;
+  end;
+  return found;
+end;
+
+function free_wp(): wps_t;
+var n: wps_t;
+begin
+  n := 0;
+  for s: wp_t do
+    if !wp[s].busy then n := n + 1; end;
+  end;
+  return n;
+end;
+
+-- A context end takes the lowest free slot, an IDLE write-back the highest
+function pick_wp(highest: boolean): wp_t;
+var found: wp_t; seen: boolean;
+begin
+  seen := false;
+  for s: wp_t do
+    if !wp[s].busy & (highest | !seen) then found := s; seen := true; end;
+  end;
+  assert seen "write-back with no free write-pending slot";
+  return found;
+end;
+
 procedure issue_read(l: line_t);
 begin
-  assert !dram[l].rd_out & !dram[l].wr_out "second DRAM operation on a line";
+  assert !dram[l].rd_out & !wr_out(l) "second DRAM operation on a line";
   dram[l].rd_out := true;
 end;
 
-procedure issue_write(l: line_t; d: data_t; p: boolean);
+procedure issue_write(l: line_t; d: data_t; p: boolean; s: wp_t);
 begin
-  assert !dram[l].rd_out & !dram[l].wr_out "second DRAM operation on a line";
+  assert !dram[l].rd_out & !wr_out(l) "second DRAM operation on a line";
+  assert !wp[s].busy & !wr_cmd[s].out "write id in use";
   -- the codeword written is the reference line
   assert !ghost[l].fill_due "write-back of a line never filled";
   assert ghost[l].poison = p "written poison differs from reference";
   assert ghost[l].data = d "written data differs from reference";
-  dram[l].wr_out := true;
-  dram[l].wr_poison := p;
+  wp[s].busy := true;
+  wp[s].other := false;
+  wp[s].line := l;
+  wr_cmd[s].out := true;
+  wr_cmd[s].other := false;
+  wr_cmd[s].line := l;
+  wr_cmd[s].poison := p;
 end;
 
 procedure take_buf();
@@ -317,7 +380,7 @@ end;
 -- DRAM and the reference, so old values do not multiply the states
 procedure normalize(l: line_t);
 begin
-  if ghost[l].count = 0 & !dram[l].rd_out & !dram[l].wr_out
+  if ghost[l].count = 0 & !dram[l].rd_out & !wr_out(l)
      & dram[l].current then
     for w: word_t do ghost[l].data[w] := 0; end;
   end;
@@ -333,6 +396,7 @@ begin
   entry[l].length := 0;
   entry[l].lone := false;
   entry[l].has_buf := false;
+  undefine entry[l].wp;
   normalize(l);
 end;
 
@@ -355,19 +419,26 @@ begin
   undefine entry[l].ctx;
 end;
 
-procedure start_wb(l: line_t; d: data_t; p: boolean);
+-- The line moves to the write-pending table. The entry is freed at once,
+-- or waits in WB_WAIT on the slot while ops are queued.
+procedure start_wb(l: line_t; d: data_t; p: boolean; highest: boolean);
+var s: wp_t;
 begin
-  issue_write(l, d, p);
-  entry[l].state := E_WB_WAIT;
-  entry[l].wb_out := true;
+  s := pick_wp(highest);
+  issue_write(l, d, p, s);
   line_gone(l);
+  if entry[l].length = 0 then
+    free_entry(l);
+  else
+    entry[l].state := E_WB_WAIT;
+    entry[l].wp := s;
+  end;
 end;
 
--- A line leaves without a write and reads again for its queued ops
+-- A line leaves without a write and reads again
 procedure start_reread(l: line_t);
 begin
-  entry[l].state := E_WB_WAIT;
-  entry[l].wb_out := false;
+  entry[l].state := E_REREAD;
   line_gone(l);
 end;
 
@@ -444,8 +515,6 @@ begin
     dram[l].current := true;
     dram[l].poison := false;
     dram[l].rd_out := false;
-    dram[l].wr_out := false;
-    undefine dram[l].wr_poison;
     for w: word_t do ghost[l].data[w] := 0; end;
     ghost[l].poison := false;
     undefine ghost[l].pend;
@@ -453,6 +522,12 @@ begin
     ghost[l].fill_due := true;
   end;
   for c: ctx_t do free_ctx(c); end;
+  for s: wp_t do
+    undefine wp[s];
+    wp[s].busy := false;
+    undefine wr_cmd[s];
+    wr_cmd[s].out := false;
+  end;
   free_slots := SLOTS;
   free_bufs := BUFFERS;
   other_bufs := 0;
@@ -467,9 +542,10 @@ end;
 -- Tracker accept. A request that needs a resource that is not free stalls.
 function merges_now(l: line_t; k: kind_t): boolean;
 begin
-  return entry[l].state = E_FILL
-         & (k = K_PWRITE | k = K_FWRITE) & entry[l].length = 0
-         & !(RULE_LONE_READ_AHEAD & entry[l].lone);
+  if k != K_PWRITE & k != K_FWRITE then return false; end;
+  return (entry[l].state = E_FILL & entry[l].length = 0
+          & !(RULE_LONE_READ_AHEAD & entry[l].lone))
+         | entry[l].state = E_IDLE;
 end;
 
 function can_accept(l: line_t; k: kind_t): boolean;
@@ -478,10 +554,13 @@ begin
   if !exists r: req_t do !req[r].busy end then return false; end;
   switch entry[l].state
   case E_MISS:
-    needs_buf := k != K_READ;
-    needs_slot := k = K_ADD | k = K_SCRUB;
+    needs_buf := k != K_READ & !wr_out(l);
+    needs_slot := k = K_ADD | k = K_SCRUB | wr_out(l);
   case E_FILL:
     needs_buf := !entry[l].has_buf;
+    needs_slot := !merges_now(l, k);
+  case E_IDLE:
+    needs_buf := false;
     needs_slot := !merges_now(l, k);
   else
     needs_buf := false;
@@ -520,8 +599,13 @@ begin
     entry[l].poison := false;
     entry[l].dirty := false;
     entry[l].corrected := false;
-    entry[l].wb_out := false;
-    if k = K_READ then
+    if wr_out(l) then
+      -- the line waits for its write, and every kind is queued
+      cover "a request waits for the write pending on its line" true;
+      entry[l].state := E_WB_WAIT;
+      entry[l].wp := wp_slot(l);
+      enqueue(l, r);
+    elsif k = K_READ then
       entry[l].state := E_FILL;
       entry[l].lone := true;
       entry[l].lone_id := r;
@@ -530,7 +614,7 @@ begin
       -- a full write needs no read
       take_buf();
       entry[l].has_buf := true;
-      entry[l].state := E_READY;
+      entry[l].state := E_IDLE;
       for i: word_t do
         entry[l].buf_data[i] := written(r);
         entry[l].buf_valid[i] := true;
@@ -581,13 +665,24 @@ begin
       enqueue(l, r);
     end;
 
-  case E_READY, E_RUN, E_WB_WAIT:
+  case E_READY, E_RUN, E_WB_WAIT, E_REREAD:
     enqueue(l, r);
 
   case E_IDLE:
-    enqueue(l, r);
-    entry[l].state := E_READY;
-    cover "an idle line hit becomes READY" true;
+    if merge_now then
+      cover "a write merged at once into an IDLE line" true;
+      if k = K_PWRITE then
+        entry[l].buf_data[w] := written(r);
+      else
+        for i: word_t do entry[l].buf_data[i] := written(r); end;
+        entry[l].poison := false;
+      end;
+      req[r].applied := true;
+    else
+      enqueue(l, r);
+      entry[l].state := E_READY;
+      cover "an idle line hit becomes READY" true;
+    end;
   end;
 
   fold(l);
@@ -633,8 +728,29 @@ begin
     fold(l);
     cover "a lone read answered from its fill" true;
     if f = F_CORRECTED & demand then
-      cover "a lone read corrected and written back" true;
-      start_wb(l, fill, false);
+      -- the corrected line goes to a context, else a buffer, else it is
+      -- read again, so that it is written back
+      entry[l].poison := false;
+      entry[l].dirty := true;
+      found := false;
+      for i: ctx_t do
+        if !found & ctx[i].state = C_FREE then found := true; c := i; end;
+      end;
+      if found then
+        cover "a corrected lone read goes to a context" true;
+        load_ctx(c, l, fill, strict);
+      elsif free_bufs > 0 then
+        cover "a corrected lone read is saved as IDLE" true; -- other lines
+        take_buf();
+        entry[l].has_buf := true;
+        entry[l].buf_data := fill;
+        for w: word_t do entry[l].buf_valid[w] := true; end;
+        entry[l].buf_full := false;
+        entry[l].state := E_IDLE;
+      else
+        cover "a corrected lone read is read again" true; -- other lines
+        start_reread(l);
+      end;
     else
       line_gone(l);
       free_entry(l);
@@ -688,25 +804,47 @@ begin
 end;
 end;
 
-ruleset l: line_t do
+-- A write completion carries its write-pending slot. It frees the slot and
+-- wakes the entry that waits on it.
+ruleset s: wp_t do
 rule "write done"
-  dram[l].wr_out
+  wr_cmd[s].out
 ==>
+var l: line_t;
 begin
-  dram[l].wr_out := false;
-  dram[l].current := true;
-  dram[l].poison := dram[l].wr_poison;
-  undefine dram[l].wr_poison;
+  wr_cmd[s].out := false;
+  if !wp[s].busy then
+    error "write completion for a free write-pending slot";
+  elsif wp[s].other != wr_cmd[s].other | (!wp[s].other & wp[s].line != wr_cmd[s].line) then
+    error "write completion for a slot that holds another line";
+  end;
+  undefine wp[s];
+  wp[s].busy := false;
 
-  if entry[l].state != E_WB_WAIT then
-    error "write completion in a state with no write";
-  elsif !entry[l].wb_out then
-    error "write completion with no write in flight";
+  if !wr_cmd[s].other then
+    l := wr_cmd[s].line;
+    dram[l].current := true;
+    dram[l].poison := wr_cmd[s].poison;
+    switch entry[l].state
+    case E_MISS:
+      normalize(l);
+    case E_WB_WAIT:
+      if entry[l].wp != s then
+        error "write completion for a line that waits on another slot";
+      end;
+      cover "a write completion wakes a line in WB_WAIT" true;
+      if entry[l].length = 0 then
+        free_entry(l);
+      else
+        entry[l].state := E_REREAD;
+        undefine entry[l].wp;
+      end;
+    else
+      error "write completion for a line that the tracker holds";
+    end;
   end;
-  entry[l].wb_out := false;
-  if entry[l].length = 0 then
-    free_entry(l);
-  end;
+  undefine wr_cmd[s];
+  wr_cmd[s].out := false;
 end;
 end;
 
@@ -717,8 +855,7 @@ end;
 -- Re-read after a write-back or release, for the ops still queued
 ruleset l: line_t do
 rule "re-read"
-  entry[l].state = E_WB_WAIT & !entry[l].wb_out & entry[l].length > 0
-  & free_bufs > 0 & !dram[l].wr_out
+  entry[l].state = E_REREAD & free_bufs > 0
 ==>
 begin
   cover "a line read again for its queued ops" true;
@@ -748,14 +885,18 @@ begin
 end;
 end;
 
--- Idle write-back after WB_DELAY, or early at the watermark
+-- Idle write-back after WB_DELAY, or early at the watermark. It waits for
+-- WP_IDLE free write-pending slots and takes the highest.
 ruleset l: line_t do
 rule "idle write-back"
-  entry[l].state = E_IDLE
+  entry[l].state = E_IDLE & free_wp() >= WP_IDLE
 ==>
+var d: data_t; p: boolean;
 begin
-  start_wb(l, entry[l].buf_data, entry[l].poison);
+  d := entry[l].buf_data;
+  p := entry[l].poison;
   drop_buf(l);
+  start_wb(l, d, p, true);
 end;
 end;
 
@@ -785,9 +926,10 @@ begin
   undefine entry[l].ctx;
 end;
 
+-- A dirty context does not end while the write-pending table is full
 ruleset c: ctx_t; save: boolean do
 rule "end request"
-  ctx[c].state = C_ENDING & (!save | may_save(c))
+  ctx[c].state = C_ENDING & (!save | may_save(c)) & (!ctx[c].dirty | free_wp() > 0)
 ==>
 var l: line_t;
 begin
@@ -812,7 +954,7 @@ begin
       save_line(c, E_IDLE);
     else
       cover "a dirty line written back with no buffer to save it" free_bufs = 0 & !ctx[c].strict; -- other lines
-      start_wb(l, ctx[c].data, ctx[c].poison);
+      start_wb(l, ctx[c].data, ctx[c].poison, false);
     end;
     free_ctx(c);
   else
@@ -822,7 +964,7 @@ begin
       save_line(c, E_READY);
     elsif ctx[c].dirty then
       cover "a yield with no free buffer writes the line back" ctx[c].reason = END_YIELD; -- other lines
-      start_wb(l, ctx[c].data, ctx[c].poison);
+      start_wb(l, ctx[c].data, ctx[c].poison, false);
     else
       cover "a clean line released to be read again" true;
       start_reread(l);
@@ -949,6 +1091,22 @@ begin
 end;
 end;
 
+-- Other lines take the lowest free slot, which keeps the state count down
+rule "other line writes back"
+  OTHER_LINES & free_wp() > 0
+==>
+var s: wp_t;
+begin
+  s := pick_wp(false);
+  wp[s].busy := true;
+  wp[s].other := true;
+  undefine wp[s].line;
+  wr_cmd[s].out := true;
+  wr_cmd[s].other := true;
+  undefine wr_cmd[s].line;
+  undefine wr_cmd[s].poison;
+end;
+
 rule "other line queues an op"
   OTHER_LINES & free_slots > 0
 ==>
@@ -970,13 +1128,52 @@ end;
 -- ----------------------------------------------------------------------------
 
 invariant "at most one DRAM operation per line"
-  forall l: line_t do !(dram[l].rd_out & dram[l].wr_out) end;
+  forall l: line_t do !(dram[l].rd_out & wr_out(l)) end;
 
+invariant "a line holds at most one write-pending slot"
+  forall s: wp_t do forall t: wp_t do
+    (s < t & wp[s].busy & wp[t].busy & !wp[s].other & !wp[t].other)
+      -> wp[s].line != wp[t].line
+  end end;
+
+invariant "write-pending slots and write commands agree"
+  forall s: wp_t do
+    wp[s].busy = wr_cmd[s].out
+    & (wp[s].busy -> (wp[s].other = wr_cmd[s].other
+                      & (!wp[s].other -> wp[s].line = wr_cmd[s].line)))
+  end;
+
+-- A line with a write pending has no entry, or one that waits in WB_WAIT on
+-- that write and reads nothing
 invariant "DRAM traffic only for lines the tracker holds"
   forall l: line_t do
     (dram[l].rd_out -> entry[l].state = E_FILL)
-    & (dram[l].wr_out -> entry[l].state = E_WB_WAIT & entry[l].wb_out)
+    & (wr_out(l) -> (entry[l].state = E_MISS
+                     | (entry[l].state = E_WB_WAIT & entry[l].wp = wp_slot(l))))
+    & (entry[l].state = E_WB_WAIT -> wr_out(l))
   end;
+
+function end_waits_for_slot(): boolean;
+begin
+  return exists c: ctx_t do ctx[c].state = C_ENDING & ctx[c].dirty & free_wp() = 0 end;
+end;
+
+function idle_waits_for_slots(): boolean;
+begin
+  return exists l: line_t do entry[l].state = E_IDLE & free_wp() < WP_IDLE end;
+end;
+
+cover "a write-back waits for a write-pending slot" end_waits_for_slot(); -- other lines
+cover "an IDLE line waits for free write-pending slots" idle_waits_for_slots(); -- other lines
+
+-- Read ids are entry indices (the line here) and write ids are slots
+function same_id_out(): boolean;
+begin
+  return exists l: line_t do exists s: wp_t do
+    dram[l].rd_out & wr_cmd[s].out & s = l end end;
+end;
+
+cover "a read and a write carry the same id" same_id_out(); -- other lines
 
 -- Every accepted request not yet applied sits in exactly one place
 invariant "each request held exactly once"
