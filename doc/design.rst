@@ -56,11 +56,13 @@ and gates the ready outputs of its ports with ``rst_n``.
      - per pipeline
      - Intake FIFOs, source arbitration, fill data merge, unit wiring
    * - Hazard tracker
-     - ``hazard_tracker``, ``buf_ctrl``, ``rr_pick``
+     - ``hazard_tracker``, ``entry_table``, ``context_load``,
+       ``wr_pending``, ``buf_ctrl``, ``rr_pick``
      - per pipeline
-     - 128-entry line CAM, entry state, buffer allocation and watermark,
-       idle timers, DRAM read issue, every release and write-back decision.
-       The ordering point
+     - 128-entry line CAM and entry state, accept decision, context choice,
+       buffer allocation and watermark, idle timers, DRAM read issue, every
+       release and write-back decision, and the 128-slot write-pending table
+       of lines with a write in flight. The ordering point
    * - Line buffer
      - ``line_buffer``
      - per pipeline
@@ -68,7 +70,7 @@ and gates the ready outputs of its ports with ``rst_n``.
        corrected flags
    * - Op pool and replay sequencer
      - ``op_pool``, ``free_list``, ``replay_seq``, ``seq_context``,
-       ``rsp_queue``, ``merge``
+       ``merge``
      - per pipeline
      - 512-slot pool of per-line linked queues, 64-entry write data store,
        four working-line contexts, one op issued per cycle, lane merge,
@@ -387,17 +389,17 @@ Signal             Width  Dir  Meaning
 ``rd_valid``       1      in   Read command from the tracker
 ``rd_ready``       1      out  Taken into the read command queue
 ``rd_line``        33     in   Line address
-``rd_id``          7      in   Tracker entry
+``rd_id``          7      in   Tracker entry (read ID)
 ``wr_valid``       1      in   Write command from the encoder
 ``wr_ready``       1      out  Taken into the write-out queue
 ``wr_line``        33     in   Line address
-``wr_id``          7      in   Tracker entry
+``wr_id``          7      in   Write-pending slot
 ``wr_codeword``    640    in   Codeword
 ``fill_valid``     1      out  Read data return, never held back
 ``fill_id``        7      out  Tracker entry
 ``fill_codeword``  640    out  Codeword read
 ``done_valid``     1      out  Write completion, never held back
-``done_id``        7      out  Tracker entry
+``done_id``        7      out  Write-pending slot
 =================  =====  ===  ===============================================
 
 2.11 Decoder
@@ -437,7 +439,7 @@ Signal             Width   Dir  Meaning
 ``in_valid``       1       in   Line valid
 ``in_line``        512     in   Line data
 ``in_poison``      1       in   Write the line poisoned
-``in_meta``        META_W  in   Caller data (tracker entry, line address)
+``in_meta``        META_W  in   Caller data (write-pending slot, line address)
 ``out_valid``      1       out  Codeword valid
 ``out_codeword``   640     out  Codeword (Interface Specification, 8.1)
 ``out_meta``       META_W  out  in_meta with the codeword
@@ -665,11 +667,14 @@ Scrub            Dirty if the fill was           none
 --------------
 
 A dirty line leaves through the encoder, from its context or from its
-buffer, into the write-out queue of the scheduler interface. The entry enters
-WB_WAIT the moment the write-back is decided, so requests that arrive from
-then on queue behind it and are replayed on a fresh read after the write
-completes. A line buffer that held the line is released when the line is
-read for the encoder.
+buffer, into the write-out queue of the scheduler interface. The moment the
+write-back is decided, the line takes a slot of the write-pending table and
+its tracker entry is freed, or stays in WB_WAIT on that slot while ops are
+still queued. The slot is the ID of the write command and is freed by its
+completion. A request that arrives from then on finds the line in the table,
+takes a tracker entry in WB_WAIT and is replayed on a fresh read after the
+write completes. A line buffer that held the line is released when the line
+is read for the encoder. While every slot is busy, write-back decisions wait.
 
 3.6 Patrol scrub
 ----------------
@@ -704,7 +709,9 @@ sections 9.7 and 9.8.
 ----------
 
 A tracker entry holds one line from its first request to its release or to
-the completion of its last write. The states are listed below (the
+its write-back decision. From the decision to the write completion the line
+is held by a slot of the write-pending table instead, and an entry in WB_WAIT
+exists only for requests that arrive in that time. The states are listed below (the
 ``ENT_*`` localparams of ``snd_pipe.vh``).
 
 =========  ======================  ===========================================
@@ -723,7 +730,7 @@ IDLE       dirty, in a buffer, no  A write merges into the buffer at once and
                                    joins the queue and loads the line into a
                                    free context, or leaves it READY.
 WB_WAIT    write decided or in     Joins the queue, replayed after a new read
-           flight
+           flight, ops queued      once the write completes
 REREAD     released, ops queued    Joins the queue, replayed after the read
 =========  ======================  ===========================================
 
@@ -732,6 +739,8 @@ REREAD     released, ops queued    Joins the queue, replayed after the read
 
 A request that misses allocates an entry as follows:
 
+* A request whose line is in the write-pending table takes no buffer, is
+  queued, and the entry enters WB_WAIT on that line's slot.
 * A lone AXI read takes no buffer and issues the read.
 * A full write takes a buffer, writes it and needs no read. The line is
   dirty and has no op queued.
@@ -759,6 +768,9 @@ the same line.
    * - FREE
      - IDLE
      - Miss of a full write, merged into a new buffer
+   * - FREE
+     - WB_WAIT
+     - Miss of any request on a line in the write-pending table
    * - FILL
      - FREE
      - Fill of a lone read, unless it is kept for demand scrub, or a clean
@@ -785,7 +797,9 @@ the same line.
      - A context loads the line, and the buffer is released
    * - RUN
      - FREE
-     - Context ends with an empty queue and a clean line
+     - Context ends with an empty queue and a clean line, or with an empty
+       queue and a dirty line written back at once (the line moves to the
+       write-pending table)
    * - RUN
      - IDLE
      - Context ends with an empty queue and a dirty line, while WB_DELAY is
@@ -793,15 +807,15 @@ the same line.
        8 tracker entries are free, and one buffer can take the line
    * - RUN
      - WB_WAIT
-     - Context ends with a dirty line in any other case, or yields with a
-       dirty line and no free buffer
+     - Context ends in strict mode with ops queued and a dirty line, or
+       yields with a dirty line and no free buffer
    * - RUN
      - READY
      - Context yields after 64 ops, and the line is saved to a free buffer
    * - RUN
      - REREAD
-     - Context ends in strict mode with ops queued and a clean line, or
-       yields with a clean line and no free buffer
+     - Context ends in strict mode with ops queued and a clean line, with or
+       without a free buffer, or yields with a clean line and no free buffer
    * - IDLE
      - RUN
      - A request other than a write arrives and a context is free
@@ -809,9 +823,10 @@ the same line.
      - READY
      - A request other than a write arrives and no context is free
    * - IDLE
-     - WB_WAIT
-     - WB_DELAY idle cycles pass, WB_DELAY is 0, STRICT is set, or fewer
-       than 8 buffers or fewer than 8 tracker entries are free
+     - FREE
+     - Written back: WB_DELAY idle cycles pass, or a case of the Interface
+       Specification, section 11.2 holds. The line moves to the
+       write-pending table
    * - WB_WAIT
      - FREE
      - Write completes with an empty queue
@@ -864,9 +879,9 @@ one released, and the entry reads the line again. When a context ends with
 an empty queue, the tracker decides:
 
 * A clean line is released.
-* A dirty line is written back at once when WB_DELAY is 0, when fewer than 8
-  buffers or fewer than 8 tracker entries are free, or in strict mode. The
-  working line goes straight to the encoder.
+* A dirty line is written back at once in the cases of the Interface
+  Specification, section 11.2. The working line goes straight to the
+  encoder.
 * Otherwise the dirty line is saved to a free buffer as IDLE and written back
   after WB_DELAY idle cycles, or earlier when a watermark is crossed.
 * A line that must be saved and finds no free buffer is written back (dirty)
@@ -876,11 +891,8 @@ A yielding context saves its line to a free buffer and puts it back on the
 ready list. With no free buffer, a dirty line is written back and a clean
 one released, and the entry reads the line again for the ops still queued.
 
-The entry watermark is not part of the Interface Specification, section
-11.2, which names only the buffer watermark. It writes idle lines back
-earlier than that section says, so that lines waiting out WB_DELAY do not
-hold off new misses, because an entry is held until its write completes. It
-changes the timing of write-backs, never their content.
+Both watermarks are those of the Interface Specification, section 11.2. A
+dirty end also needs a free write-pending slot, and waits for one.
 
 6 ECC and Poison
 ================

@@ -22,23 +22,28 @@ Module                    Function
 ========================  ======================================================
 ``snd_pipe``              Intake FIFOs, source arbitration, fill data merge,
                           reorder buffer write register, unit wiring
-``snd_hazard_tracker``    128-entry line CAM, entry states, accept decisions,
-                          fill routing, context and buffer allocation, end
-                          grants, read issue
-``snd_buf_ctrl``          Buffer free list and watermark, idle timers, IDLE
-                          write-back, write-out slots, encoder hand-off
+``snd_hazard_tracker``    Accept decision, fill pipeline, buffer allocation
+                          and commands, context end grants, fill routing and
+                          error events, wiring of the four modules below
+``snd_entry_table``       128 tracker entries and their line CAM, entry state
+                          updates, READY, REREAD and read command pickers
+``snd_context_load``      Context choice for READY loads, corrected lone
+                          reads, fills and hits, line hand-over commands
+``snd_wr_pending``        128-slot table of lines with a write in flight, with
+                          its own line CAM
+``snd_buf_ctrl``          Buffer free mask, count and watermark, idle timers,
+                          IDLE write-back, write-out slots, encoder hand-off
 ``snd_line_buffer``       64 line buffers in two banks, byte-valid masks, poison
                           and line flags
 ``snd_op_pool``           512 op slots, next pointers, write data store, free
                           lists, cancel marks
 ``snd_replay_seq``        Four contexts, queue walk, issue, execute, FP shadow,
-                          response queue
+                          response queue (``snd_fifo``)
 ``snd_seq_context``       One context: working line, op queue, turn limits
 ``snd_merge``             Lane extract, lane and strobe merge
 ``snd_free_list``         Count-up free list with a RAM queue of returned
                           indices
 ``snd_rr_pick``           Round-robin index pick over 64 or 128 requesters
-``snd_rsp_queue``         Atomic response queue with two push ports
 ========================  ======================================================
 
 The decoder, encoder, atomic ALU, FP adder and scheduler interface are
@@ -60,8 +65,10 @@ A source is left out of arbitration while its next request cannot be taken.
 * Every source waits while no pool slot is free.
 * The write source alone waits while the write data store is full, so atomics
   and reads go on.
-* A source whose request stalled for lack of a tracker entry or a buffer sits
-  out until one is freed.
+* A source whose request stalled for lack of a tracker entry sits out until
+  one is freed. A source that stalled for lack of a buffer sits out until a
+  buffer is free, and is back in that cycle, so that a buffer freed under
+  load is taken again at once.
 * The scrub source takes part only when no other source is ready, or after it
   has waited 15 cycles, so it is never starved.
 
@@ -145,13 +152,19 @@ The k-th op of an uncontended line answers at d+k+4, one per cycle.
 -----------
 
 An FP add executes in S1 at cycle *t*, enters the adder at *t* and leaves it
-at *t+3*, when its result is merged into its own context's line and its
-response is pushed. An op of the same context whose bytes overlap an add in S1
-or in the adder's first stage is not issued. An overlapping op may execute at
-*t+3*, when it takes the result by a bypass, so dependent adds retire one every
-3 cycles and independent ones issue every cycle. Responses of integer ops (at
-S1) and FP adds (at *t+3*) can leave in a different order than their ops
-issued, and each carries its tag.
+at *t+3*, when its result is merged into its own context's line. Its response
+is the old value, so it is pushed in S1 like that of an integer op. An op of
+the same context whose bytes overlap an add in S1 or in the adder's first
+stage is not issued. An overlapping op may execute at *t+3*, when it takes the
+result by a bypass, so dependent adds retire one every 3 cycles and independent
+ones issue every cycle.
+
+Every atomic pushes its response in S1, so the response queue takes at most
+one push per cycle and responses leave in issue order. While ``rsp_ready`` is
+high a response is never held behind another, as the latency bound of the
+Interface Specification, section 12.2, assumes. A response pushed at *t+3*
+would meet the response of an integer op issued 3 cycles later, and the
+backlog left by each such pair delays every later response by a cycle.
 
 3.4 Reads and the reorder buffer
 --------------------------------
@@ -169,7 +182,8 @@ leaves the decoder, so the two never meet. ``rob_wr_*`` is registered.
 
 Each entry holds a line address, a state, a buffer index, the queue head,
 tail and length, the context of a line in RUN, the reorder slot of a lone
-read, a pending-read flag and a patrol flag. The states are listed below.
+read, the write-pending slot of a line in WB_WAIT, a pending-read flag and a
+patrol flag. The states are listed below.
 
 ===========  ==============================================================
 State        Meaning
@@ -180,15 +194,20 @@ FILL         Read pending or in flight. A lone read has no buffer and no
 READY        Line in a buffer, ops queued, waiting for a context
 RUN          Line in a context, or on its way into a reserved context
 IDLE         Dirty line in a buffer with an empty queue
-WB_WAIT      Write-back decided, until its completion returns
+WB_WAIT      Ops queued behind a write of the line in the write-pending
+             table, until that write completes
 REREAD       Needs a buffer and a fresh read
 ===========  ==============================================================
 
 The tracker alone writes entry state. Every event touches its own entry. An
 accept on an entry whose fill enters or leaves the decoder in that cycle, or
-whose write completion returns in that cycle, stalls for one cycle. A
-release, write-back, save, load or re-read of a line is not granted in a cycle
-in which a request for that line is presented, whether or not it is accepted.
+whose write completion returns in that cycle, stalls for one cycle, and so
+does an accept that finds its line in the write-pending table as that write
+completes. A release, write-back, save, load or re-read of a line is not
+granted in a cycle in which a request for that line is presented, whether or
+not it is accepted. The READY load is the exception: it is decided from
+registers alone, and a request for the line it loads stalls for one cycle
+instead.
 
 4.2 Transitions
 ---------------
@@ -201,7 +220,10 @@ From          Event                                        To
 FREE          Read miss (no buffer, read issued)           FILL
 FREE          Partial write miss (buffer, merged at once)  FILL
 FREE          Atomic or scrub miss (buffer, op queued)     FILL
-FREE          Full write miss (buffer, no read)            IDLE
+FREE          Full write miss, line not in the             IDLE
+              write-pending table (buffer, no read)
+FREE          Any miss on a line in the write-pending      WB_WAIT
+              table (op queued, no buffer)
 FILL          Request to a lone read: the read is queued   FILL
               and a buffer taken, then the request joins
 FILL          Write with an empty queue: merged at once    FILL
@@ -217,22 +239,71 @@ READY         Context free (READY picker or a hit)         RUN
 IDLE          Write hit: merged at once                    IDLE
 IDLE          Other hit with a free context                RUN
 IDLE          Other hit, no free context                   READY
-IDLE          Due for write-back                           WB_WAIT
+IDLE          Due for write-back, line to the              FREE
+              write-pending table
 RUN           Context ends clean with an empty queue       FREE
-RUN           Context ends dirty, written back now         WB_WAIT
+RUN           Context ends dirty with an empty queue,      FREE
+              written back, line to the write-pending
+              table
+RUN           Context yields dirty with no buffer, or      WB_WAIT
+              ends strict dirty with ops queued, written
+              back, line to the write-pending table
 RUN           Context ends dirty, saved                    IDLE
 RUN           Context yields, saved                        READY
-RUN           Context yields or ends strict, no buffer,    REREAD
-              clean
+RUN           Context yields clean with no buffer, or      REREAD
+              ends strict clean with ops queued, with or
+              without a free buffer
 WB_WAIT       Completion, empty queue                      FREE
 WB_WAIT       Completion, ops queued                       REREAD
 REREAD        Buffer taken ahead of new misses             FILL
 ============  ===========================================  =================
 
 Requests to READY, RUN, WB_WAIT and REREAD lines, and non-write requests to
-FILL and IDLE lines, join the queue. Because an entry is freed only when no
-DRAM operation of it is outstanding, and a line has at most one entry, two
-DRAM operations for one line are never in flight.
+FILL and IDLE lines, join the queue. A line has at most one entry and at most
+one slot in the write-pending table. An entry whose line holds a slot there is
+in WB_WAIT and reads nothing until that write completes, and no entry is freed
+with a read outstanding, so two DRAM operations for one line are never in
+flight.
+
+4.3 Write-pending table
+-----------------------
+
+A line leaves its entry when its write-back is decided, at a context end
+granted as a write-back or when an IDLE line is due. The line address takes a
+slot of the write-pending table (``snd_wr_pending``, 128 slots) and the entry
+is freed, unless ops are still queued (a context that yields, or a strict end
+with ops queued), when the entry stays in WB_WAIT on that slot. The slot index is the id of the write command
+on ``sch_wr_cmd_id``, and the write completion frees the slot. Read commands
+carry the entry index. Read data and write completions return on channels of
+their own, so the two ids are separate name spaces and a read and a write may
+carry the same id at once.
+
+The table has its own line CAM, looked up in parallel with the tracker's. A
+request that misses the tracker and hits the table takes a free entry in
+WB_WAIT, with its op queued and no buffer. When the write completes, the
+entry in WB_WAIT on that slot goes to REREAD, and the line is read again with
+the write in it.
+
+Two slots can be taken per cycle: the lowest free slot by the one context end
+granted in that cycle, and the highest by an IDLE write-back. The IDLE
+write-back takes the last free slot only while no context asks for a dirty
+end, so the two never meet and the IDLE decision does not wait on the end
+decision. A dirty context is not ended and an IDLE line is not written back
+while the table has no slot for it. The context keeps its line and the idle
+line its buffer, and both keep taking requests.
+
+A completion frees its slot at the end of its cycle, and the slot can be
+taken again from the next cycle. The entry in WB_WAIT on that slot leaves
+WB_WAIT in the completion cycle itself, so a reused slot never wakes an
+entry of the old write. A request that finds its line in the table in the
+completion cycle of that line's write stalls for one cycle (4.1).
+
+An entry is held from acceptance to the write-back decision, about R + 10
+cycles, and a slot from the decision to the write completion, about W + 5
+cycles, so 128 of each carry 0.5 RMW lines per cycle at R = W = 120. A lone
+read holds an entry for about R + 4 cycles, so with a lone read between RMW
+lines the entries are nearly all in use at R = 120, and the entry watermark
+is asserted most of the time.
 
 5. Contexts
 ===========
@@ -257,9 +328,20 @@ WB       Line waits for a write-out slot and the encoder
 5.2 Loads
 ---------
 
-Contexts are handed out in this order: a corrected lone read (5.5), the READY
-picker, a fill entering the decoder when no READY line waits, then a hit on a
-buffered line. A line's buffer is released when the line enters its context.
+Contexts are handed out in this order: the READY picker, a corrected lone
+read (5.5), a fill entering the decoder when no READY line waits, then a hit
+on a buffered line. A line's buffer is released when the line enters its
+context.
+
+A context whose line the encoder takes in this cycle counts as free and can be
+loaded in the same cycle. The encoder reads the old line, poison flag and line
+address, which change only at the end of the cycle. A READY line fetches the
+head of its queue in the cycle of its load, because its line arrives from the
+buffer in the next cycle. The READY load comes first in the order above so
+that it depends on registers alone and the pool read address it gives does
+not wait for any other decision. A hit load does not fetch in its cycle, to
+keep the pool read address off the accept decision, and its new op is
+forwarded instead.
 
 5.3 Queue walk and forwarding
 -----------------------------
@@ -276,18 +358,26 @@ taken op's slot may already be recycled.
 ------------------
 
 One op issues per cycle, round-robin among contexts whose head op is ready. An
-atomic issues only when the response queue has room for it and every response
-already in flight. A context ends when its queue is empty, its op queue is
-empty and every op it issued has retired, so an FP result always lands in its
-own line. The end is granted by the tracker.
+atomic issues only when the response queue has room for it and for the
+response in S1. A context ends when its queue is empty, its op queue is empty
+and every op it issued has retired, so an FP result always lands in its own
+line. The end is granted by the tracker.
 
 * A clean line is released.
-* A dirty line is written back at once when ``WB_DELAY`` is zero, when fewer
-  than 8 buffers or fewer than 8 tracker entries are free, or when the context
-  is strict. The working line goes
-  from the context to the encoder.
+* A dirty line is written back at once in the cases of the Interface
+  Specification, section 11.2, or when the context is strict. The working
+  line goes from the context to the encoder, and the line address to the
+  write-pending table.
 * Otherwise the dirty line is saved in a free buffer as IDLE. With no buffer
   free in a bank whose write port is available, it is written back.
+
+A context whose last FP result lands in this cycle may end in the same cycle,
+but only as a write-back at once: when no ops are left in its queue and a
+dirty line is written back at once by the rules above. The line counts as
+dirty by that result, and the encoder reads it from the next cycle, once the
+result is in it. A save or a release waits one more cycle. By the stage count a
+line with one FP add then holds a context for 7 cycles from its READY load, so
+four contexts carry more than 0.5 lines per cycle.
 
 A context that has taken 64 ops while a READY line waits stops taking ops,
 issues what it holds, and yields. Its line is saved as READY with the rest of
@@ -327,7 +417,7 @@ operand1          128    Second operand
 
 Slots and store entries come from count-up free lists: indices are handed out
 in order after reset, and returned indices pass through a RAM queue with a
-two-entry prefetch. A slot is returned when its op executes, a store entry
+three-entry prefetch. A slot is returned when its op executes, a store entry
 when its write executes or is skipped.
 
 Each queued partial write records its entry and stays open until a read,
@@ -354,34 +444,48 @@ Slot free queue        512 x 9 bits        W: return. R: prefetch
 Store free queue       64 x 6 bits         W: return. R: prefetch
 =====================  ==================  ==================================
 
-Next pointers (512 x 9 bits) are flops, so that a queue is walked at one slot
-per cycle without a RAM read address coming from a RAM output. The tracker
-entries, byte-valid masks, buffer flags, idle counters, contexts and cancel
-marks are flops as well.
+Next pointers (512 x 9 bits) are one register per slot, written in a generate
+loop, so that a queue is walked at one slot per cycle without a RAM read
+address coming from a RAM output. Synthesis builds them as registers and a
+512-way read multiplexer, as it refuses arrays built from flops above 4,096
+bits. The tracker entries, the write-pending table, byte-valid masks, buffer
+flags, idle counters, contexts and cancel marks are flops as well.
 
 A fill's bank read is scheduled from the fill pipeline one cycle ahead, and a
 fill's bank write from the decoder output, so both always win their bank.
 Saves and immediate merges pick a bank the fill leaves free. A buffer is
 allocated from a bank that has a free buffer, at most one per bank and cycle,
-in the order: corrected lone read, save, re-read, new request.
+in the order: corrected lone read, save, re-read, new request. The read port
+of a bank serves, in order: the fill merge, the READY load, the hit load and
+the IDLE write-back read.
 
 8. Write-back
 =============
 
 A write-back from a context goes from its working line to the encoder. An IDLE
-line is read from its buffer, and the buffer is released in the cycle of that
-read. The bank output is captured in a register before it enters the encoder,
-because the encoder computes its check symbols ahead of its own register. Each IDLE buffer has an idle counter. A dirty IDLE line is written back
-when the counter reaches ``WB_DELAY``, at once when fewer than 8 buffers or
-fewer than 8 tracker entries are free, when ``WB_DELAY`` is zero, or in strict
-mode. The entry watermark keeps lines that wait out ``WB_DELAY`` from holding
-off new misses, because an entry is held until its write completes.
+line's write-back is decided in one cycle, when its entry is freed and its
+line takes a write-pending slot, and its buffer is read in a later cycle, when
+the bank read port is free. Between the two the buffer stays allocated and is
+owned by the write-back alone, and it is released in the cycle of the read.
+The bank output is captured in a register before it enters the encoder,
+because the encoder computes its check symbols ahead of its own register.
+
+Each IDLE buffer has an idle counter. A dirty IDLE line is written back when
+the counter reaches ``WB_DELAY``, or at once by the rules of the Interface
+Specification, section 11.2 (``WB_DELAY`` zero, strict mode, few free buffers
+or few free tracker entries). The count of free buffers is updated one cycle
+late from registered allocation and release masks. The watermark compares
+that count against the mark raised by 2, the buffers one cycle can allocate,
+so it may fire a cycle early and never fires late. The entry watermark is
+registered from the count of free entries and keeps lines that wait out
+``WB_DELAY`` from holding off new misses.
 
 A write-back takes one of 4 write-out slots before its line enters the
 encoder, and the slot returns when the command leaves for the scheduler, so
 the write-out queue of the scheduler interface never refuses a line and a lack
-of write credits never holds a buffer. The entry enters WB_WAIT in the cycle
-the write-back is decided. Requests arriving from then on queue behind it and
+of write credits never holds a buffer. The line takes its write-pending slot in
+the cycle the write-back is decided (4.3), and the write command carries that
+slot as its id. Requests arriving from then on queue in an entry in WB_WAIT and
 are replayed on a fresh read after the completion.
 
 9. Errors
@@ -396,7 +500,10 @@ The decoder status at the fill is applied as follows.
   decoder). A scrub op sets the dirty flag of a corrected line.
 * A fill corrected on an unmarked device, or uncorrectable, pulses ``err_*``
   once, one cycle after the decoder output. ``err_patrol`` is set when the fill
-  is the first read of an entry that a scrub request created.
+  is the first read of an entry that a scrub request created, including an
+  entry created in WB_WAIT by a scrub that found its line in the
+  write-pending table. The scrub that joins an existing entry does not set
+  it.
 
 Reads and atomics on a poisoned line answer by the UE mode sampled at execute:
 POISON mode sets ``rob_wr_poison`` or status POISON, ERROR mode sets
@@ -415,53 +522,75 @@ to the next op in the next cycle, and the buffer bank output merged with the
 decoder output or loaded into a context. No RAM read address comes from a RAM
 output in the same cycle.
 
+The free-buffer count feeds the write-back decisions only. It is updated one
+cycle late from the registered allocation and release masks, because a count
+kept current from the allocation mask of the same cycle put a 64-bit adder
+behind the accept decision, the worst path of the engine in synthesis. The
+watermark reads the late count directly, with the raised mark (section 8), so
+no adder lies between a register and the context end decision either. An
+idle counter restarts one cycle after its event, from 1, for the same reason,
+and the due check skips a counter in that cycle. The free lists issue their
+RAM reads on registered counts alone, with three prefetch places, so that a
+take does not reach a RAM address. The write-pending CAM runs in parallel with the
+tracker CAM, and its hit only chooses among the miss cases.
+
 11. Reset
 =========
 
-``rst_n`` is asserted asynchronously. Every control register is reset. RAM
-contents, entry fields other than state and flags, byte-valid masks and next
-pointers are not, because they are written before they are read. While
-``rst_n`` is low every ready and valid output is low. All ports accept in the
-first cycle after reset ends, and the engine holds no credits until the
-scheduler grants them.
+``rst_n`` is asserted asynchronously. Every control register is reset, the
+busy flags of the write-pending table among them. RAM contents, entry fields
+other than state and flags, line addresses of the write-pending table,
+byte-valid masks and next pointers are not, because they are written before
+they are read. While ``rst_n`` is low every ready and valid output is low.
+All ports accept in the first cycle after reset ends, and the engine holds no
+credits until the scheduler grants them.
 
 12. Measured results
 ====================
 
 The unit testbench (``dv/unit/pipe``) measures the targets with fixed seeds.
 Each figure below names the test that measured it, run by
-``make test TESTS=<test>``.
+``make test TESTS=<test>``. R is the read latency and W the write completion
+latency of the scheduler model.
 
-==========================================  =========  ===================  ====================
+==========================================  =========  ===================  ========================
 Target                                      Required   Measured             Test
-==========================================  =========  ===================  ====================
+==========================================  =========  ===================  ========================
 Integer atomic on a buffered line,          4          4 (IDLE line and     ``pipe_hit_latency``
 cycles from pipeline input to rsp_valid                line in a context)
 k-th folded op, rsp_valid after the fill    d+k+7      d+k+4 (k = 1..64,    ``pipe_fold``
-(120-cycle read)                                       one per cycle)
+(R = 120)                                              one per cycle)
 Dependent FP adds to one word               1 per 3    1 per 3              ``pipe_fadd_chain``
 Independent FP adds                         1 per 1    1 per 1              ``pipe_fadd_chain``
-RMW lines per cycle, 120-cycle read,        0.5        0.500 (2,000 lines)  ``pipe_rmw_amo``
-atomics
-RMW lines per cycle, 120-cycle read,        0.5        0.500 (2,000 lines)  ``pipe_rmw_pwrite``
-partial writes
-RMW lines per cycle with a read miss        0.5        0.427, not met       ``pipe_rmw_mixed``
-between lines (one miss per cycle)
-Buffer hold, allocation to release,         about 125  126, every line      ``pipe_rmw_amo``
-120-cycle read
+RMW lines per cycle, atomics,               0.5        0.504                ``pipe_rmw_amo``
+R = 120, W = 40
+RMW lines per cycle, partial writes,        0.5        0.504                ``pipe_rmw_pwrite``
+R = 120, W = 40
+RMW lines per cycle with a read miss        0.5        0.500                ``pipe_rmw_mixed``
+between lines, R = 120, W = 40
+RMW lines per cycle, atomics,               0.5        0.504                ``pipe_rmw_amo_w120``
+R = W = 120
+RMW lines per cycle with a read miss        0.5        0.500                ``pipe_rmw_mixed_w120``
+between lines, R = W = 120
+Buffer hold, allocation to release,         about 125  125.0 mean           ``pipe_rmw_amo``
+R = 120
 Decoder latency                             3          3 (bound check)      every pipe test
-==========================================  =========  ===================  ====================
+==========================================  =========  ===================  ========================
 
-The RMW tests offer exactly 0.5 lines per cycle, so they show that the
-pipeline keeps up, not its ceiling. With a read miss between RMW lines every
-request is a miss, and each miss holds its tracker entry from acceptance to
-its fill (about 125 cycles) or to its write completion, so one miss per cycle
-needs more than the 128 entries. The rate measured with a 40-cycle write
-completion is 0.427 RMW lines per cycle. This is a limit of the entry count,
-and it is listed as a known issue. For the same reason a 120-cycle write
-completion holds an RMW line's entry for about 255 cycles, which 128 entries
-cover at 0.5 lines per cycle only without any other wait. READY lines are loaded by the same path as
-IDLE lines, but the hit latency of a READY line was not measured on its own.
+Each RMW test queues all 2,000 lines at once, so the sources stay full and
+the pipeline runs at its own pace, and it measures the write commands per
+cycle from the 200th to the 1,800th write, leaving out the start and the
+drain. The test fails below 0.5. The line buffers set the ceiling of about
+0.51 (Interface Specification, section 12.4). With a read miss between RMW
+lines the lone reads share the tracker entries, which are then nearly all in
+use, and the rate is 0.500. Before the write-pending table that test measured
+0.427 lines per cycle. READY lines are loaded by the same path as IDLE lines,
+but the hit latency of a READY line was not measured on its own.
+
+``pipe_wp_race`` sends requests to a line at every offset around the
+completion of its write-back and counts the requests that find the line in
+the write-pending table in the cycle its write completes (2 in its run), so
+that the stall of that case is taken.
 
 13. Unit verification
 =====================
@@ -470,9 +599,12 @@ The testbench drives the four sources, a scheduler and DRAM model with
 variable latency, credits and error injection, and an independent reference
 model that applies accepted requests in ``acc_*`` order and predicts every
 response, reorder buffer line, error event and, after the engine drains, every
-codeword in memory. Bound checkers (``snd_pipe_chk``,
-``snd_hazard_tracker_chk``) check handshakes, reset quiet, decoder timing,
-that every accepted read and atomic leaves exactly once, that no line has two
-DRAM operations outstanding, that an FP result lands in its own context,
-buffer ownership, context hand-over and the write-out slot count. The tests
-are listed in ``dv/lists/pipe.list``.
+codeword in memory. The model keeps read ids and write ids apart. Bound
+checkers (``snd_pipe_chk``, ``snd_hazard_tracker_chk``) check handshakes,
+reset quiet, decoder timing, that every accepted read and atomic leaves
+exactly once, that no line has two DRAM operations outstanding and no read or
+write id is used twice, that an FP result lands in its own context, buffer
+ownership, context hand-over, the write-out slot count, that a write-pending
+slot is taken free and completed busy, that a line is in the write-pending
+table once at most, and that every entry in WB_WAIT waits on a slot of its
+own line. The tests are listed in ``dv/lists/pipe.list``.

@@ -259,7 +259,62 @@ first fix.
      - Fails, known issue. The release of the tracker entry is being
        changed.
 
-3 Protocol Model Findings
+3 Review of the Write-Pending Table
+===================================
+
+The write-pending table changes the architecture, so it was reviewed in the
+same way before it landed. The reviewer had the Interface Specification,
+the Design document and the Pipeline Design document only, worked the cases
+below through them, and reported four faults. Each fix is in the documents
+named, and the Result column gives the state of the covering test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 7 24 25 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - DR-16
+     - Write IDs became write-pending slots, but the scheduler rules still
+       said that an ID is used by at most one outstanding operation, read
+       or write. At R = W = 120 with lone reads between RMW lines, about
+       100 reads and 62 writes are outstanding on 128 IDs, so a scheduler
+       built to the old rule loses a read return.
+     - high
+     - Reads and writes have separate ID spaces of 128 each, unique within
+       their kind (Interface 2.4 and 7.3, Design 2.10 and 2.12).
+     - not yet written
+     - Open
+   * - DR-17
+     - In strict mode a context that ends dirty with ops still queued had
+       no transition in the entry state table, so its entry could be freed
+       and the queued op left without a response.
+     - medium
+     - The table has rows for a strict end with ops queued, dirty or clean
+       (Pipeline Design 4.2 and 4.3).
+     - not yet written
+     - Open
+   * - DR-18
+     - With 127 of 128 slots taken, an idle line's write-back waited for a
+       slot past the drain bound of Interface 11.2.
+     - medium
+     - not yet decided
+     - not yet written
+     - Open
+   * - DR-19
+     - With the table full, a line that has filled cannot enter a context
+       until the oldest write completes, which the worst-case latency of
+       Interface 12.2 did not count.
+     - medium
+     - not yet decided
+     - not yet written
+     - Open
+
+4 Protocol Model Findings
 =========================
 
 The findings of the protocol models are listed in the Protocol Models

@@ -53,6 +53,12 @@ Port         Width  Dir  Meaning
                          released synchronously to ``clk`` (section 13)
 ===========  =====  ===  =====================================================
 
+Cycle 0 is the first cycle in which ``rst_n`` is high, and the clock edge that
+ends it is the first one at which the engine samples ``rst_n`` high. No port
+accepts a transfer while ``rst_n`` is low or in cycle 0, because every ready
+is low until that edge. Section 13 gives the state of every port in cycle 0
+and the cycle in which each ready first rises.
+
 2.2 AXI4 slave
 --------------
 
@@ -141,18 +147,18 @@ Port                     Width  Dir  Meaning
 =======================  =====  ===  =========================================
 ``schN_rd_cmd_valid``    1      out  Read command, one cycle per command
 ``schN_rd_cmd_addr``     33     out  Subchannel line address, addr[39:7]
-``schN_rd_cmd_id``       7      out  Operation ID (tracker entry, 0 to 127)
+``schN_rd_cmd_id``       7      out  Read ID (tracker entry, 0 to 127)
 ``schN_rd_credit``       1      in   One read credit returned per cycle high
 ``schN_wr_cmd_valid``    1      out  Write command, one cycle per command
 ``schN_wr_cmd_addr``     33     out  Subchannel line address, addr[39:7]
-``schN_wr_cmd_id``       7      out  Operation ID (tracker entry, 0 to 127)
+``schN_wr_cmd_id``       7      out  Write ID (write-pending slot, 0 to 127)
 ``schN_wr_cmd_data``     640    out  Codeword to write (section 8)
 ``schN_wr_credit``       1      in   One write credit returned per cycle high
 ``schN_rd_data_valid``   1      in   Read data return, never held back
-``schN_rd_data_id``      7      in   ID of the read command answered
+``schN_rd_data_id``      7      in   Read ID of the command answered
 ``schN_rd_data``         640    in   Codeword read (section 8)
 ``schN_wr_done_valid``   1      in   Write completion, never held back
-``schN_wr_done_id``      7      in   ID of the write command completed
+``schN_wr_done_id``      7      in   Write ID of the command completed
 =======================  =====  ===  =========================================
 
 2.5 APB4 and interrupt
@@ -519,10 +525,48 @@ below.
        ops respond as in arrival order. A line whose fill was corrected on an
        unmarked device is written back once, with the effect of every op ahead
        of the write-back.
-   * - Write-back and new ops on one line
-     - Ops accepted after the write-back was decided wait for the write to
-       complete, then for a new read of the line. The write carries the line
-       as left by the requests before them.
+   * - Write-back and new requests on one line
+     - A line whose write-back is decided leaves its tracker entry and holds a
+       write-pending slot until its write completion returns. The write
+       carries the line as left by the requests accepted before the decision.
+       A request accepted after the decision takes a tracker entry, with no
+       line buffer, and queues there, or joins the entry the line keeps when
+       ops were still queued at the decision. When the completion returns, the entry
+       takes a buffer and sends the read of the line, which therefore returns
+       the written codeword. No second DRAM operation for the line is in
+       flight at any time.
+   * - Read, partial write, full write, atomic or scrub on a write-pending
+       line
+     - Each kind queues in that entry as above and waits for the completion
+       and the read. A read is answered from the line of that read, not as a
+       lone read. A partial write holds its write data store entry until it
+       is merged, and a full write also waits for the read although it
+       replaces every byte. An atomic returns the value as left by the
+       written line and the requests queued ahead of it. A scrub is checked
+       against that read, and when the scrub created the entry its error
+       event is a patrol event (section 9.4).
+   * - Second write-back of a write-pending line
+     - Cannot be decided while the first write is in flight. The line has no
+       buffer and no context until its read returns, and that read waits for
+       the completion, so the line cannot become dirty again before then.
+   * - Write-back decisions with every write-pending slot busy
+     - The decision waits for a slot. The line stays in its context or as an
+       idle line and keeps taking requests. As line buffers, tracker entries
+       and pool slots fill, the ports are held off by their ready signals.
+       Nothing is dropped or reordered.
+   * - Write-backs while no write credit is held
+     - A written-back line is held in the engine until its write command is
+       sent. The write-out queue of each subchannel holds 4 codewords. A
+       further line whose write-back is decided waits in its replay context,
+       and an idle line waits in its buffer. While the scheduler grants no
+       write credit, once 4 codewords are queued and the four contexts hold
+       lines waiting to be written back, queued ops are not executed.
+       Requests are still accepted until line buffers, tracker entries or
+       pool slots run out, and everything resumes when credits are granted.
+   * - Full write to a write-pending line, error on the re-read
+     - The full write waits for the re-read like any request. An error found
+       by that read is reported (section 9.4) although the full write then
+       replaces every byte of the line.
    * - Full write and queued partial writes ahead of it
      - The partial writes ahead are cancelled back to the last read or atomic
        in the queue. The result equals applying all of them in order.
@@ -608,11 +652,21 @@ returns the written codeword, so the scheduler need not keep same-line order.
 7.3 IDs and outstanding operations
 ----------------------------------
 
-The ID of a command is the index of the tracker entry that holds the line
-(0 to 127). An ID is used by at most one outstanding DRAM operation, read or
-write. The engine never has two DRAM operations for one line outstanding,
-and a write counts until its completion returns. The next command for a
-line comes in a later cycle than the return of the previous one.
+The ID of a read command is the index of the tracker entry that holds the
+line (0 to 127). The ID of a write command is the slot of the write-pending
+table that holds the line from the write-back decision until the write
+completion returns (0 to 127, 128 slots per subchannel). Read data and write
+completions return on separate channels, so read IDs and write IDs are
+separate name spaces: a read and a write may carry the same ID at once, and a
+scheduler model must key its outstanding operations by kind and ID. A read ID
+is used by at most one outstanding read, and a write ID by at most one
+outstanding write.
+
+The engine never has two DRAM operations for one line outstanding, and a
+write counts until its completion returns. A request that finds its line in
+the write-pending table waits in a tracker entry, and the read of the line is
+sent only after the completion (section 6.3). The next command for a line
+comes in a later cycle than the return of the previous one.
 
 7.4 What is written
 -------------------
@@ -748,10 +802,22 @@ lost. The shares meet these conditions:
   poisoned line whose eight codewords carry the same data (all zeros and
   all ones among them).
 
-Errors that follow K_j are a limit of the code that no pattern avoids. An
-error of value K_j * alpha^q / (alpha^p + alpha^q) on position p in every
-codeword makes every codeword point at position q, and the poisoned line
-decodes as CORRECTED on that device.
+One error is a limit of the code that no pattern avoids. An error of value
+K_j * alpha^q / (alpha^p + alpha^q) on position p in every codeword j, for a
+position q other than p, makes every codeword point at position q. The
+poisoned line then decodes as CORRECTED on the device at q, and its poison is
+lost. The faults of one device do not produce this error, except in the
+last case below:
+
+* A uniform value, repeated in all eight codewords, cannot, as the K_j
+  differ (see above).
+* A stuck DQ cannot, nor can two or three stuck DQs of one device. The error
+  of such a fault is confined to the symbol bits of its DQs, and for no p and
+  q do all eight values fit in the bits of fewer than four DQs.
+* A dead device, stuck at one value on all four DQs, cannot on a line whose
+  eight codewords carry the same data. On any other line it can, but only
+  when the symbols written to the device differ from the stuck value by
+  exactly these eight values.
 
 8.6 Decoder without a mark
 --------------------------
@@ -923,7 +989,8 @@ BASE and LIMIT in PATROL_BASE and PATROL_LIM (section 10).
 When a request for line L is raised, P becomes BASE if L >= LIMIT and L + 1
 otherwise, and PATROL_PASSES is incremented if L >= LIMIT. The walk therefore
 covers BASE to LIMIT and wraps to BASE. With LIMIT below BASE it scrubs BASE
-alone. PATROL_PASSES saturates at 0xFFFFFFFF. PATROL_POS reads P.
+alone. PATROL_PASSES saturates at 0xFFFFFFFF. PATROL_POS reads P, low half
+first (section 10.3).
 
 **Request interface.** The requests are seen in a testbench on the scrub
 inputs of each pipeline, listed below for ``<top>.u_pipe0`` (subchannel 0)
@@ -1137,7 +1204,9 @@ PATROL_LIM_LO   31:0    LIMIT_LO      0       Last channel line index of the
 PATROL_LIM_HI   1:0     LIMIT_HI      0       The same, bits 33:32
 PATROL_POS_LO   31:0    POS_LO        0       Index of the next request, bits
                                               31:0
-PATROL_POS_HI   1:0     POS_HI        0       The same, bits 33:32
+PATROL_POS_HI   1:0     POS_HI        0       Bits 33:32 of the index, as
+                                              taken by the last read of
+                                              PATROL_POS_LO
 PATROL_PASSES   31:0    PASSES        0       Wraps of the walk, saturating
 MARKn           3:0     DEVICE        0       Marked device, 0 to 9
 MARKn           8       VALID         0       Mark in use. With DEVICE above 9
@@ -1155,8 +1224,11 @@ CE_COUNT        15:0    COUNT         0       Events counted, saturating
 UE_COUNTn       15:0    COUNT         0       Events counted, saturating
 ==============  ======  ============  ======  =================================
 
-PATROL_POS is read in two transfers, so a position read while the walk
-crosses a multiple of 2^32 lines can mix two positions.
+A read of PATROL_POS_LO also takes bits 33:32 of the same index into
+PATROL_POS_HI, in the cycle of its setup phase. Software reads PATROL_POS_LO
+first and PATROL_POS_HI second, and the two halves then form one index even
+while the walk crosses a multiple of 2^32 lines. PATROL_POS_HI reads 0 until
+the first read of PATROL_POS_LO after reset.
 
 10.4 When a write takes effect
 ------------------------------
@@ -1236,14 +1308,24 @@ number of DRAM operations differ.
 -----------------------------
 
 When a line's context ends with no request queued, a clean line is released. A
-dirty line is written back at once when WB_DELAY is 0, in strict mode, or when
-fewer than 8 of the pipeline's 64 line buffers are free. Otherwise it stays in
-the engine as an idle line. An idle line is written back once it has had no
-request for WB_DELAY cycles, or as soon as WB_DELAY is 0, STRICT is set or
-fewer than 8 buffers are free. A request for an idle line hits it there, and a
-write to it merges at once and restarts the count. Once no request is in
-flight, every dirty line sends its write command within WB_DELAY + 32 cycles,
-provided write credits are held. This bound is for tests and is not a target.
+dirty line is written back at once in the cases below, and otherwise stays in
+the engine as an idle line.
+
+* WB_DELAY is 0, or MODE.STRICT is set.
+* Few line buffers are free: fewer than 10 of the pipeline's 64 in the
+  previous cycle. The count is taken a cycle late, and the mark covers the
+  two buffers that can be allocated in one cycle, so the rule holds whenever
+  fewer than 8 are free.
+* Few tracker entries are free: fewer than 8 of the pipeline's 128 in the
+  previous cycle. This keeps idle lines from holding off new misses.
+
+An idle line is written back once it has had no request for WB_DELAY cycles,
+or as soon as one of the cases above holds. A request for an idle line hits
+it there, and a write to it merges at once and restarts the count. A
+write-back also needs a free write-pending slot (section 6.3). Once no request
+is in flight, every dirty line sends its write command within WB_DELAY + 32
+cycles, provided write credits are held. This bound is for tests and is not a
+target.
 
 12 Performance
 ==============
@@ -1304,17 +1386,21 @@ return.
 ================  ==========================================================
 Cycle             Step
 ================  ==========================================================
-d to d+3          Decoder (codeword in at d, line out at d+3)
-d+4               Line in a free context, merged with buffered write bytes
-d+4+k             Issue of the k-th queued op
-d+5+k             ALU (an FP add takes d+5+k to d+7+k)
-d+6+k             Merge, response queued
-d+7+k             ``rsp_valid``
-d+8+k             ``amo_rsp_valid``
+d                 Codeword into the decoder, context reserved
+d+3               Line out of the decoder into its context, merged with
+                  buffered write bytes
+d+2+k             Issue of the k-th queued op
+d+3+k             ALU and merge into the line, response queued (an FP add
+                  is in the adder from d+3+k to d+6+k)
+d+4+k             ``rsp_valid``
+d+5+k             ``amo_rsp_valid``
 ================  ==========================================================
 
-A dependent FP add issues 3 cycles after the FP add ahead of it, because the
-result is forwarded from the last FP stage to the first.
+The k-th op of an uncontended line therefore responds 3 cycles inside the
+target. The response of an
+FP add is the old value and is queued in the same stage as that of an integer
+op. A dependent FP add issues 3 cycles after the FP add ahead of it, because
+the result is forwarded from the last FP stage to the first.
 
 12.2 Worst-case latency of an accepted atomic
 ---------------------------------------------
@@ -1358,7 +1444,24 @@ Write-back decided         d + 4 of the re-read, with d <= (write command) +
 =========================  ===================================================
 
 W is the write completion latency, from ``schN_wr_cmd_valid`` to the
-matching ``schN_wr_done_valid``.
+matching ``schN_wr_done_valid``. With credits held (G_r = G_w = 0), the bound
+in terms of R and W is listed below for each state of the line.
+
+=========================  ===================================================
+Line at acceptance         ``amo_rsp_valid`` no later than
+=========================  ===================================================
+In a context, or buffered  a + c + 5 + (k - 1) * P + 2f + (s - 1)
+with a context free
+Absent                     a + R + c + 10 + (k - 1) * P + 2f + (s - 1)
+Write-back decided         a + R + W + c + 12 + (k - 1) * P + 2f + (s - 1)
+=========================  ===================================================
+
+The write-back row also assumes a free line buffer when the write completes.
+The re-read waits for one like a miss, so the buffer waits of the paragraph
+on acceptance below add to it. While all 128 write-pending slots of the
+pipeline are busy, a dirty line whose ops are done keeps its context until
+the next write completion frees a slot (section 6.3), and a line waiting
+READY for that context waits as long in addition.
 
 When no context is free the line waits READY. A context yields after 64
 issued ops while a line waits, so each group of four waiting lines ahead
@@ -1372,6 +1475,8 @@ tracker takes its four sources round-robin. Acceptance also waits while the
 pipeline lacks a resource the request needs: a pool slot (512), a tracker
 entry (128), a line buffer (64) or, for writes, a write data store entry
 (64). Each of these frees as other lines progress, within the bounds above.
+A write-back needs a write-pending slot (128), which frees at a write
+completion.
 
 An AXI read beat follows the same bound up to its issue. Its R beat then
 waits for the earlier beats of its ID and for RREADY. A write burst's B is
@@ -1401,7 +1506,7 @@ Line bandwidth                   64 bytes per cycle per pipeline,
 ---------------------------
 
 The requirement is 0.5 read-modify-write lines per cycle per pipeline, which
-with 64 line buffers covers a 120-cycle read latency under load. It is
+covers a 120-cycle read latency under load. It is
 measured with a stream of atomics, or of one partial write per line, to
 distinct lines of one pipeline, with R = 120, W = 120, at least 64 read and
 64 write credits granted, and the reset values of MODE and WB_DELAY. The rate
@@ -1409,23 +1514,30 @@ is the number of write commands per cycle in steady state.
 
 The resources of a pipeline bound the rate as listed below.
 
-===============  ==========================  ================================
-Resource         Held                        Bound on lines per cycle
-===============  ==========================  ================================
-Line buffers     From acceptance until the   64 / (R + 5), 0.512 at R = 120
-                 line enters a context
-Tracker entries  From acceptance to write    128 / (R + W + 12), 0.508 at
-                 completion                  R = W = 120
-Read credits     One per read in flight      credits / R
-Write credits    One per write in flight     credits / W
-Reorder buffer   Lone reads, acceptance to   80 / (R + 8) for lone reads
-                 R beat
-===============  ==========================  ================================
+================  ==========================  ================================
+Resource          Held                        Bound on lines per cycle
+================  ==========================  ================================
+Line buffers      From acceptance until the   64 / (R + 5)
+                  line enters a context
+Tracker entries   From acceptance to the      128 / (R + 10), less the
+                  write-back decision         entries held by lone reads
+Write-pending     From the write-back         128 / (W + 5)
+slots             decision to the write
+                  completion
+Read credits      One per read in flight      credits / R
+Write credits     One per write in flight     credits / W
+Reorder buffer    Lone reads, acceptance to   80 / (R + 8) for lone reads
+                  R beat
+================  ==========================  ================================
 
-A lone AXI read takes no line buffer, so reads add to the RMW rate rather
-than take from it. An idle dirty line holds a tracker entry and a buffer for
-up to WB_DELAY cycles. Under full load fewer than 8 buffers stay free, so
-idle lines are written back at once.
+The line buffers set the limit. 64 buffers held for R + 5 cycles give 0.512
+lines per cycle at R = 120, so a read latency above 123 cycles lowers the rate
+below 0.5. The entries and the write-pending slots each carry about 1 line
+per cycle at R = W = 120. A lone AXI read takes no line buffer, but it holds a
+tracker entry for about R + 4 cycles, so 0.5 reads and 0.5 RMW lines per
+cycle together use nearly all 128 entries at R = 120. An idle dirty line
+holds a tracker entry and a buffer for up to WB_DELAY cycles, and is written
+back early under load by the rules of section 11.2.
 
 13 Reset
 ========
@@ -1436,10 +1548,9 @@ share it. ``rst_n`` is asserted asynchronously and released synchronously to
 
 * While ``rst_n`` is low, every ready and valid output of ``snd_top`` is low,
   and ``irq`` is low. Data outputs are undefined while their valid is low.
-* Every port accepts transfers from the first cycle after ``rst_n`` rises.
-  In that cycle ``axi_awready``, ``axi_arready`` and ``amo_req_ready`` are
-  high, credit pulses are counted, and an APB setup phase may start, whose
-  access phase then completes without wait states.
+* Each ready output is held low by a flop that reset clears and that is set
+  at the first edge at which ``rst_n`` is sampled high. The ports in cycle 0
+  (section 2.1) and after it are listed in the table below.
 * Reset drops every request in flight without a response: atomics, AXI
   bursts whose R or B was not yet sent, queued ops and writes, and dirty
   lines not yet written to DRAM, whose updates are lost.
@@ -1449,6 +1560,39 @@ share it. ``rst_n`` is asserted asynchronously and released synchronously to
   holds its old or its new codeword.
 * The scheduler resets with the engine. It drops every command from before
   the reset, sends no return for them, and grants its credits afresh.
+
+The ports in the first cycles after reset are listed below. A request that a
+master presents in cycle 0 is held, as the valid/ready rules require, and is
+accepted in cycle 1 at the earliest.
+
+========================  =======  ============================================
+Port                      Cycle 0  From cycle 1
+========================  =======  ============================================
+``axi_awready``           Low      Rises in cycle 1, as every queue is empty
+``axi_arready``           Low      Rises in cycle 1, as every queue is empty
+``amo_req_ready``         Low      Rises in cycle 1, as every queue is empty
+``axi_wready``            Low      Rises in the cycle after the first AW
+                                   handshake, so in cycle 2 at the earliest
+``apb_pready``            Low      Rises in cycle 1 and stays high. A setup
+                                   phase in cycle 0 has its access phase in
+                                   cycle 1, which completes without wait states
+``apb_prdata``            0        As in section 10.1
+``apb_pslverr``           Low      As in section 10.1
+``axi_bvalid``            Low      Low until a write response is ready
+``axi_rvalid``            Low      Low until a read beat is ready
+``amo_rsp_valid``         Low      Low until an atomic response is ready
+``schN_rd_cmd_valid``     Low      Low until the engine holds a read credit
+                                   and has a read to send
+``schN_wr_cmd_valid``     Low      Low until the engine holds a write credit
+                                   and has a write to send
+``schN_rd_credit``        Counted  A pulse in cycle 0 can be spent from cycle 1
+``schN_wr_credit``        Counted  A pulse in cycle 0 can be spent from cycle 1
+``schN_rd_data_valid``    Low      The scheduler sends no return for a command
+                                   from before the reset
+``schN_wr_done_valid``    Low      The same
+``irq``                   Low      Low until an error event with its
+                                   IRQ_ENABLE bit set
+========================  =======  ============================================
 
 A scheduler that did not reset with the engine could return read data for an
 ID that a new line has since taken. That configuration is not supported.

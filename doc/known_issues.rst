@@ -59,9 +59,8 @@ The sign-off checks below are not run in CI or have not met their target.
    * - Formal proofs
      - Not in CI. No SymbiYosys proof is in the repository yet.
    * - Protocol models
-     - ``make model`` runs outside CI and passed its five runs. Its five
-       counterexamples (Protocol Models, section 6.2) have no directed tests
-       yet, and rules R1 to R5 are checked in the RTL by reading only.
+     - Not in the repository. The message and cycle models of the ordering
+       protocol are not finished, so ``make model`` has nothing to run.
    * - Synthesis of the whole engine
      - Fails. Synthesis stops at the 4,608-bit next-pointer array of the op
        pool, above the 4,096-bit limit for arrays built from flops. With the
