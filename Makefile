@@ -166,8 +166,49 @@ synth-units:
 MUTANT_TABLE   ?= dv/mutants/mutants.tsv
 MUTANT_ENABLED ?= dv/mutants/enabled.txt
 MUTANT_OPEN    ?= dv/mutants/open.txt
+MUTANT_JOBS    ?= $(or $(JOBS),$(shell nproc))
 
-.PHONY: mutants
+# MUTANTS=<ids> runs those rows only. mutants-relocate writes each row's
+# located file, line and text back into the table and runs nothing.
+.PHONY: mutants mutants-relocate
 mutants:
 	SIM_CMD='$(SIM) $(SIM_FLAGS)' SIM_ARGS='$(SIM_ARGS)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' \
-	    BUILD=$(abspath $(BUILD))/mutants python3 scripts/run_mutants.py $(MUTANT_TABLE) $(MUTANT_ENABLED) $(MUTANT_OPEN)
+	    JOBS='$(MUTANT_JOBS)' MUTANTS='$(MUTANTS)' BUILD=$(abspath $(BUILD))/mutants \
+	    python3 scripts/run_mutants.py $(MUTANT_TABLE) $(MUTANT_ENABLED) $(MUTANT_OPEN)
+
+mutants-relocate:
+	python3 scripts/run_mutants.py --relocate $(MUTANT_TABLE) $(MUTANT_ENABLED)
+
+# ============================================================================
+# Coverage and formal proofs
+# ============================================================================
+
+# Line, branch and cover-point coverage of every test list, measured in
+# Verilator. Each testbench is built once and its tests run in parallel.
+VERILATOR          ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
+COV_BUILD          ?= $(BUILD)/coverage
+COV_JOBS           ?= $(shell nproc)
+COV_TARGET         ?= 90
+COV_EXCLUDE        ?= dv/coverage/exclusions.txt
+COV_PLAN           ?= doc/test_plan.rst
+COV_VFLAGS         ?= --cc --exe --main --timing --assert --coverage-line --coverage-user dv/coverage/testbench.vlt \
+                      --timescale 1ns/1ps --x-assign unique --x-initial unique -fno-inline \
+                      --output-split 20000 --output-split-cfuncs 2000 -Irtl/include \
+                      -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
+COV_OPT            ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# SymbiYosys proofs, one .sby file per property group
+FORMAL_BUILD       ?= $(BUILD)/formal
+FORMAL_SBY         := $(sort $(wildcard dv/formal/*.sby))
+
+.PHONY: coverage formal
+
+coverage:
+	COV_VERILATOR='$(VERILATOR)' COV_VFLAGS='$(COV_VFLAGS)' COV_OPT='$(COV_OPT)' \
+	    COV_MERGE='$(VERILATOR_COVERAGE)' COV_BUILD='$(COV_BUILD)' COV_JOBS='$(COV_JOBS)' \
+	    COV_TARGET='$(COV_TARGET)' COV_EXCLUDE='$(COV_EXCLUDE)' COV_PLAN='$(COV_PLAN)' TESTS='$(TESTS)' \
+	    python3 scripts/run_coverage.py $(TEST_LIST)
+
+formal:
+	FORMAL_BUILD='$(FORMAL_BUILD)' python3 scripts/run_formal.py $(FORMAL_SBY)
