@@ -30,5 +30,11 @@ bind snd_hazard_tracker snd_hazard_tracker_chk u_snd_hazard_tracker_chk (
     .wp_b_take   (wb_go),
     .wp_b_idx    (wp_b_idx),
     .done_valid  (done_valid),
-    .done_id     (done_id)
+    .done_id     (done_id),
+    .rc_ready    (rc_ready),
+    .rc_entry    (rc_entry),
+    .rc_line     (rc_line),
+    .rc_buf      (rc_buf),
+    .rc_head     (rc_head),
+    .ent_head    (u_table.ent_head_q)
 );

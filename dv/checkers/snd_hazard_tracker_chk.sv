@@ -30,10 +30,17 @@ module snd_hazard_tracker_chk (
     input logic         wp_b_take,
     input logic [  6:0] wp_b_idx,
     input logic         done_valid,
-    input logic [  6:0] done_id
+    input logic [  6:0] done_id,
+    input logic         rc_ready,
+    input logic [  6:0] rc_entry,
+    input logic [ 32:0] rc_line,
+    input logic [  5:0] rc_buf,
+    input logic [  8:0] rc_head,
+    input logic [  8:0] ent_head [0:127]
 );
 
   localparam int ENT_FREE = 0;
+  localparam int ENT_READY = 2;
   localparam int ENT_RUN = 3;
   localparam int ENT_WB_WAIT = 5;
   localparam int CTX_FREE = 0;
@@ -70,6 +77,12 @@ module snd_hazard_tracker_chk (
       (!wp_a_take || !wp_busy[wp_a_idx]) && (!wp_b_take || !wp_busy[wp_b_idx]) &&
       !(wp_a_take && wp_b_take && (wp_a_idx == wp_b_idx)))
   else $error("snd_hazard_tracker_chk %m: write-pending slot taken while busy, or twice");
+
+  // The READY candidate taken with its pick agrees with its entry
+  a_ready_cand : assert property (@(posedge clk) disable iff (!rst_n)
+      rc_ready |-> (ent_state[rc_entry] == ENT_READY) && (rc_line == ent_line[rc_entry]) &&
+      (rc_buf == ent_buf[rc_entry]) && (rc_head == ent_head[rc_entry]))
+  else $error("snd_hazard_tracker_chk %m: READY candidate %0d out of date", rc_entry);
 
   // Context handover
   generate

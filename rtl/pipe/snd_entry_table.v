@@ -122,11 +122,11 @@ module snd_entry_table (
 
   // READY candidate, picked last cycle
   output wire ready_any;
-  output wire rc_ready;
+  output reg rc_ready;
   output reg [ENTRY_W-1:0] rc_entry;
-  output wire [SUB_LINE_W-1:0] rc_line;
-  output wire [BUF_W-1:0] rc_buf;
-  output wire [SLOT_W-1:0] rc_head;
+  output reg [SUB_LINE_W-1:0] rc_line;
+  output reg [BUF_W-1:0] rc_buf;
+  output reg [SLOT_W-1:0] rc_head;
   output wire [QLEN_W-1:0] rc_len;
 
   // REREAD candidate, picked last cycle
@@ -353,7 +353,6 @@ module snd_entry_table (
   // so they do not wait for the CAM.
   wire               rp_valid;
   wire [ENTRY_W-1:0] rp_index;
-  reg                rc_valid_q;
   wire               qp_valid;
   wire [ENTRY_W-1:0] qp_index;
   reg                qc_valid_q;
@@ -382,27 +381,33 @@ module snd_entry_table (
       .index  (qp_index)
   );
 
-  assign rc_ready = rc_valid_q && ent_ready_v[rc_entry];
-  assign rc_line  = ent_line_q[rc_entry];
-  assign rc_buf   = ent_buf_q[rc_entry];
-  assign rc_head  = ent_head_q[rc_entry];
-  assign rc_len   = ent_len_q[rc_entry];
+  // The READY candidate's line, buffer and queue head are taken with the
+  // pick, so that the READY load starts from registers. None of them changes
+  // while the entry stays READY, and a READY entry leaves READY only by a
+  // load, so the candidate is still READY unless a load took it in the cycle
+  // of the pick. Its queue length can grow and is read live.
+  wire rc_taken = (ready_load && (rp_index == rc_entry)) || (acc_load && (rp_index == hit_entry));
+
+  assign rc_len = ent_len_q[rc_entry];
 
   wire qc_blocked = req_valid && (req_line == ent_line_q[qc_entry]);
   assign qc_want = qc_valid_q && ent_reread_v[qc_entry] && !qc_blocked;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rc_valid_q <= 1'b0;
+      rc_ready   <= 1'b0;
       qc_valid_q <= 1'b0;
     end else begin
-      rc_valid_q <= rp_valid;
+      rc_ready   <= rp_valid && !rc_taken;
       qc_valid_q <= qp_valid;
     end
   end
 
   always @(posedge clk) begin
     rc_entry <= rp_index;
+    rc_line  <= ent_line_q[rp_index];
+    rc_buf   <= ent_buf_q[rp_index];
+    rc_head  <= ent_head_q[rp_index];
     qc_entry <= qp_index;
   end
 

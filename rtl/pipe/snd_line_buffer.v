@@ -111,10 +111,14 @@ module snd_line_buffer (
       wire merge_here = merge_valid && (merge_buf[0] == b);
       wire save_here = save_valid && (save_buf[0] == b);
       wire wr_en = fill_here || merge_here || save_here;
-      wire [ ROW_W-1:0] wr_row = fill_here ? fill_buf[BUF_W-1:1] : merge_here ? merge_buf[BUF_W-1:1] :
-          save_buf[BUF_W-1:1];
-      wire [LINE_W-1:0] wr_data = fill_here ? fill_data : merge_here ? merge_data : save_data;
-      wire [STRB_W-1:0] wr_mask = fill_here ? lb_fill_mask : merge_here ? merge_strb : {STRB_W{1'b1}};
+
+      // The tracker gives each bank one writer a cycle. The merge is the
+      // last choice, so that the accept decision reaches only the write
+      // enable and not the macro's address and data pins.
+      wire [ ROW_W-1:0] wr_row = fill_here ? fill_buf[BUF_W-1:1] : save_here ? save_buf[BUF_W-1:1] :
+          merge_buf[BUF_W-1:1];
+      wire [LINE_W-1:0] wr_data = fill_here ? fill_data : save_here ? save_data : merge_data;
+      wire [STRB_W-1:0] wr_mask = fill_here ? lb_fill_mask : save_here ? {STRB_W{1'b1}} : merge_strb;
       wire rd_en = (b == 0) ? rd0_valid : rd1_valid;
       wire [ROW_W-1:0] rd_row = (b == 0) ? rd0_row : rd1_row;
 

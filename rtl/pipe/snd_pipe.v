@@ -202,13 +202,26 @@ module snd_pipe #(
   wire [INTAKE_CNT_W-1:0] in_wr_count_unused;
   wire [INTAKE_CNT_W-1:0] in_scrub_count_unused;
 
+  // Readies come from a flop that reset clears, so that rst_n reaches no
+  // port as data. They rise in the cycle after the first clock edge that
+  // samples rst_n high.
+  reg in_run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_run_q <= 1'b0;
+    end else begin
+      in_run_q <= 1'b1;
+    end
+  end
+
   snd_fifo #(
       .WIDTH(AMO_REQ_W),
       .DEPTH(INTAKE_DEPTH)
   ) u_amo_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (amo_valid && rst_n),
+      .in_valid (amo_valid && in_run_q),
       .in_ready (in_ready[SRC_AMO]),
       .in_data  ({amo_line, amo_offset, amo_op, amo_size, amo_tag, amo_operand0, amo_operand1}),
       .out_valid(in_valid[SRC_AMO]),
@@ -223,7 +236,7 @@ module snd_pipe #(
   ) u_rd_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rd_valid && rst_n),
+      .in_valid (rd_valid && in_run_q),
       .in_ready (in_ready[SRC_READ]),
       .in_data  ({rd_line, rd_rob}),
       .out_valid(in_valid[SRC_READ]),
@@ -238,7 +251,7 @@ module snd_pipe #(
   ) u_wr_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (wr_valid && rst_n),
+      .in_valid (wr_valid && in_run_q),
       .in_ready (in_ready[SRC_WRITE]),
       .in_data  ({wr_line, wr_data, wr_strb}),
       .out_valid(in_valid[SRC_WRITE]),
@@ -253,7 +266,7 @@ module snd_pipe #(
   ) u_scrub_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (scrub_valid && rst_n),
+      .in_valid (scrub_valid && in_run_q),
       .in_ready (in_ready[SRC_SCRUB]),
       .in_data  (scrub_line),
       .out_valid(in_valid[SRC_SCRUB]),
@@ -262,11 +275,10 @@ module snd_pipe #(
       .count    (in_scrub_count_unused)
   );
 
-  // Readies are held low through reset
-  assign amo_ready   = in_ready[SRC_AMO] && rst_n;
-  assign rd_ready    = in_ready[SRC_READ] && rst_n;
-  assign wr_ready    = in_ready[SRC_WRITE] && rst_n;
-  assign scrub_ready = in_ready[SRC_SCRUB] && rst_n;
+  assign amo_ready   = in_ready[SRC_AMO] && in_run_q;
+  assign rd_ready    = in_ready[SRC_READ] && in_run_q;
+  assign wr_ready    = in_ready[SRC_WRITE] && in_run_q;
+  assign scrub_ready = in_ready[SRC_SCRUB] && in_run_q;
 
   // ==========================================================================
   // Source arbitration

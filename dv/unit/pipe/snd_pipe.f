@@ -33,6 +33,12 @@ dv/checkers/snd_hazard_tracker_chk.sv
 dv/checkers/snd_hazard_tracker_bind.sv
 dv/checkers/snd_pipe_cov.sv
 dv/checkers/snd_pipe_cov_bind.sv
+dv/checkers/snd_wr_pending_fv_chk.sv
+dv/checkers/snd_wr_pending_fv_bind.sv
+dv/checkers/snd_entry_table_fv_chk.sv
+dv/checkers/snd_entry_table_fv_bind.sv
+dv/checkers/snd_op_pool_fv_chk.sv
+dv/checkers/snd_op_pool_fv_bind.sv
 dv/model/snd_fp_ref.c
 dv/model/snd_ecc_model_pkg.sv
 dv/unit/pipe/snd_pipe_tb_pkg.sv
