@@ -207,11 +207,11 @@ module snd_axi_front_chk (
 
   // A tracker accept always finds its burst
   a_accept0_known :
-  assert property (@(posedge clk) disable iff (!rst_n) wr0_accept |-> u_write.u_track0.out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) wr0_accept |-> u_write.u_track0.count > 5'(u_write.axw_acc0_q))
   else $error("wr0_accept without an outstanding beat");
 
   a_accept1_known :
-  assert property (@(posedge clk) disable iff (!rst_n) wr1_accept |-> u_write.u_track1.out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) wr1_accept |-> u_write.u_track1.count > 5'(u_write.axw_acc1_q))
   else $error("wr1_accept without an outstanding beat");
 
   // The R output queue always has room for the line in flight
@@ -300,7 +300,7 @@ module snd_axi_front_chk (
         n_rob_full++;
       if (axi_rvalid && !axi_rready) n_r_stall++;
       if (axi_wvalid && !axi_wready && (u_write.axw_wait_q == 0)) n_w_ahead++;
-      if (wr0_accept && wr1_accept && (u_write.axw_acc0_burst == u_write.axw_acc1_burst)) n_accept_pair++;
+      if (u_write.axw_acc0_q && u_write.axw_acc1_q && (u_write.axw_acc0_burst == u_write.axw_acc1_burst)) n_accept_pair++;
     end
   end
 
@@ -364,8 +364,35 @@ module snd_axi_rob_chk (
 
   a_head_set_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rob_head_set |-> rob_head_slot < 7'd80 && rob_busy_q[rob_head_slot] && !rob_head_q[rob_head_slot])
-  else $error("head handed to reorder slot %0d that is free or already a head", rob_head_slot);
+      rob_head_set |-> rob_head_slot < 7'd80 && !rob_head_now[rob_head_slot] &&
+      (rob_busy_q[rob_head_slot] || (rob_alloc && rob_free_slot == rob_head_slot)))
+  else $error("head handed to reorder slot %0d that is not held or already a head", rob_head_slot);
+
+  // Round robin: each grant is the first eligible slot after the one before,
+  // counting from slot 0 after reset
+  logic [6:0] chk_last_q;
+  logic [6:0] chk_expect;
+  logic       chk_found;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_last_q <= 7'd79;
+    else if (rob_rd_en) chk_last_q <= rob_rd_slot;
+  end
+
+  always_comb begin
+    chk_expect = 7'd0;
+    chk_found  = 1'b0;
+    for (int k = 1; k <= 80; k++) begin
+      if (!chk_found && rob_eligible[(chk_last_q+k)%80]) begin
+        chk_expect = 7'((chk_last_q + k) % 80);
+        chk_found  = 1'b1;
+      end
+    end
+  end
+
+  a_round_robin :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_rd_en |-> rob_grant == (80'd1 << chk_expect))
+  else $error("R grant %0d, the round-robin order gives %0d", $sampled(rob_rd_slot), $sampled(chk_expect));
 
   a_tail_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rob_tail_match))

@@ -48,6 +48,9 @@ module snd_fp_add (
   localparam SP_LSB = DP_LSB + SP_PAD_W;
   localparam LZC_LEAVES = 64;
   localparam LZC_LEVELS = 6;
+  localparam PACK_W = FP_W - 1;  // packed magnitude, below the sign
+  localparam RUN_W = PACK_W - 1;  // runs that carry into the bit above
+  localparam RUN_LEVELS = $clog2(RUN_W);
 
   localparam [EXP_W-1:0] DP_EXP_MAX = {EXP_W{1'b1}};
   localparam [SP_EXP_W-1:0] SP_EXP_MAX = {SP_EXP_W{1'b1}};
@@ -272,12 +275,29 @@ module snd_fp_add (
   wire [ FP_W-2:0] fpa_packed = fpa_double_s2 ? fpa_dp_packed : {{(FP_W - SP_W) {1'b0}}, fpa_sp_packed};
   wire             fpa_round_up = fpa_double_s2 ? fpa_dp_round_up : fpa_sp_round_up;
   wire             fpa_overflow = fpa_double_s2 ? fpa_dp_overflow : fpa_sp_overflow;
-  wire [ FP_W-2:0] fpa_rounded = fpa_packed + {{(FP_W - 2) {1'b0}}, fpa_round_up};
+
+  // The increment flips every bit above a run of ones from bit 0. The runs
+  // come from a prefix AND of log depth, so the carry does not ripple.
+  generate
+    for (level = 0; level <= RUN_LEVELS; level = level + 1) begin : g_carry
+      wire [RUN_W-1:0] ones;
+      if (level == 0) begin : g_leaf
+        assign ones = fpa_packed[RUN_W-1:0];
+      end else begin : g_node
+        localparam SPAN = 1 << (level - 1);
+        assign ones = g_carry[level-1].ones & {g_carry[level-1].ones[RUN_W-1-SPAN:0], {SPAN{1'b1}}};
+      end
+    end
+  endgenerate
+
+  wire [ RUN_W-1:0] fpa_ones_upto = g_carry[RUN_LEVELS].ones;
+  wire [PACK_W-1:0] fpa_carry = {fpa_ones_upto, 1'b1} & {PACK_W{fpa_round_up}};
+  wire [PACK_W-1:0] fpa_rounded = fpa_packed ^ fpa_carry;
 
   // An exact zero from opposite signs is +0 under round to nearest
-  wire             fpa_sign = fpa_sign_s2 & ~(fpa_zero & fpa_sub_s2);
+  wire              fpa_sign = fpa_sign_s2 & ~(fpa_zero & fpa_sub_s2);
 
-  reg  [ FP_W-1:0] fpa_result;
+  reg  [  FP_W-1:0] fpa_result;
 
   always @(*) begin
     if (fpa_double_s2) begin

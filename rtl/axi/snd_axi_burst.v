@@ -41,7 +41,8 @@ module snd_axi_burst (
 
   // Wrap inside size times length bytes
   wire wrap_len_ok = (burst_len == WRAP_2) || (burst_len == WRAP_4) || (burst_len == WRAP_8) || (burst_len == WRAP_16);
-  wire [WRAP_W-1:0] wrap_mask = ({{(WRAP_W - WRAP_LEN_W) {1'b0}}, burst_len[WRAP_LEN_W-1:0]} << size) | {{WRAP_LEN_W{1'b0}}, size_mask};
+  wire [WRAP_W-1:0] wrap_beats = {{(WRAP_W - WRAP_LEN_W) {1'b0}}, burst_len[WRAP_LEN_W-1:0]};
+  wire [WRAP_W-1:0] wrap_mask = (wrap_beats << size) | {{WRAP_LEN_W{1'b0}}, size_mask};
   wire [WRAP_W-1:0] wrap_low = (burst_addr[WRAP_W-1:0] & ~wrap_mask) | (incr[WRAP_W-1:0] & wrap_mask);
   wire [ADDR_W-1:0] wrapped = {burst_addr[ADDR_W-1:WRAP_W], wrap_low};
 

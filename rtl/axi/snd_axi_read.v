@@ -296,31 +296,14 @@ module snd_axi_read (
     end
   end
 
-  // The next beat of the ID becomes the head. The hand-off is registered so
-  // that the grant does not reach the head flags of 80 slots, and the bank
-  // counts it as a head in the next cycle, as before. A beat that leaves as
-  // the tail of its ID hands the head to the beat allocated behind it, and a
-  // linked beat to its next, so at most one hand-off is made in a cycle.
+  // The next beat of the ID becomes the head. A beat that leaves as the tail
+  // of its ID hands the head to the beat allocated behind it, and a linked
+  // beat to its next, so at most one hand-off is made in a cycle. The bank
+  // registers it, decoded, and counts it as a head in the next cycle.
   wire                 axr_hand = axr_issue && (axr_sel_pipe ? rob1_issue_linked : rob0_issue_linked);
   wire [ROB_REF_W-1:0] axr_hand_ref = axr_sel_pipe ? rob1_issue_next : rob0_issue_next;
-  reg                  axr_hand_q;
-  reg  [ROB_REF_W-1:0] axr_hand_ref_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      axr_hand_q <= 1'b0;
-    end else begin
-      axr_hand_q <= axr_hand || axr_gen_behind_leaving;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (axr_hand) begin
-      axr_hand_ref_q <= axr_hand_ref;
-    end else if (axr_gen_behind_leaving) begin
-      axr_hand_ref_q <= axr_gen_ref;
-    end
-  end
+  wire                 axr_hand_any = axr_hand || axr_gen_behind_leaving;
+  wire [ROB_REF_W-1:0] axr_hand_to = axr_hand ? axr_hand_ref : axr_gen_ref;
 
   // ==========================================================================
   // Reorder buffer banks
@@ -340,8 +323,8 @@ module snd_axi_read (
       .rob_tail_leaving(rob0_tail_leaving),
       .rob_link_wr     (axr_gen_go),
       .rob_link_next   (axr_gen_ref),
-      .rob_head_set    (axr_hand_q && !axr_hand_ref_q[ROB_W]),
-      .rob_head_slot   (axr_hand_ref_q[ROB_W-1:0]),
+      .rob_head_set    (axr_hand_any && !axr_hand_to[ROB_W]),
+      .rob_head_slot   (axr_hand_to[ROB_W-1:0]),
       .rob_fill_valid  (rob0_wr_valid),
       .rob_fill_slot   (rob0_wr_slot),
       .rob_fill_data   (rob0_wr_data),
@@ -372,8 +355,8 @@ module snd_axi_read (
       .rob_tail_leaving(rob1_tail_leaving),
       .rob_link_wr     (axr_gen_go),
       .rob_link_next   (axr_gen_ref),
-      .rob_head_set    (axr_hand_q && axr_hand_ref_q[ROB_W]),
-      .rob_head_slot   (axr_hand_ref_q[ROB_W-1:0]),
+      .rob_head_set    (axr_hand_any && axr_hand_to[ROB_W]),
+      .rob_head_slot   (axr_hand_to[ROB_W-1:0]),
       .rob_fill_valid  (rob1_wr_valid),
       .rob_fill_slot   (rob1_wr_slot),
       .rob_fill_data   (rob1_wr_data),

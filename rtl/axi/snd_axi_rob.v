@@ -54,7 +54,7 @@ module snd_axi_rob (
   input wire rob_link_wr;
   input wire [ROB_REF_W-1:0] rob_link_next;
 
-  // Head hand-off from the beat before, registered
+  // Head hand-off from the beat before
   input wire rob_head_set;
   input wire [ROB_W-1:0] rob_head_slot;
 
@@ -95,6 +95,7 @@ module snd_axi_rob (
   wire    [ROB_SLOTS-1:0] rob_fill_hot;
   wire    [ROB_SLOTS-1:0] rob_head_hot;
   wire    [ROB_SLOTS-1:0] rob_head_now;
+  reg     [ROB_SLOTS-1:0] rob_hand_q;
   wire    [ROB_SLOTS-1:0] rob_tail_match;
   wire    [ROB_SLOTS-1:0] rob_link_hot;
   wire    [ROB_SLOTS-1:0] rob_grant;
@@ -104,26 +105,45 @@ module snd_axi_rob (
   // Free slot
   // ==========================================================================
 
-  reg     [    ROB_W-1:0] rob_first_free;
+  // Lowest free slot, one-hot from a prefix OR of log depth over the free
+  // flags, so that an allocation needs no decode of the slot number
+  localparam PREFIX_LEVELS = $clog2(ROB_SLOTS);
+
+  genvar level;
+  generate
+    for (level = 0; level <= PREFIX_LEVELS; level = level + 1) begin : g_free
+      wire [ROB_SLOTS-1:0] upto;
+      if (level == 0) begin : g_leaf
+        assign upto = ~rob_busy_q;
+      end else begin : g_node
+        localparam SPAN = 1 << (level - 1);
+        assign upto = g_free[level-1].upto | (g_free[level-1].upto << SPAN);
+      end
+    end
+  endgenerate
+
+  wire [ROB_SLOTS-1:0] rob_free_upto = g_free[PREFIX_LEVELS].upto;
+  wire [ROB_SLOTS-1:0] rob_free_hot = ~rob_busy_q & ~{rob_free_upto[ROB_SLOTS-2:0], 1'b0};
+  reg  [    ROB_W-1:0] rob_first_free;
 
   always @(*) begin
     rob_first_free = {ROB_W{1'b0}};
-    for (i = ROB_SLOTS - 1; i >= 0; i = i - 1) begin
-      if (!rob_busy_q[i]) begin
-        rob_first_free = i[ROB_W-1:0];
-      end
+    for (i = 0; i < ROB_SLOTS; i = i + 1) begin
+      rob_first_free = rob_first_free | (rob_free_hot[i] ? i[ROB_W-1:0] : {ROB_W{1'b0}});
     end
   end
 
-  assign rob_free_valid = ~&rob_busy_q;
+  assign rob_free_valid = rob_free_upto[ROB_SLOTS-1];
   assign rob_free_slot  = rob_first_free;
 
   // ==========================================================================
   // R issue
   // ==========================================================================
 
-  // A hand-off is registered on its way in and counts as a head at once
-  assign rob_head_now   = rob_head_q | rob_head_hot;
+  // A hand-off is decoded and registered, and counts as a head in the next
+  // cycle. The grant and link read in front of it then end at these flops,
+  // not at the head flags of every slot.
+  assign rob_head_now   = rob_head_q | rob_hand_q;
 
   wire [ROB_SLOTS-1:0] rob_eligible = rob_busy_q & rob_filled_q & rob_head_now;
   wire                 rob_rd_en = rob_issue_go && rob_issue_valid;
@@ -131,18 +151,46 @@ module snd_axi_rob (
   reg  [ AXI_ID_W-1:0] rob_grant_id;
   reg  [ROB_REF_W-1:0] rob_grant_next;
 
-  assign rob_issue_valid = |rob_eligible;
-  assign rob_rd_hot      = rob_rd_en ? rob_grant : {ROB_SLOTS{1'b0}};
+  assign rob_rd_hot = rob_rd_en ? rob_grant : {ROB_SLOTS{1'b0}};
 
-  snd_rr_arbiter #(
-      .N(ROB_SLOTS)
-  ) u_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (rob_eligible),
-      .advance(rob_rd_en),
-      .grant  (rob_grant)
-  );
+  // Round-robin grant: the lowest eligible slot above the last grant, else
+  // the lowest eligible slot. Both searches are prefix ORs of log depth, so
+  // the grant does not wait on a borrow through every slot.
+  reg  [ROB_SLOTS-1:0] rob_above_q;
+  wire [ROB_SLOTS-1:0] rob_upper_req = rob_eligible & rob_above_q;
+
+  generate
+    for (level = 0; level <= PREFIX_LEVELS; level = level + 1) begin : g_prefix
+      wire [ROB_SLOTS-1:0] upper;
+      wire [ROB_SLOTS-1:0] any;
+      if (level == 0) begin : g_leaf
+        assign upper = rob_upper_req;
+        assign any   = rob_eligible;
+      end else begin : g_node
+        localparam SPAN = 1 << (level - 1);
+        assign upper = g_prefix[level-1].upper | (g_prefix[level-1].upper << SPAN);
+        assign any   = g_prefix[level-1].any | (g_prefix[level-1].any << SPAN);
+      end
+    end
+  endgenerate
+
+  wire [ROB_SLOTS-1:0] rob_upper_upto = g_prefix[PREFIX_LEVELS].upper;
+  wire [ROB_SLOTS-1:0] rob_any_upto = g_prefix[PREFIX_LEVELS].any;
+  wire [ROB_SLOTS-1:0] rob_upper_before = {rob_upper_upto[ROB_SLOTS-2:0], 1'b0};
+  wire [ROB_SLOTS-1:0] rob_any_before = {rob_any_upto[ROB_SLOTS-2:0], 1'b0};
+  wire                 rob_upper_found = rob_upper_upto[ROB_SLOTS-1];
+
+  assign rob_issue_valid = rob_any_upto[ROB_SLOTS-1];
+  assign rob_grant       = rob_upper_found ? (rob_upper_req & ~rob_upper_before) : (rob_eligible & ~rob_any_before);
+
+  // Slots above the grant, where the next search starts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_above_q <= {ROB_SLOTS{1'b0}};
+    end else if (rob_rd_en) begin
+      rob_above_q <= rob_upper_found ? rob_upper_before : rob_any_before;
+    end
+  end
 
   // Granted slot, read out as an AND-OR over the one-hot grant
   always @(*) begin
@@ -167,8 +215,8 @@ module snd_axi_rob (
   // Tail search
   // ==========================================================================
 
-  // A tail that goes out on R in this cycle cannot take a link, so the new
-  // beat of its ID starts as a head instead.
+  // A tail that goes out on R in this cycle is reported, so that the new
+  // beat of its ID takes the head from it.
   assign rob_tail_hit     = |rob_tail_match;
   assign rob_tail_leaving = |(rob_tail_match & rob_rd_hot);
 
@@ -179,7 +227,7 @@ module snd_axi_rob (
   genvar s;
   generate
     for (s = 0; s < ROB_SLOTS; s = s + 1) begin : g_slot
-      assign rob_alloc_hot[s]  = rob_alloc && (rob_first_free == s);
+      assign rob_alloc_hot[s]  = rob_alloc && rob_free_hot[s];
       assign rob_fill_hot[s]   = rob_fill_valid && (rob_fill_slot == s);
       assign rob_head_hot[s]   = rob_head_set && (rob_head_slot == s);
       assign rob_tail_match[s] = rob_busy_q[s] && rob_tail_q[s] && (rob_id_q[s] == rob_tail_id);
@@ -210,11 +258,13 @@ module snd_axi_rob (
       rob_filled_q <= {ROB_SLOTS{1'b0}};
       rob_head_q   <= {ROB_SLOTS{1'b0}};
       rob_tail_q   <= {ROB_SLOTS{1'b0}};
+      rob_hand_q   <= {ROB_SLOTS{1'b0}};
     end else begin
       rob_busy_q   <= (rob_busy_q | rob_alloc_hot) & ~rob_rd_hot;
       rob_filled_q <= (rob_filled_q | rob_fill_hot) & ~rob_rd_hot;
       rob_head_q   <= (rob_head_now & ~rob_rd_hot) | (rob_alloc_head ? rob_alloc_hot : {ROB_SLOTS{1'b0}});
       rob_tail_q   <= (rob_tail_q & ~rob_rd_hot & ~rob_link_hot) | rob_alloc_hot;
+      rob_hand_q   <= rob_head_hot;
     end
   end
 

@@ -208,8 +208,24 @@ module snd_axi_write (
   // Tracker accepts
   // ==========================================================================
 
-  // Burst of each beat handed to a pipeline, popped by its accept pulses.
-  // The entry is pushed with the W beat, ahead of the dispatch, so an
+  // The accepts come late in their cycle from the tracker, so they are
+  // registered before they count down a burst. B then follows the acceptance
+  // of the last beat by 2 cycles.
+  reg axw_acc0_q;
+  reg axw_acc1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axw_acc0_q <= 1'b0;
+      axw_acc1_q <= 1'b0;
+    end else begin
+      axw_acc0_q <= wr0_accept;
+      axw_acc1_q <= wr1_accept;
+    end
+  end
+
+  // Burst of each beat handed to a pipeline, popped by its registered accept
+  // pulses. The entry is pushed with the W beat, ahead of the dispatch, so an
   // accept can never overtake it.
   wire [    BURST_W-1:0] axw_acc0_burst;
   wire [    BURST_W-1:0] axw_acc1_burst;
@@ -228,7 +244,7 @@ module snd_axi_write (
       .in_ready (axw_track0_ready),
       .in_data  (axw_gen_q),
       .out_valid(axw_track0_valid_unused),
-      .out_ready(wr0_accept),
+      .out_ready(axw_acc0_q),
       .out_data (axw_acc0_burst),
       .count    (axw_track0_count_unused)
   );
@@ -243,7 +259,7 @@ module snd_axi_write (
       .in_ready (axw_track1_ready),
       .in_data  (axw_gen_q),
       .out_valid(axw_track1_valid_unused),
-      .out_ready(wr1_accept),
+      .out_ready(axw_acc1_q),
       .out_data (axw_acc1_burst),
       .count    (axw_track1_count_unused)
   );
@@ -287,23 +303,16 @@ module snd_axi_write (
   generate
     for (b = 0; b < BURSTS; b = b + 1) begin : g_burst
       wire open = axw_accept && (axw_tail_q == b);
-      wire take0 = wr0_accept && (axw_acc0_burst == b);
-      wire take1 = wr1_accept && (axw_acc1_burst == b);
-
-      // The accepts come late from the pipelines, so both new counts are
-      // formed ahead and the accepts only select one
-      wire [LEFT_W-1:0] less_one = axw_left_q[b] - {{(LEFT_W - 1) {1'b0}}, 1'b1};
-      wire [LEFT_W-1:0] less_two = axw_left_q[b] - {{(LEFT_W - 2) {1'b0}}, 2'd2};
+      wire take0 = axw_acc0_q && (axw_acc0_burst == b);
+      wire take1 = axw_acc1_q && (axw_acc1_burst == b);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           axw_left_q[b] <= {LEFT_W{1'b0}};
         end else if (open) begin
           axw_left_q[b] <= {1'b0, axi_awlen} + 1'b1;
-        end else if (take0 && take1) begin
-          axw_left_q[b] <= less_two;
-        end else if (take0 || take1) begin
-          axw_left_q[b] <= less_one;
+        end else begin
+          axw_left_q[b] <= axw_left_q[b] - {{(LEFT_W - 1) {1'b0}}, take0} - {{(LEFT_W - 1) {1'b0}}, take1};
         end
       end
 
