@@ -240,8 +240,8 @@ module tb_ecc;
   // poisoned line into a correction on q. It must fit no fault of fewer than
   // four DQs of one device, and no stuck device on a line whose codewords
   // carry the same data, where the error is one value plus the device share.
-  function automatic int poison_limit_check();
-    int cases = 0;
+  task automatic poison_limit_check(output int cases);
+    cases = 0;
     for (int p = 0; p < 10; p++) begin
       for (int q = 0; q < 10; q++) begin
         snd_ecc_model_pkg::sym_t factor;
@@ -276,8 +276,7 @@ module tb_ecc;
         if (uniform) fail($sformatf("poison limit fits a stuck device at position %0d, pointing at %0d", p, q));
       end
     end
-    return cases;
-  endfunction
+  endtask
 
   // Anything still in flight at a reset is dropped
   always @(negedge rst_n) begin
@@ -450,13 +449,15 @@ module tb_ecc;
     string enc_path;
     string dec_path;
     int passes;
+    int limit_cases;
 
     if (!$value$plusargs("encode_vectors=%s", enc_path)) enc_path = "dv/tests/cases/ecc_encode_vectors.hex";
     if (!$value$plusargs("decode_vectors=%s", dec_path)) dec_path = "dv/tests/cases/ecc_decode_vectors.hex";
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 0;
     if (!$value$plusargs("passes=%d", passes)) passes = 1;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
-    $display("poison limit: %0d faults checked", poison_limit_check());
+    poison_limit_check(limit_cases);
+    $display("poison limit: %0d faults checked", limit_cases);
     load_encode(enc_path);
     load_decode(dec_path);
     if (enc_count == 0 || dec_count == 0) begin
