@@ -41,3 +41,11 @@ dv/checkers/snd_pipe_cov.sv
 dv/checkers/snd_pipe_cov_bind.sv
 dv/checkers/snd_top_cov.sv
 dv/checkers/snd_top_cov_bind.sv
+dv/checkers/snd_wr_pending_fv_chk.sv
+dv/checkers/snd_wr_pending_fv_bind.sv
+dv/checkers/snd_entry_table_fv_chk.sv
+dv/checkers/snd_entry_table_fv_bind.sv
+dv/checkers/snd_op_pool_fv_chk.sv
+dv/checkers/snd_op_pool_fv_bind.sv
+dv/checkers/snd_axi_read_fv_chk.sv
+dv/checkers/snd_axi_read_fv_bind.sv

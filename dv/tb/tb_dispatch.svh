@@ -21,6 +21,10 @@ bit test_claimed = 0;
 task automatic run_test(string name);
   if (name.substr(0, 5) == "model_") monitor_acc = 0;
   wait_reset_done();
+  begin
+    int delay;
+    if ($value$plusargs("WB_DELAY=%d", delay) && delay != 64) set_wb_delay(delay);
+  end
   test_go = 1;
   @(posedge clk);
   if (!test_claimed) begin
@@ -115,6 +119,9 @@ endtask
 `SND_TEST("wp_drain_full",       t_wp_drain_full())
 `SND_TEST("wp_scrub_pending",    t_wp_scrub_pending())
 `SND_TEST("wp_full_latency",     t_wp_full_latency())
+`SND_TEST("patrol_source_reread", t_patrol_source_reread())
+`SND_TEST("hit_entries_full",    t_hit_entries_full())
+`SND_TEST("ready_fair",          t_ready_fair())
 `SND_TEST("proto_r1",            t_proto_r1())
 `SND_TEST("proto_r2",            t_proto_r2())
 `SND_TEST("proto_r3",            t_proto_r3())
@@ -123,5 +130,6 @@ endtask
 `SND_TEST("proto_dr2",           t_proto_dr2())
 `SND_TEST("proto_dr3",           t_proto_dr3())
 `SND_TEST("proto_forward",       t_proto_forward())
+`SND_TEST("proto_r6",            t_proto_r6())
 
 `undef SND_TEST

@@ -27,7 +27,19 @@ task automatic finish_test();
   drain(wb_delay_now);
   void'(model.final_check());
   if (monitor_acc) err_final();
+
+  // Runs meant to fill the write-pending table show 128 writes outstanding
+  if ($test$plusargs("TABLE_FULL") && sched[0].wr_out_most < 128 && sched[1].wr_out_most < 128)
+    fail($sformatf("the write-pending table never filled: at most %0d and %0d writes outstanding",
+                   sched[0].wr_out_most, sched[1].wr_out_most));
 endtask
+
+// Lines of the random pools, the test's own number unless +POOL is given
+function automatic int pool_size(int dflt);
+  int n = dflt;
+  void'($value$plusargs("POOL=%d", n));
+  return n;
+endfunction
 
 function automatic bit [39:0] fresh_line(int pipe);
   bit [39:0] a = {$urandom(), $urandom()};
@@ -250,9 +262,11 @@ endtask
 // ============================================================================
 
 task automatic t_rand_axi();
-  line_pool p = mixed_pool(4, 48);
+  line_pool p = mixed_pool(4, pool_size(48));
+  int       pct_read = 50;
+  void'($value$plusargs("PCT_READ=%d", pct_read));
   set_backpressure(70);
-  run_random(n_ops, p, 50, 50);
+  run_random(n_ops, p, pct_read, 100 - pct_read);
   finish_test();
 endtask
 
@@ -265,7 +279,7 @@ task automatic t_rand_amo_hot();
 endtask
 
 task automatic t_rand_mixed();
-  line_pool p = mixed_pool(6, 40);
+  line_pool p = mixed_pool(6, pool_size(40));
   set_backpressure(85);
   run_random(n_ops, p, 30, 30);
   finish_test();
@@ -439,7 +453,6 @@ task automatic t_few_credits();
     sched[s].rd_credits = 1 + s;
     sched[s].wr_credits = 1;
     sched[s].grant_gap  = 3;
-    sched[s].reset();
   end
   apply_reset(4);
   run_random(n_ops, p, 35, 35);
@@ -996,7 +1009,6 @@ task automatic t_meas_rmw(bit atomics, bit with_reads);
   foreach (sched[s]) begin
     sched[s].rd_credits = 200;
     sched[s].wr_credits = 200;
-    sched[s].reset();
   end
   apply_reset(3);
   max_writes = 256;
@@ -1045,7 +1057,6 @@ task automatic t_meas_axi_ports();
   foreach (sched[s]) begin
     sched[s].rd_credits = 200;
     sched[s].wr_credits = 200;
-    sched[s].reset();
   end
   apply_reset(3);
   max_writes = 256;

@@ -59,6 +59,7 @@ endtask
 // ============================================================================
 
 task automatic t_proto_r1();
+  int early = 0;
   set_fixed_latency(80, 40);
   for (int off = 0; off < 48; off++) begin
     bit [39:0] l = fresh_line(off % 2);
@@ -71,9 +72,12 @@ task automatic t_proto_r1();
     axi_write(w);
     wait_burst(r);
     wait_burst(w);
+    if (w.t_first_acc < rd_data_cycle[l[39:6]]) early++;
     axi_read(again);
     wait_burst(again);
   end
+  $display("R1: %0d of 48 partial writes accepted before the lone read's data return", early);
+  if (early < 40) fail($sformatf("only %0d partial writes met a lone read waiting for its fill", early));
   finish_test();
 endtask
 
@@ -263,9 +267,10 @@ endtask
 // DR-2: a read accepted as an idle line's write-back is requested
 // ============================================================================
 
-// A dirty idle line waits out a long WB_DELAY. Atomics to new lines behind
-// slow fills then take buffers until fewer than 8 are free, which requests
-// its write-back, and a read of the idle line is sent around that atomic.
+// A dirty idle line, made by an ADD or by a full write, waits out a long
+// WB_DELAY. Atomics to new lines behind slow fills then take buffers until
+// few are free, which requests its write-back, and a read of the idle line
+// is sent around that atomic.
 task automatic t_proto_dr2();
   set_wb_delay(20000);
   for (int off = 0; off < 12; off++) begin
@@ -274,8 +279,17 @@ task automatic t_proto_dr2();
     axi_burst  r = rd_line(x);
     int        base;
     set_fixed_latency(40, 40);
-    amo_send(e);
-    wait_amo(e);
+
+    // Odd rounds make the idle line with a full write, which reads nothing
+    if (off % 2) begin
+      axi_burst w = wr_full(x, gen.rand_line());
+      axi_write(w);
+      wait_burst(w);
+      wait_cycles(10);
+    end else begin
+      amo_send(e);
+      wait_amo(e);
+    end
     foreach (sched[s]) begin
       sched[s].rd_lat_min = 400;
       sched[s].rd_lat_max = 400;
@@ -348,5 +362,54 @@ task automatic t_proto_forward();
     end
   end
   proto_seen.delete();
+  finish_test();
+endtask
+
+// ============================================================================
+// R6: a request for a line in the cycle its write completes
+// ============================================================================
+
+// A full write to an absent line needs no read, so the line's write-back is
+// decided at once and its write takes only the completion latency. A read or
+// an ADD of the line is sent at every offset from the full write, so that
+// its acceptance sweeps from the write command to 3 cycles after the
+// completion. The engine may hold the accept off in the completion cycle.
+task automatic t_proto_r6();
+  int lats[5] = '{2, 3, 4, 6, 10};
+  set_wb_delay(0);
+  foreach (lats[n]) begin
+    int wlat = lats[n];
+    set_fixed_latency(20, wlat);
+    for (int off = 0; off < wlat + 14; off++) begin
+      bit [39:0] l = fresh_line(off % 2);
+      bit [33:0] idx = l[39:6];
+      int        sub = l[6];
+      axi_burst  w = wr_full(l, gen.rand_line());
+      axi_burst  r = rd_line(l);
+      amo_exp    e = amo_op(OP_ADD, 3, l + 40'd24, 128'd3);
+      longint    t_acc;
+      axi_write(w);
+      wait_cycles(off);
+      if (off % 2) amo_send(e);
+      else axi_read(r);
+      if (off % 2) begin
+        wait_amo(e);
+        t_acc = e.t_acc;
+      end else begin
+        wait_burst(r);
+        t_acc = r.t_first_acc;
+      end
+      wait_burst(w);
+      while (!sched[sub].wr_done_cycle.exists(idx)) @(posedge clk);
+      if (t_acc >= wr_cmd_cycle[idx]) proto_note(t_acc, sched[sub].wr_done_cycle[idx]);
+      if (t_acc > wr_cmd_cycle[idx] && rd_cmd_count.exists(idx) &&
+          rd_cmd_cycle[idx] <= sched[sub].wr_done_cycle[idx])
+        fail($sformatf("line %h read at %0d, its write completed at %0d", idx, rd_cmd_cycle[idx],
+                       sched[sub].wr_done_cycle[idx]));
+      wait_idle();
+    end
+    proto_window($sformatf("R6 at a %0d-cycle write, request against the write completion", wlat),
+                 1 - wlat, 3);
+  end
   finish_test();
 endtask

@@ -51,7 +51,6 @@ task automatic rate_setup(int credits);
   foreach (sched[s]) begin
     sched[s].rd_credits = credits;
     sched[s].wr_credits = credits;
-    sched[s].reset();
   end
   apply_reset(3);
   max_writes = 256;

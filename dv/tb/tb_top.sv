@@ -229,8 +229,10 @@ module tb_top;
   int           resets_done = 0;
   bit           in_reset = 1;
   int           reset_hold = 0;
+  bit           reset_req = 0;
   int           after_reset = -1;
   int           first_aw_after_reset = -1;
+  int           readies_checked = 0;
   bit           reset_noise = 0;
 
   `include "tb_acc.svh"
@@ -255,8 +257,10 @@ module tb_top;
       if (reset_noise) drive_noise();
       if (reset_hold > 0) reset_hold--;
       if (reset_hold == 0) begin
-        // Release now, and present traffic in the first cycle after it
-        rst_n <= 1;
+        // Release just after this edge, and present traffic in the first
+        // cycle after it. The delay keeps the release out of the edge, where
+        // the checkers' disable conditions would already see it high.
+        rst_n <= #0.2 1;
         in_reset = 0;
         resets_done++;
         after_reset = check_reset_outputs ? 0 : -1;
@@ -282,20 +286,29 @@ module tb_top;
       if (apb_first_state != 0) apb_first_step();
       axi_sample();
       amo_sample();
-      sched_drive();
-      axi_drive();
-      amo_drive();
+
+      // A reset asked for by a test is asserted just after this edge, with
+      // every input idle, so that no return or credit is driven in reset
+      if (reset_req) begin
+        reset_req = 0;
+        rst_n <= #0.2 0;
+        drive_idle();
+      end else begin
+        sched_drive();
+        axi_drive();
+        amo_drive();
+      end
       watchdog();
     end
   end
 
-  // Reset request from a test, asserted at the next edge
+  // Reset request from a test, held for the given number of cycles
   task automatic apply_reset(int cycles);
+    int done_before = resets_done;
+    reset_hold = cycles;
+    reset_req  = 1;
+    while (resets_done == done_before || !rst_n) @(posedge clk);
     @(posedge clk);
-    reset_hold <= cycles;
-    rst_n      <= 0;
-    @(posedge clk);
-    while (!rst_n || in_reset) @(posedge clk);
   endtask
 
   function automatic void enter_reset();
@@ -352,22 +365,10 @@ module tb_top;
     sch_wr_done_valid <= '{0, 0};
   endfunction
 
-  // Requests on every channel while in reset, none of which may be taken
+  // Requests while in reset on the atomic and APB ports, none of which may
+  // be taken. AXI forbids a master to drive its valids in reset, so only the
+  // AXI response readies are driven there.
   function automatic void drive_noise();
-    axi_awvalid      <= 1;
-    axi_awaddr       <= {$urandom(), $urandom()};
-    axi_awlen        <= 8'($urandom());
-    axi_awsize       <= 3'($urandom_range(0, 6));
-    axi_awburst      <= 2'($urandom_range(0, 1));
-    axi_wvalid       <= 1;
-    axi_wdata        <= {16{$urandom()}};
-    axi_wstrb        <= {$urandom(), $urandom()};
-    axi_wlast        <= 1'($urandom());
-    axi_arvalid      <= 1;
-    axi_araddr       <= {$urandom(), $urandom()};
-    axi_arlen        <= 8'($urandom());
-    axi_arsize       <= 3'($urandom_range(0, 6));
-    axi_arburst      <= 2'($urandom_range(0, 1));
     axi_bready       <= 1;
     axi_rready       <= 1;
     amo_req_valid    <= 1;
@@ -395,8 +396,12 @@ module tb_top;
       if (axi_awready || axi_arready || amo_req_ready || axi_wready || apb_pready)
         fail($sformatf("ready high in cycle 0 after reset: awready %b arready %b amo_req_ready %b wready %b pready %b",
                        axi_awready, axi_arready, amo_req_ready, axi_wready, apb_pready));
+      if (axi_bvalid || axi_rvalid || amo_rsp_valid || sch_rd_cmd_valid[0] || sch_rd_cmd_valid[1] ||
+          sch_wr_cmd_valid[0] || sch_wr_cmd_valid[1] || irq || apb_pslverr || apb_prdata != 0)
+        fail("valid, irq, PSLVERR or PRDATA not low in cycle 0 after reset");
     end
     if (n == 1) begin
+      readies_checked++;
       if (!axi_awready) fail("AWREADY low in cycle 1 after reset");
       if (!axi_arready) fail("ARREADY low in cycle 1 after reset");
       if (!amo_req_ready) fail("amo_req_ready low in cycle 1 after reset");
@@ -472,6 +477,7 @@ module tb_top;
   `include "tb_tests_mgmt.svh"
   `include "tb_tests_wp.svh"
   `include "tb_tests_model.svh"
+  `include "tb_tests_mutants.svh"
   `include "tb_dispatch.svh"
 
   function automatic void summary();
@@ -486,6 +492,7 @@ module tb_top;
                s, sched[s].n_rd, sched[s].n_wr, sched[s].n_injected[ERR_BIT],
                sched[s].n_injected[ERR_DEVICE], sched[s].n_injected[ERR_TWO_DEVICES],
                sched[s].n_injected[ERR_UNIFORM], sched[s].n_ue_injected, sched[s].n_skipped);
+    $display("summary: readies checked after %0d of %0d resets", readies_checked, resets_done);
     $display("summary: most writes outstanding at the scheduler %0d and %0d, port stalls AW %0d W %0d AR %0d",
              sched[0].wr_out_most, sched[1].wr_out_most, n_aw_stall, n_w_stall, n_ar_stall);
   endfunction
@@ -504,6 +511,7 @@ module tb_top;
     gen      = new(model);
     if ($value$plusargs("RD_CREDITS=%d", sched[0].rd_credits)) sched[1].rd_credits = sched[0].rd_credits;
     if ($value$plusargs("WR_CREDITS=%d", sched[0].wr_credits)) sched[1].wr_credits = sched[0].wr_credits;
+    if ($value$plusargs("MAX_OUT=%d", max_reads)) max_writes = max_reads;
     if ($value$plusargs("WR_LAT_MIN=%d", sched[0].wr_lat_min)) sched[1].wr_lat_min = sched[0].wr_lat_min;
     if ($value$plusargs("WR_LAT_MAX=%d", sched[0].wr_lat_max)) sched[1].wr_lat_max = sched[0].wr_lat_max;
     sched[0].reset();
