@@ -1,5 +1,5 @@
 .. ============================================================================
-.. formal.rst : formal proofs of the common blocks and counters
+.. formal.rst : formal proofs of the engine's tables, queues and counters
 .. ============================================================================
 
 ===========================
@@ -9,36 +9,106 @@ Soundings-AMO Formal Proofs
 1 Scope
 =======
 
-Five blocks hold state that random simulation reaches only rarely at its
-limits: the credit counters of the scheduler interface, the flop FIFO, the
-round-robin arbiter, the free lists of the pipeline and the counters of the
-error log. Each is proved with SymbiYosys, at a small parameter size where
-the block has parameters and at full size where it has none.
+The proofs cover the state that random simulation reaches least often at its
+limits or in its rare interleavings. They are grouped as follows:
 
-Every property is written twice. The formal wrapper in ``dv/formal`` states
-it as a clocked ``assert property`` of one expression, which is the form that
-the Yosys front end accepts. The bound checker in ``dv/checkers`` states the
-same property as a concurrent assertion, so that it also runs in every
-simulation that binds the checker (``make test``) and in the coverage run
-(``make coverage``).
+* Exclusive ownership of a line: the entry table of the hazard tracker
+  together with the write-pending table, and the write-pending table alone.
+* Nothing lost or duplicated: the op pool with its slot and write data store
+  free lists, the free list, the write-pending table and the flop FIFO.
+* Order: the queue links and payloads of the op pool, the flop FIFO, and the
+  per-ID order of read beats through the AXI reorder buffer.
+* Progress: the round-robin arbiter and the wide round-robin pick.
+* Counters: the credit counters of the scheduler interface and the counters
+  of the error log.
 
-``make formal`` runs every task of every ``.sby`` file in ``dv/formal`` and
-prints one line per property with its engine, depth and result. A task that
-ends in FAIL, UNKNOWN, ERROR or a time-out (900 s) fails the target, so an
-undecided proof is never counted as a pass.
+Each group is one ``.sby`` file in ``dv/formal`` and is proved with
+SymbiYosys. ``make formal`` runs every task of every group and prints one line
+per property with its engine, depth, result and time. A task that ends in
+FAIL, UNKNOWN or ERROR, or runs past 900 s (``FORMAL_TIMEOUT``), fails the
+target, so an undecided proof is never counted as a pass.
 
 2 Setup
 =======
 
+2.1 Wrappers and concurrent assertions
+--------------------------------------
+
+Every property is written twice. The formal wrapper in ``dv/formal`` states it
+as a clocked ``assert property`` of one expression, which is the form that the
+Yosys front end accepts. A bound checker in ``dv/checkers`` states the same
+property as a concurrent assertion, so that it also runs in every simulation
+that binds the checker (``make test``) and in ``make coverage``. The checkers
+of the groups added with the tables and queues are the ``*_fv_chk`` modules.
+
 Each wrapper instantiates the block, holds reset in the first cycle and lets
 ``rst_n`` change freely afterwards, so resets in mid-operation are part of
-every proof. Inputs are free unless an assumption below restricts them.
-Outputs that no property reads (addresses, codewords, record fields) are left
-open, and their logic is removed before the proof.
+every proof. Inputs are free unless an assumption restricts them.
 
-The assumptions model the obligations that the specification places on the
-neighbours of a block. Each is checked in simulation by the assertion named
-in the table below.
+A property about one slot, entry or beat is stated for an index of any value
+that stays fixed over the trace. The index is a register without reset that
+loads its own value, so the engine picks its start value freely, and the
+property holds for every index. The concurrent form in simulation checks the
+same property for the index in use in each cycle, for example the line that
+is presented to a table's lookup.
+
+2.2 Sizes
+---------
+
+Blocks with parameters are proved at the parameter values given in their
+``.sby`` file. Blocks whose sizes come from the include files are proved at
+small sizes through a ``[sizes]`` section of the ``.sby`` file, which lists
+localparams and their values. ``scripts/run_formal.py`` writes copies of the
+include files with those values, the task reads them instead of the
+originals, and SymbiYosys never sees the section. A name that no include file
+defines fails the task. The RTL names every width after these localparams,
+so one set of values shrinks a block consistently.
+
+The sizes of each group are listed below.
+
+.. list-table:: Sizes of the proofs
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Group
+     - Sizes
+     - Full size
+   * - ``snd_entry_table``
+     - 4 entries, 4 write-pending slots, 2-bit line addresses, 2-bit queue
+       lengths
+     - 128 entries, 128 slots, 33-bit lines
+   * - ``snd_wr_pending``
+     - 8 slots, 4-bit line addresses
+     - 128 slots, 33-bit lines
+   * - ``snd_op_pool``
+     - 4 slots, 4 store entries, 4 entries, narrow payload and store words
+     - 512 slots, 64 store entries
+   * - ``snd_axi_read``
+     - 2 reorder slots per bank, 1-bit IDs, 12-bit addresses, 4-bit burst
+       lengths, 8-bit data
+     - 80 slots per bank, 8-bit IDs
+   * - ``snd_free_list``
+     - N 4, W 2
+     - N 512 and 64
+   * - ``snd_fifo``
+     - WIDTH 2, DEPTH 3 and 4
+     - as instantiated
+   * - ``snd_rr_arbiter``
+     - N 3 and 4
+     - N 2 to 80
+   * - ``snd_rr_pick``
+     - N 4, 5 and 8
+     - N 64 and 128
+   * - ``snd_sched_if``, ``snd_error_log``
+     - full size
+     - full size
+
+2.3 Assumptions
+---------------
+
+The assumptions model the obligations that the neighbours of a block must
+meet. Each is checked in simulation by the assertion named in the table
+below, in every test that binds its checker.
 
 .. list-table:: Assumptions of the proofs
    :header-rows: 1
@@ -47,6 +117,49 @@ in the table below.
    * - Group
      - Assumption
      - Checked in simulation by
+   * - ``snd_entry_table``
+     - A line without an entry takes a free entry, and is held in WB_WAIT
+       exactly when its line has a write in flight. The accept is held off
+       when that write completes in the same cycle.
+     - ``a_et_new_free``, ``a_et_new_wait`` of ``snd_entry_table_fv_chk``
+   * -
+     - A request for a line with an entry joins that entry. A buffer is
+       added at the accept only to a lone read in FILL, and a context is
+       loaded at the accept only for a queued op on a line in READY or IDLE.
+     - ``a_et_join_hit``, ``a_et_pre_lone``, ``a_et_load_buffered``
+   * -
+     - Every other event names an entry in the state it leaves: a fill in
+       FILL (or RUN after a fill load) whose read command was sent, a READY
+       load of the READY candidate, a re-read in REREAD, an IDLE write-back
+       in IDLE and a context end in RUN.
+     - ``a_et_event_state``
+   * -
+     - A context end into WB_WAIT takes a write-pending slot, and a slot
+       taken at a context end holds that entry's line, with the entry left
+       in WB_WAIT or FREE.
+     - ``a_et_end_write``
+   * - ``snd_entry_table``, ``snd_wr_pending``
+     - A slot is taken only while offered, port a only with ``a_want``, and
+       only for a line without a write in flight. The two ports never take
+       one line. A completion names a busy slot.
+     - ``a_wp_take_ready``, ``a_wp_take_new_line``, ``a_wp_done_busy`` of
+       ``snd_wr_pending_fv_chk``
+   * - ``snd_op_pool``
+     - An op is queued only while a slot is offered, and a store entry is
+       taken only while one is offered.
+     - ``a_pool_enq_offered`` of ``snd_op_pool_fv_chk``
+   * -
+     - A link is made only in the cycle of an enqueue, from a held slot that
+       has not been linked since it was queued (the tail of its line).
+     - ``a_pool_link_tail``
+   * -
+     - Slots and store entries are returned only while held, and only held
+       slots are walked.
+     - ``a_pool_free_held``, ``a_pool_fetch_held``
+   * - ``snd_axi_read``
+     - A pipeline fills a reorder slot only while the slot holds a beat and
+       no line.
+     - ``a_rd_fill_open`` of ``snd_axi_read_fv_chk``
    * - ``snd_sched_if``
      - The scheduler returns a credit only while the engine holds fewer than
        255 of that kind (Interface Specification, section 7.1).
@@ -63,167 +176,211 @@ in the table below.
 3 Results
 =========
 
-The results below were measured with ``make formal``. Every task used the
-``abc pdr`` engine, which proves a property for every reachable state, so no
-depth applies. The error log is also proved by k-induction with the
-``smtbmc yices`` engine at a depth of 2. The whole target took 10 to 20 s on
-8 cores.
+3.1 Properties
+--------------
+
+The properties of every group are listed below with their concurrent
+counterparts.
 
 .. list-table:: Proved properties
    :header-rows: 1
-   :widths: 16 12 22 30 20
+   :widths: 16 24 38 22
 
    * - Group
-     - Size
      - Property
      - Meaning
      - Concurrent assertion
+   * - ``snd_entry_table``
+     - ``f_et_unique``
+     - No two entries outside FREE hold one line
+     - ``a_et_unique``
+   * -
+     - ``f_et_wait``
+     - An entry whose line has a write in flight is in WB_WAIT on that
+       write's slot
+     - ``a_et_wait``
+   * -
+     - ``f_et_one_op``
+     - No entry is in FILL (read pending or in flight) while its line has a
+       write in flight, so a line has at most one DRAM operation in flight
+     - ``a_et_one_op``
+   * -
+     - ``f_et_ready_turn``
+     - An entry that stays READY is the READY candidate within 4 cycles at
+       the proved size, ENTRIES cycles in general
+     - ``a_et_ready_turn`` (128 cycles)
+   * -
+     - ``f_et_read_fill``
+     - A read command is offered only for an entry in FILL
+     - ``a_et_read_fill``
+   * - ``snd_wr_pending``
+     - ``f_wp_take_free_a``, ``f_wp_take_free_b``, ``f_wp_take_apart``
+     - Each port takes a free slot, and the two ports never take one slot
+     - ``a_wp_take_free``
+   * -
+     - ``f_wp_count``
+     - The busy slots equal the writes taken less the writes completed, so
+       every slot is freed exactly once
+     - ``a_wp_count``
+   * -
+     - ``f_wp_unique``
+     - No two busy slots hold one line
+     - ``a_wp_unique``, and ``a_wp_lookup`` for the lookup result
+   * - ``snd_op_pool``
+     - ``f_pool_slot_free``, ``f_pool_store_free``
+     - No slot or store entry is handed out while held
+     - ``a_pool_slot_free``
+   * -
+     - ``f_pool_next``
+     - Walking a slot gives the slot queued behind it, also when the link is
+       made in the cycle of the walk
+     - ``a_pool_next``
+   * -
+     - ``f_pool_payload``
+     - A walked slot gives back the op queued in it
+     - ``a_pool_payload``
+   * - ``snd_axi_read``
+     - ``f_rd_order``
+     - The beat sent to the R queue as the n-th of its ID is the n-th beat
+       of that ID given a reorder slot (bounded, see 3.2)
+     - ``a_rd_order``
+   * - ``snd_rr_pick``
+     - ``f_pick_valid``, ``f_pick_requested``
+     - A pick is offered exactly when a request is raised, and names a
+       requester
+     - ``a_valid_any``, ``a_index_requested`` of ``snd_rr_pick_chk``
+   * -
+     - ``f_pick_no_starve``
+     - A held request is passed over by at most N-1 picks
+     - ``a_fair``
+   * - ``snd_rr_arbiter``
+     - ``f_arb_onehot``, ``f_arb_requested``, ``f_arb_grant_when_asked``
+     - At most one grant, only to a requester, and a grant whenever a
+       request is raised
+     - ``a_grant_onehot``, ``a_grant_requested``, ``a_grant_when_asked``
+   * -
+     - ``f_arb_no_starve``
+     - A held request is passed over by at most N-1 grants
+     - ``a_no_starve``
    * - ``snd_fifo``
-     - WIDTH 2, DEPTH 3 and 4
-     - ``f_fifo_count``
-     - The count equals the words pushed less the words popped
-     - ``a_ref_count``
+     - ``f_fifo_count``, ``f_fifo_bound``, ``f_fifo_in_ready``,
+       ``f_fifo_out_valid``
+     - The count follows pushes and pops within the depth, and ready and
+       valid follow the count
+     - ``a_ref_count``, ``a_count_bound``, ``a_ready_not_full``,
+       ``a_valid_not_empty``
    * -
-     -
-     - ``f_fifo_bound``
-     - The count never exceeds the depth
-     - ``a_count_bound``
-   * -
-     -
-     - ``f_fifo_in_ready``
-     - Ready exactly when the FIFO is not full
-     - ``a_ready_not_full``
-   * -
-     -
-     - ``f_fifo_out_valid``
-     - Valid exactly when the FIFO is not empty
-     - ``a_valid_not_empty``
-   * -
-     -
      - ``f_fifo_head``
      - The head is the oldest word not yet popped, so no word is lost,
        duplicated or reordered
      - ``a_head_order``
-   * - ``snd_rr_arbiter``
-     - N 3 and 4
-     - ``f_arb_onehot``
-     - At most one grant
-     - ``a_grant_onehot``
+   * - ``snd_free_list``
+     - ``f_fl_unique``, ``f_fl_range``
+     - No index is handed out while held, and every index is below N
+     - ``a_take_unique``, ``a_index_range``
    * -
-     -
-     - ``f_arb_requested``
-     - Only a requester is granted
-     - ``a_grant_requested``
-   * -
-     -
-     - ``f_arb_grant_when_asked``
-     - Some request is granted whenever one is raised
-     - ``a_grant_when_asked``
-   * -
-     -
-     - ``f_arb_no_starve``
-     - A held request is passed over by at most N-1 grants, so it is served
-       within N advancing cycles
-     - ``a_no_starve``
+     - ``f_fl_conserve``
+     - The indices in the list and those held add up to N, so none is lost
+     - ``a_conserve``
    * - ``snd_sched_if``
-     - full size, 8-bit counters
      - ``f_sif_rd_cmd_credit``, ``f_sif_wr_cmd_credit``
      - No command is sent without a credit granted and not yet spent
      - ``a_rd_cmd_credit``, ``a_wr_cmd_credit``
    * -
-     -
      - ``f_sif_rd_count``, ``f_sif_wr_count``
      - Each counter equals the credits granted less the commands sent
      - ``a_rd_count``, ``a_wr_count``
    * -
-     -
-     - ``f_sif_rd_no_underflow``, ``f_sif_wr_no_underflow``
-     - A command is issued only from a nonzero counter
-     - ``a_rd_no_underflow``, ``a_wr_no_underflow``
-   * -
-     -
-     - ``f_sif_rd_no_overflow``, ``f_sif_wr_no_overflow``
-     - A credit that is not spent at once never arrives at a full counter
-     - ``a_rd_no_overflow``, ``a_wr_no_overflow``
-   * - ``snd_free_list``
-     - N 4, W 2
-     - ``f_fl_unique``
-     - No index is handed out while the caller holds it
-     - ``a_take_unique``
-   * -
-     -
-     - ``f_fl_range``
-     - Every index offered is below N
-     - ``a_index_range``
-   * -
-     -
-     - ``f_fl_conserve``
-     - The indices in the list and those held add up to N, so none is lost
-     - ``a_conserve``
+     - ``f_sif_rd_no_underflow``, ``f_sif_wr_no_underflow``,
+       ``f_sif_rd_no_overflow``, ``f_sif_wr_no_overflow``
+     - A command is issued only from a nonzero counter, and a credit that is
+       not spent at once never arrives at a full counter
+     - ``a_rd_no_underflow``, ``a_wr_no_underflow``, ``a_rd_no_overflow``,
+       ``a_wr_no_overflow``
    * - ``snd_error_log``
-     - full size
-     - ``f_log_ce_step``
-     - Each corrected-error counter adds its event, is cleared first by a
-       write, and saturates at 0xFFFF without wrapping
-     - ``a_ce_step``
+     - ``f_log_ce_step``, ``f_log_ue_step``, ``f_log_overflow_step``
+     - Each counter adds its events, is cleared first by a write, and
+       saturates without wrapping
+     - ``a_ce_step``, ``a_ue_step``, ``a_overflow_step``
    * -
-     -
-     - ``f_log_ue_step``
-     - The same for the uncorrectable-error counters
-     - ``a_ue_step``
+     - ``f_log_level_step``, ``f_log_level_bound``
+     - The record count follows pops and the events that fit, up to 16
+     - ``a_level_step``, ``a_level_bound``
    * -
-     -
-     - ``f_log_overflow_step``
-     - The lost-record count adds every record that found no room and
-       saturates
-     - ``a_overflow_step``
-   * -
-     -
-     - ``f_log_level_step``
-     - The record count follows pops and the events that fit
-     - ``a_level_step``
-   * -
-     -
-     - ``f_log_level_bound``
-     - At most 16 records are held
-     - ``a_level_bound``
-   * -
-     -
      - ``f_log_irq_level``
      - ``irq`` is the OR of the enabled status bits
      - ``a_irq_level``
 
-The engine, depth and result of every task are listed below. A result
-applies to each property of the task.
+The bounds of the progress properties follow from the sizes. A request held
+at the round-robin arbiter or the wide pick is granted within N advancing
+cycles. An entry that waits in READY is the READY candidate within 128
+cycles (``f_et_ready_turn``), and the candidate takes the first free context
+in the cycle it is presented unless a fill is reading its buffer bank (by
+reading of the context load logic, not proved). So a READY line waits at most
+128 cycles for a context in any stretch where a context is free and no fill
+reads its bank.
+
+3.2 Tasks
+---------
+
+The engine, depth and result of every task are listed below, as measured by
+``make formal``. The ``abc pdr`` engine proves a property for every
+reachable state, so no depth applies. A result applies to each property of
+the task.
 
 .. list-table:: Tasks of make formal
    :header-rows: 1
-   :widths: 26 18 26 10 20
+   :widths: 30 16 24 10 20
 
    * - Task
      - Engine
      - Depth
      - Properties
      - Result
-   * - ``snd_fifo depth3``, ``snd_fifo depth4``
+   * - ``snd_entry_table``
      - ``abc pdr``
      - unbounded
-     - 5 each
+     - 5
      - proved
-   * - ``snd_rr_arbiter n3``, ``snd_rr_arbiter n4``
+   * - ``snd_wr_pending``
+     - ``abc pdr``
+     - unbounded
+     - 5
+     - proved
+   * - ``snd_op_pool``
+     - ``abc pdr``
+     - unbounded
+     - 4
+     - proved
+   * - ``snd_axi_read``
+     - ``smtbmc yices``
+     - bounded, 10 cycles from reset
+     - 1
+     - no failure within the bound
+   * - ``snd_rr_pick n4``, ``n5``, ``n8``
+     - ``abc pdr``
+     - unbounded
+     - 3 each
+     - proved
+   * - ``snd_rr_arbiter n3``, ``n4``
      - ``abc pdr``
      - unbounded
      - 4 each
      - proved
-   * - ``snd_sched_if``
+   * - ``snd_fifo depth3``, ``depth4``
      - ``abc pdr``
      - unbounded
-     - 8
+     - 5 each
      - proved
    * - ``snd_free_list``
      - ``abc pdr``
      - unbounded
      - 3
+     - proved
+   * - ``snd_sched_if``
+     - ``abc pdr``
+     - unbounded
+     - 8
      - proved
    * - ``snd_error_log pdr``
      - ``abc pdr``
@@ -236,7 +393,10 @@ applies to each property of the task.
      - 6
      - proved
 
-All 41 property instances in 8 tasks were proved.
+All 65 property instances in 15 tasks passed: 64 proved for every reachable
+state and one to its bound. The longest task (``snd_op_pool``) took 26 s, and
+the whole target finished within half a minute on 8 cores shared with other
+work.
 
 4 Planted Faults
 ================
@@ -244,7 +404,10 @@ All 41 property instances in 8 tasks were proved.
 To show that the proofs can fail, one-line faults were applied by hand to
 copies of the RTL outside the repository and each group was run again. These
 are deliberate test bugs, they are not part of ``make formal``, and the RTL
-was not changed. The table below lists the faults and the outcome.
+was not changed. The table below lists the faults and the outcome. The pick
+was not run against a planted fault. Instead its starvation bound was
+tightened from N-1 to N-2 passes in a copy of the wrapper, and the engine
+found a counterexample, so the stated bound is the least one.
 
 .. list-table:: Deliberate test bugs and their outcome
    :header-rows: 1
@@ -253,6 +416,19 @@ was not changed. The table below lists the faults and the outcome.
    * - Group
      - Fault
      - Outcome
+   * - ``snd_entry_table``
+     - A new line is never held in WB_WAIT for its write in flight
+     - FAIL of ``f_et_wait`` and ``f_et_one_op``
+   * - ``snd_wr_pending``
+     - Port b offered while port a takes the same slot
+     - FAIL of ``f_wp_take_apart``
+   * - ``snd_op_pool``
+     - Walk of a slot ignores the link made in the same cycle
+     - The engine returned FAIL, then its trace writer crashed, so
+       SymbiYosys reported ERROR
+   * - ``snd_axi_read``
+     - Every beat of reorder bank 0 starts as the head of its ID
+     - FAIL of ``f_rd_order`` within the 10-cycle bound
    * - ``snd_fifo``
      - Count not decremented on a pop
      - Counterexample at depth 5 (the engine's trace writer then crashed, so
@@ -285,15 +461,45 @@ was not changed. The table below lists the faults and the outcome.
        did not finish in 10 minutes, because the wrap needs 65,535 events
        from reset.
 
+Simulation found one assumption of the entry table group too narrow. It
+required a write-back taken at a context end to leave the entry in WB_WAIT,
+while the RTL frees the entry when no op waits. ``a_et_end_write`` failed in
+``pipe_wp_race`` and ``pipe_exhaust_chk``. The assumption was widened to the
+RTL's rule, and the group was proved again under it. The other assumptions
+were completed while the proof was brought up, each from a counterexample
+that the RTL's decisions rule out, and each is checked by its assertion.
+
 5 Limits
 ========
 
-The free list is proved with 4 indices. With 8 indices ``abc pdr`` did not
-finish within 10 minutes, so the larger size was not proved. The pipeline
-uses 512 pool slots and 64 store entries, which the simulation checker
-``snd_free_list_chk`` covers in every pipeline and top-level test.
+The following is not proved, or proved only in part:
 
-The ordering of the hazard tracker, the exclusive use of a line by one DRAM
-operation and the replay order of the sequencer are not proved formally.
-They are checked in simulation by the pipeline and tracker checkers and by
-the reference model of the top-level testbench.
+* Every table and queue is proved at the small sizes of section 2.2, not at
+  full size. The write-pending table with 16 slots did not finish within
+  15 minutes with ``abc pdr``, and with 128 slots the induction step of
+  ``smtbmc yices`` had not finished after 12 minutes. The properties use no
+  size other than through the include files, and the full sizes run in every
+  simulation through the ``*_fv_chk`` checkers.
+* The per-ID read order is proved only to 10 cycles from reset, with two
+  reorder slots per bank. Unbounded with ``abc pdr`` the task did not finish
+  in 15 minutes, and bounded to 24 cycles it had not finished 13 cycles after
+  12 minutes. ``a_rd_order`` checks the order in every simulation that binds
+  ``snd_axi_read_fv_chk``.
+* The exclusive ownership of a line is proved for the entry table and the
+  write-pending table under the assumptions of section 2.3, which stand for
+  the accept, fill, context and write-back decisions of the hazard tracker.
+  Those decisions are not proved. Their obligations are checked in
+  simulation.
+* The bound on the wait for a context is proved only up to the READY
+  candidate. That the candidate then takes a free context is read from the
+  context load logic, and no proof bounds how long all four contexts stay
+  busy or how often fills read the candidate's bank. The yield of a context
+  after 64 ops while a READY line waits is checked only by simulation (cover
+  point ``c_pipe_yield``).
+* The sequencer's replay of a queue in link order is proved at the op pool
+  only. That the sequencer walks each queue from its head, and the tracker
+  links each op behind the tail of its line, are the obligations of
+  ``a_pool_link_tail`` and are checked in simulation.
+* The write-pending table's lookup result is proved only through
+  ``f_wp_unique``, which makes the OR of matching indices exact. The lookup
+  itself is checked by ``a_wp_lookup`` in simulation.

@@ -19,7 +19,7 @@ carry the assertions of every unit and run in each test that binds them.
 Each test is one line of a list in ``dv/lists``, with its testbench, seed and
 plusargs. ``make test`` runs every list in the simulator. ``make coverage``
 runs the same lines in Verilator with coverage and reports the figures of
-section 5.
+section 6.
 
 2 Coverage Measurement
 ======================
@@ -58,12 +58,14 @@ report is missing. The uncovered lines and branches are written to
 --------------
 
 Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line, each with
-its file, its kind, the text of the lines it applies to and a written reason.
-An exclusion without a reason, or one that matches no point, fails the run.
-The single exclusion in use is listed below.
+the file or module that holds the code, its kind, the text of the lines it
+applies to and a written reason. Code is named by its file or module and its
+text, never by a line number, so an exclusion still applies when the RTL is
+split into more files or reformatted. An exclusion without a reason, or one
+that matches no point, fails the run. The exclusions in use are listed below.
 
 =========================  =====  ==============================================
-File                       Kind   Reason
+File or module             Kind   Reason
 =========================  =====  ==============================================
 ``rtl/include/snd_gf.vh``  all    The field functions are called only in
                                   localparam expressions of the encoder, the
@@ -74,12 +76,40 @@ File                       Kind   Reason
 2.3 Cover points
 ----------------
 
-The cover points of sections 3 and 4 are ``cover property`` statements in two
+The cover points of sections 3, 4 and 5 are ``cover property`` statements in two
 bound modules: ``snd_top_cov`` at the ports of ``snd_top`` and
 ``snd_pipe_cov`` inside each ``snd_pipe``. Both run in the simulator and in
 the coverage build. The coverage run reads the count of every cover point
 named in this document from the merged data, and a point that is missing or
 never hit fails the run.
+
+2.4 Formal proofs
+-----------------
+
+The tables, queues, arbiters and counters that simulation reaches least
+often at their limits are also proved with SymbiYosys by ``make formal``, at
+the small sizes and with the assumptions given in the Soundings-AMO Formal
+Proofs document, sections 2 and 3. Every proved property has a concurrent
+counterpart in a bound checker, so it is checked at full size in every test
+that binds the checker. The following is proved:
+
+* At most one tracker entry holds a line, an entry whose line has a write in
+  flight waits in WB_WAIT on that write, and no line has a read and a write
+  in flight at once (entry table with the write-pending table).
+* Every write-pending slot, op pool slot and write data store entry is handed
+  out only while free and freed exactly once, and no two write-pending slots
+  hold one line.
+* A queue walk in the op pool follows the links made at enqueue and returns
+  each op's payload, the flop FIFO keeps its order, and read beats of one ID
+  leave the reorder buffer in the order they were given slots (bounded to
+  10 cycles).
+* Every round-robin arbiter and wide pick serves a held request within N-1
+  grants to others.
+
+Not proved are the full sizes, the per-ID read order beyond its bound, the
+accept, fill, context and write-back decisions of the hazard tracker (whose
+obligations are assumed and checked in simulation) and a bound on the wait
+for a context. The Formal Proofs document, section 5, gives the reasons.
 
 3 Features
 ==========
@@ -224,7 +254,7 @@ point. Random tests hit most points as well.
      - ``c_pipe_reread``
    * - Reset in mid-traffic and an access in the first cycle after it
      - 13
-     - ``reset_mid``
+     - ``reset_mid``, ``regs_reset``
      - ``c_reset_mid_traffic``, ``c_reset_first_cycle``
 
 4 Corner Cases
@@ -255,9 +285,14 @@ Interface Specification are listed below with their tests and cover points.
        ahead of it.
      - ``scrub_collide``
      - ``c_pipe_scrub_collide``
-   * - New ops on a line whose write-back is in flight
+   * - New ops on a line whose write-back is in flight, its entry in
+       WB_WAIT
      - ``wb_inflight``
      - ``c_pipe_op_during_wb``
+   * - New ops on a line whose entry was freed and whose write is in the
+       write-pending table
+     - ``wb_inflight``, ``pipe_wp_race``
+     - ``c_pipe_op_during_wp``
    * - FP add of a NaN and of -0.0
      - ``fadd_special``, ``rand_amo_hot``
      - ``c_pipe_fadd_nan``, ``c_pipe_fadd_neg_zero``
@@ -265,7 +300,85 @@ Interface Specification are listed below with their tests and cover points.
      - ``fwrite_cancel``
      - ``c_pipe_fwrite_cancel``
 
-5 Results
+5 Design Review
+===============
+
+Each finding of the Soundings-AMO Design Review has a cover point for the
+case it describes, listed below with a test that reaches it.
+
+.. list-table:: Design review findings, tests and cover points
+   :header-rows: 1
+   :widths: 8 42 20 30
+
+   * - ID
+     - Case covered
+     - Test
+     - Cover point
+   * - DR-1
+     - An op for a line whose write-back is decided, in WB_WAIT or in the
+       write-pending table
+     - ``wb_inflight``
+     - ``c_pipe_op_during_wb``, ``c_pipe_op_during_wp``
+   * - DR-2
+     - A context asks to end while a request for its line is presented, so
+       its release or write-back waits
+     - ``pipe_release_race``
+     - ``c_pipe_release_race``
+   * - DR-3
+     - A context asks to end in the cycle after its last FP result lands
+     - ``fadd_last_ready``
+     - ``c_pipe_end_after_fadd``
+   * - DR-4
+     - A dirty line ends its turn in strict mode
+     - ``strict_dirty``
+     - ``c_pipe_strict_end``
+   * - DR-5
+     - Reset in mid-traffic and an access in the first cycle after it
+     - ``reset_mid``, ``regs_reset``
+     - ``c_reset_mid_traffic``, ``c_reset_first_cycle``
+   * - DR-6
+     - Partial writes merged before an uncorrectable fill and replayed after
+       it
+     - ``poison_cover``
+     - ``c_pipe_fill_merged_ue``, ``c_pipe_pwrite_poisoned``
+   * - DR-7
+     - Two of fill, merge and save write the line buffer in one cycle
+     - ``rmw_narrow_writes``
+     - ``c_pipe_buffer_two_writes``
+   * - DR-8
+     - A fill goes straight into a context
+     - ``rmw_byte_writes``
+     - ``c_pipe_fill_to_ctx``
+   * - DR-9
+     - A lone read's fill goes to its reorder slot without a line buffer
+     - ``mixed_read_rmw``
+     - ``c_pipe_lone_fill``
+   * - DR-10
+     - All four contexts busy
+     - ``hit_while_hot``
+     - ``c_pipe_contexts_full``
+   * - DR-11
+     - A context yields after 64 ops while a READY line waits
+     - ``pipe_exhaust``
+     - ``c_pipe_yield``
+   * - DR-12
+     - An atomic accepted while the write data store is empty
+     - ``store_full``
+     - ``c_pipe_store_full_amo``
+   * - DR-13
+     - A poisoned line read with a marked device
+     - none (see section 7)
+     - ``c_pipe_fill_poison_marked``
+   * - DR-14
+     - Demand scrub of a corrected lone read
+     - ``demand_scrub_lone``
+     - ``c_pipe_lone_read_scrub``
+   * - DR-15
+     - A READY line enters a context and gives up its buffer
+     - ``rmw_fadd``
+     - ``c_pipe_ready_load``
+
+6 Results
 =========
 
 The figures below were measured with ``make coverage`` on 8 cores. The run
@@ -322,11 +435,11 @@ Total                               1261/1263    99.8    889/891      99.8
 
 All 86 cover points of sections 3 and 4 were hit.
 
-6 Gaps
+7 Gaps
 ======
 
-The points that no passing test reached are listed below. Each is a
-transition of the hazard tracker.
+The lines and branches that no passing test reached are listed below. Each
+is a transition of the entry table.
 
 .. list-table:: Uncovered lines and branches
    :header-rows: 1
@@ -335,14 +448,26 @@ transition of the hazard tracker.
    * - Code
      - Case
    * - Lone read kept for demand scrub that finds neither a free context nor
-       a free buffer (FILL to REREAD), 2 lines and 1 branch
+       a free buffer (FILL to REREAD, ``snd_entry_table``), 2 lines and 1
+       branch
      - A lone AXI read whose fill is corrected on an unmarked device, with
        all four contexts busy and no line buffer free in the cycle the fill
        leaves the decoder. No test builds that state.
-   * - Write completion of an entry with an empty queue (to FREE), 1 branch
-     - Not reached by any test. An idle write-back now frees its entry when
-       the write is decided, so a completion may only meet entries with ops
-       queued. Whether the arm can still be reached was not worked out.
+   * - Write completion of an entry with an empty queue (to FREE,
+       ``snd_entry_table``), 1 branch
+     - An entry enters WB_WAIT with at least one op queued, at a context end
+       with ops left or at the accept of an op behind a write in flight, and
+       no op leaves its queue while it waits. The arm looks unreachable, but
+       this was not proved.
+
+Two cover points were not hit:
+
+* ``c_pipe_fill_poison_marked`` (DR-13). No test of the pipeline or the top
+  level reads a poisoned line while a device is marked. The ECC unit tests
+  reach that case in the decoder, but they have no cover point there.
+* ``c_pipe_release_race`` (DR-2) is hit by ``pipe_release_race`` in the
+  simulator. ``release_race`` at the top level never presents a request for
+  the line in the cycle its context asks to end.
 
 The coverage figures count only statements and branches. Expression and
 toggle coverage were not measured. Points are merged over instances, so a

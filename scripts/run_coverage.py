@@ -240,7 +240,8 @@ def span_lines(fields):
 
 
 def read_exclusions(path):
-    """Lines of FILE | TYPE | TEXT | REASON. TYPE is line, branch or all."""
+    """Lines of WHERE | TYPE | TEXT | REASON. WHERE is a file of rtl/ or a
+    module name, TYPE is line, branch or all."""
     rules = []
     problems = []
     with open(path) as handle:
@@ -249,7 +250,7 @@ def read_exclusions(path):
                 continue
             parts = [part.strip() for part in line.rstrip("\n").split("|")]
             if len(parts) != 4 or not all(parts[:3]):
-                problems.append(f"{path}:{number}: expected FILE | TYPE | TEXT | REASON")
+                problems.append(f"{path}:{number}: expected WHERE | TYPE | TEXT | REASON")
                 continue
             if parts[1] not in ("line", "branch", "all"):
                 problems.append(f"{path}:{number}: type {parts[1]} is not line, branch or all")
@@ -466,6 +467,7 @@ def analyse(counted, build, merge_tool, target, exclude_path, plan_path, say, se
     branch = collections.defaultdict(dict)
     user = collections.defaultdict(int)
     rtl_files = set()
+    modules = collections.defaultdict(set)
     for fields, count in points:
         kind = fields.get("t", "")
         path = fields.get("f", "")
@@ -476,7 +478,10 @@ def analyse(counted, build, merge_tool, target, exclude_path, plan_path, say, se
         if not path.startswith("rtl/"):
             continue
         rtl_files.add(path)
+        module = fields.get("page", "").split("/", 1)[-1]
         key = (int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))
+        for number in span_lines(fields) | {key[0]}:
+            modules[(path, number)].add(module)
         comment = fields.get("o", "")
         # Statement blocks count for lines: plain blocks and the arms of if
         # and case. Conditional operators are branches within one line.
@@ -493,10 +498,13 @@ def analyse(counted, build, merge_tool, target, exclude_path, plan_path, say, se
         status = 1
     cache = {}
 
+    # A rule names a file or a module, so that it follows code that moves
+    # between files, and matches code by its text, not its line number
     def excluded(path, number, kind):
         text = source_line(cache, path, number)
+        owners = {path} | modules.get((path, number), set())
         for rule in rules:
-            if rule["file"] == path and rule["type"] in (kind, "all") and (rule["text"] == "*" or rule["text"] in text):
+            if rule["file"] in owners and rule["type"] in (kind, "all") and (rule["text"] == "*" or rule["text"] in text):
                 rule["points"] += 1
                 return True
         return False

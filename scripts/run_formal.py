@@ -23,6 +23,7 @@ import concurrent.futures
 import glob
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -104,7 +105,7 @@ def rewrite(sby, task, sizes, folder):
             elif section == "files" and line.strip() and not line.startswith("#"):
                 words = line.split()
                 source = words[-1]
-                source = copies.get(os.path.normpath(source), os.path.abspath(source))
+                source = copies.get(os.path.relpath(os.path.abspath(source)), os.path.abspath(source))
                 line = (f"{words[0]} {source}\n" if len(words) == 2 else f"{os.path.basename(words[0])} {source}\n")
             lines.append(line)
     os.makedirs(os.path.dirname(folder) or ".", exist_ok=True)
@@ -150,8 +151,16 @@ def run_task(sby, task, build, timeout, sizes):
     env = dict(os.environ, TMPDIR="/tmp")
     start = time.time()
     try:
+        # SymbiYosys runs in a process group of its own, so that a time-out
+        # also stops the solvers it started
         with open(log, "w") as out:
-            subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, timeout=timeout, env=env)
+            process = subprocess.Popen(cmd, stdout=out, stderr=subprocess.STDOUT, env=env, start_new_session=True)
+            try:
+                process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                raise
         with open(log, errors="replace") as handle:
             text = handle.read()
         match = re.search(r"DONE \((\w+), rc=\d+\)", text)

@@ -45,6 +45,17 @@ module snd_pipe_cov (
     input logic [  6:0] buf_free_count,
     input logic         idle_due,
     input logic         wb_now,
+    input logic         wp_accept,
+    input logic [  3:0] end_req,
+    input logic [131:0] end_req_line,
+    input logic [ 32:0] req_line,
+    input logic         fill_to_ctx,
+    input logic         ready_load,
+    input logic         lone_fill,
+    input logic [  3:0] ctx_free,
+    input logic         buf_fill,
+    input logic         buf_merge,
+    input logic         buf_save,
 
     // Sequencer
     input logic         s1_pwrite,
@@ -56,6 +67,9 @@ module snd_pipe_cov (
     input logic         alu_write,
     input logic         fp_forward,
     input logic         rsp_room,
+    input logic         fp_result,
+    input logic [  1:0] fp_ctx,
+    input logic [  3:0] ctx_end_req,
 
     // Scheduler interface
     input logic         sif_rd_valid,
@@ -102,6 +116,8 @@ module snd_pipe_cov (
   c_pipe_fill_marked : cover property (@(posedge clk) rst_n && dec_valid && dec_status == DEC_CORRECTED && dec_marked);
   c_pipe_fill_ue : cover property (@(posedge clk) rst_n && dec_valid && dec_status == DEC_UE);
   c_pipe_fill_poison : cover property (@(posedge clk) rst_n && dec_valid && dec_status == DEC_POISON);
+  c_pipe_fill_poison_marked : cover property (@(posedge clk) rst_n && dec_valid && dec_status == DEC_POISON &&
+      dec_marked);
   c_pipe_fill_merged_corrected : cover property (@(posedge clk) rst_n && dec_valid && fill_merged &&
       dec_status == DEC_CORRECTED);
   c_pipe_fill_merged_ue : cover property (@(posedge clk) rst_n && dec_valid && fill_merged && dec_status == DEC_UE);
@@ -116,6 +132,16 @@ module snd_pipe_cov (
   wire accept_hit = trk_accept && hit;
 
   c_pipe_op_during_wb : cover property (@(posedge clk) rst_n && accept_hit && hit_state == ENT_WB_WAIT);
+  c_pipe_op_during_wp : cover property (@(posedge clk) rst_n && wp_accept);
+  // A context asks to end while a request for its line is presented, so its
+  // release or write-back waits
+  logic [3:0] end_race;
+
+  for (genvar c = 0; c < 4; c++) begin : g_end_race
+    assign end_race[c] = end_req[c] && req_valid && (req_line == end_req_line[c*33+:33]);
+  end
+
+  c_pipe_release_race : cover property (@(posedge clk) rst_n && end_race != '0);
   c_pipe_idle_hit : cover property (@(posedge clk) rst_n && accept_hit && hit_state == ENT_IDLE && !hit_merge);
   c_pipe_idle_merge : cover property (@(posedge clk) rst_n && accept_hit && hit_state == ENT_IDLE && hit_merge);
   // A scrub that joins a line with at least 16 ops queued ahead of it
@@ -135,6 +161,22 @@ module snd_pipe_cov (
   c_pipe_pwrite_poisoned : cover property (@(posedge clk) rst_n && s1_pwrite && s1_poison);
   c_pipe_pwrite_corrected : cover property (@(posedge clk) rst_n && s1_pwrite && s1_corrected);
   c_pipe_fadd_forward : cover property (@(posedge clk) rst_n && fp_forward);
+
+  // A context that asks to end in the cycle after its last FP result lands
+  logic       fp_result_q;
+  logic [1:0] fp_ctx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_result_q <= 1'b0;
+      fp_ctx_q    <= '0;
+    end else begin
+      fp_result_q <= fp_result;
+      fp_ctx_q    <= fp_ctx;
+    end
+  end
+
+  c_pipe_end_after_fadd : cover property (@(posedge clk) rst_n && fp_result_q && ctx_end_req[fp_ctx_q]);
   c_pipe_rsp_full : cover property (@(posedge clk) rst_n && !rsp_room);
 
   // --------------------------------------------------------------------------
@@ -146,6 +188,12 @@ module snd_pipe_cov (
   c_pipe_idle_expire : cover property (@(posedge clk) rst_n && idle_due && !wb_now);
   c_pipe_low_buffers : cover property (@(posedge clk) rst_n && buf_free_count < LOW_MARK);
   c_pipe_reread : cover property (@(posedge clk) rst_n && reread_start);
+  c_pipe_fill_to_ctx : cover property (@(posedge clk) rst_n && fill_to_ctx);
+  c_pipe_ready_load : cover property (@(posedge clk) rst_n && ready_load);
+  c_pipe_lone_fill : cover property (@(posedge clk) rst_n && lone_fill && !lone_scrub);
+  c_pipe_contexts_full : cover property (@(posedge clk) rst_n && ctx_free == '0);
+  c_pipe_buffer_two_writes : cover property (@(posedge clk) rst_n && (32'(buf_fill) + 32'(buf_merge) +
+      32'(buf_save)) >= 2);
 
   // --------------------------------------------------------------------------
   // Resources and credits
@@ -157,6 +205,7 @@ module snd_pipe_cov (
   // write source while the write data store is empty
   c_pipe_pool_empty : cover property (@(posedge clk) rst_n && source_valid != '0 && !pool_slot_valid);
   c_pipe_store_empty : cover property (@(posedge clk) rst_n && write_source_valid && !store_valid);
+  c_pipe_store_full_amo : cover property (@(posedge clk) rst_n && !store_valid && acc_valid && acc_kind == KIND_AMO);
   c_pipe_no_rd_credit : cover property (@(posedge clk) rst_n && sif_rd_valid && !sif_rd_credit_held);
   c_pipe_no_wr_credit : cover property (@(posedge clk) rst_n && sif_wr_valid && !sif_wr_credit_held);
 

@@ -2,10 +2,6 @@
 # snd_wr_pending.sby : one write in flight a line, slots taken and freed once
 # ============================================================================
 
-[tasks]
-slots8
-slots16
-
 [options]
 mode prove
 
@@ -13,10 +9,8 @@ mode prove
 abc pdr
 
 [sizes]
-slots8: WP_SLOTS 8
-slots8: WP_W 3
-slots16: WP_SLOTS 16
-slots16: WP_W 4
+WP_SLOTS 8
+WP_W 3
 SUB_LINE_W 4
 
 [script]
