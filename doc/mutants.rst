@@ -16,39 +16,66 @@ A fault is only ever applied to a copy of ``rtl/`` and ``dv/`` in the build
 folder. No row is a switch, a define or a parameter of the product, and the
 RTL in the repository never holds a mutant.
 
-The table is ``dv/mutants/mutants.tsv``. ``make mutants`` runs
-``scripts/run_mutants.py``, which copies the tree for each row, finds the old
-text by exact match nearest the row's line number, replaces it, and runs the
-row's test from the test lists. Only rows whose file is listed in
-``dv/mutants/enabled.txt`` run, that is, files whose unit tests pass.
+The table is ``dv/mutants/mutants.tsv``, with one row a line and the columns
+below. Rows that left the table stay in the file as comment lines with their
+reason.
 
-A mutant is killed only when its test reports a failure: a failed check, a
-failed assertion of a bound checker, or the cycle watchdog of the testbench.
-A build error or a wall-clock time-out is not a kill. A mutant whose test
-passes survives. A survivor with a proof file in ``dv/mutants/proofs/`` has
-its equivalence proof run by the same target and counts as proved only when
-the proof passes (section 4.2). A survivor listed in ``dv/mutants/open.txt``
-is reported as open. Any other survivor fails the target.
+==========  ==================================================================
+Column      Content
+==========  ==================================================================
+id          ``M01`` onward, never reused
+file        RTL file that holds the line, as last located
+line        line number in that file, as last located
+class       ``control`` or ``data`` (section 2)
+operator    name of the operator from the fixed list (section 2)
+old         text of the line in the RTL
+new         the same line with the fault
+test        test of ``dv/lists/`` that should catch the fault
+context     lines just above the line, separated by ``\n``, where the old
+            text occurs more than once in ``rtl/``
+note        moves and rewordings of the row since its draw
+==========  ==================================================================
+
+``make mutants`` runs ``scripts/run_mutants.py``, which locates every row
+(section 3), copies the tree for each row, replaces the located line with the
+new text and runs the row's test. Only rows whose file is listed in
+``dv/mutants/enabled.txt`` run, and a unit's files join that list when its
+own tests pass. Every unit's tests pass in this revision, so the list holds
+every RTL file with a row. ``JOBS`` sets the number of rows run at once
+and ``MUTANTS`` limits the run to the ids it lists.
+
+A mutant is killed only when its test reports a failure while it runs: a line
+starting with ``TEST FAILED`` (a failed check or the cycle watchdog of the
+testbench), or a failed assertion or ``$error`` reported by the simulator
+with its simulation time. A build error, a crash and a wall-clock time-out
+(1800 s by default, ``TEST_TIMEOUT``) are not kills. A mutant whose test passes survives. A survivor with a proof
+file in ``dv/mutants/proofs/`` has its equivalence proof run by the same
+target and counts as proved only when every task of the proof passes. A
+survivor listed in ``dv/mutants/open.txt`` is reported as open. Every other
+outcome fails the target: a survivor with neither, a row that did not build,
+a time-out, and a row that could not be located.
 
 2 Drawing the Lines
 ===================
 
-``scripts/draw_mutants.py`` draws the lines once and appends rows. The
-candidates are the statements and conditions of the unit RTL in ``rtl/axi``,
-``rtl/amo``, ``rtl/ecc``, ``rtl/pipe``, ``rtl/mgmt`` and ``rtl/top``. Include
-files, the common modules, declarations, parameters and lines that name
-``rst_n`` are left out, and so is any line that no operator applies to. A line
-is control logic when it is a condition, or when it drives or tests a valid,
-ready, state, enable, count, pointer, full, empty, grant or stall, or holds a
+``scripts/draw_mutants.py`` draws lines and appends rows. The candidates are
+the statements and conditions of the unit RTL in ``rtl/axi``, ``rtl/amo``,
+``rtl/ecc``, ``rtl/pipe``, ``rtl/mgmt`` and ``rtl/top``. Include files, the
+common modules, declarations, parameters and lines that name ``rst_n`` are
+left out, and so is any line that no operator applies to. A line is control
+logic when it is a condition, or when it drives or tests a valid, ready,
+state, enable, count, pointer, full, empty, grant or stall, or holds a
 comparison or a logical operator. Every other line is data.
 
-Half of the draw comes from each class. The candidates of a class are drawn
-with ``shuf -n`` fed by a random source keyed by a seed, so that a draw with
-the same seed on the same RTL picks the same lines. Each line takes the first
-operator of the fixed list below that applies to its right-hand side or
-condition, with bit selects, widths and replication counts masked out, and
-the first match is replaced. Lines already in the table are never drawn
-again, and later draws only add rows.
+The candidates of each class are drawn with ``shuf -n`` fed by a random
+source keyed by a seed, so that a draw with the same seed on the same RTL
+picks the same lines. Half of a draw comes from each class unless the draw
+asks for another count of control lines. Each line takes the first operator
+of the fixed list below that applies to its right-hand side or condition,
+with bit selects, widths and replication counts masked out, and the first
+match is replaced. The line of every row, located where it now stands, is
+never drawn again. New rows take the ids after the highest id in the file,
+rows left as comments included, and later draws only add rows.
 
 The fixed operator list is given below, in the order it is tried.
 
@@ -72,15 +99,70 @@ bitor-to-bitand     ``|``        ``&``
 xor-to-or           ``^``        ``|``
 ==================  ===========  ===========
 
-The draw of 30 rows holds 15 control and 15 data lines, 18 of them in the
-line pipeline. The seed of the committed draw is not recorded in the
-repository, so the draw cannot be repeated from the repository alone.
+The table holds two draws, listed below.
 
-3 Table and Results
-===================
+=====  ==========  =====================  =========================  ==========
+Draw   Rows        Seed                   Class                      Command
+=====  ==========  =====================  =========================  ==========
+1      M01 to M30  not recorded           15 control, 15 data        ``draw_mutants.py TABLE 30 SEED``
+2      M31 to M33  ``soundings-draw-2``   2 control, 1 data          ``draw_mutants.py TABLE 3 soundings-draw-2 2``
+=====  ==========  =====================  =========================  ==========
 
-Three rows have left the table since the draw, each because its line is
-gone. They stay in the table file as comment lines with their reason, listed
+Three rows of the first draw had left the table (section 5), two control and
+one data, so the second draw asked for two control lines and one data line.
+The table again holds 30 rows, 15 of each class.
+
+3 Locating a Row
+================
+
+The RTL changes under the table: files are split, lines move and literal
+widths are replaced by named ones. A row therefore names a statement, not a
+line number. The runner, the proof script and the draw locate every row the
+same way before they use it.
+
+The old text is searched for in the row's file first and then in every other
+file under ``rtl/``. Whitespace never counts, so a line realigned by the
+formatter is the same line. A line found in another file has moved, and the
+runner reports the move with both places.
+
+When the old text is found nowhere, the search is repeated with the contents
+of bit ranges and selects, replication counts and the form of sized
+constants set aside (``[1:0]`` and ``[BANKS-1:0]`` match, and so do ``2'b00``
+and ``{BANKS{1'b0}}``). A line found this way is the same statement with a
+named width. It is reworded: the row's operator is applied to the renamed
+line again, and the result must be the row's new text with the same widths
+set aside, so that the fault stays the same operator at the same place.
+
+A line is gone when its statement is found by neither search anywhere in
+``rtl/``: the file was removed, or the statement was rewritten in another
+way than a width rename (another signal, another operand, another
+structure). A row whose line is gone fails the run until it leaves the
+table. It leaves as a comment line with its reason, and its id is not
+reused.
+
+The old text may occur more than once, because the same assignment appears in
+several branches. Such a row records its context, the nearest lines above it
+that single it out, and the runner takes the one occurrence that has those
+lines above it. Without a context, the runner takes the occurrence at the
+row's line number in its named file. When neither decides, the row is
+ambiguous and fails the run. The first hit is never taken.
+
+``make mutants-relocate`` locates every row and writes its file, line and
+text back into the table. A moved row gets ``moved from FILE`` in its note, a
+reworded row takes the renamed old and new text with ``old and new text
+follow the named widths of FILE, operator OP kept``, and a row whose text
+occurs more than once and has no context gets one. Nothing runs.
+
+4 Results
+=========
+
+RESULTS_PLACEHOLDER
+
+5 Rows That Left the Table
+==========================
+
+Three rows of the first draw left the table because their line is gone.
+They stay in the table file as comment lines with their reason, as listed
 below.
 
 ====  ===============================  ======================================
@@ -88,241 +170,36 @@ ID    File                             Reason
 ====  ===============================  ======================================
 M07   ``pipe/snd_rsp_queue.v``         File removed from the design
 M13   ``pipe/snd_rsp_queue.v``         File removed from the design
-M27   ``pipe/snd_hazard_tracker.v``    Line rewritten for the write-pending
-                                       table
+M27   ``pipe/snd_hazard_tracker.v``    Statement rewritten for the
+                                       write-pending table
 ====  ===============================  ======================================
 
-The remaining 27 rows are listed below with the result of ``make mutants
-BUILD=build/mutfix`` on the RTL of this revision. File paths are relative to
-``rtl/``, and runs of spaces in the old and new text are shown as one space.
-The table file holds the exact text.
+The split of ``snd_hazard_tracker.v`` into the tracker, the entry table
+(``snd_entry_table.v``) and the context load (``snd_context_load.v``) moved
+M03 to the context load and M22, M23 and M31 to the entry table. The named
+widths reworded M17 and M28 (``[1:0]`` became ``[BANKS-1:0]`` and ``2'b00``
+became ``{BANKS{1'b0}}``). All of these are the same statements, and each row
+says so in its note.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 5 15 7 30 30 13 10
+6 Survivors
+===========
 
-   * - ID
-     - File
-     - Class
-     - Old text
-     - New text
-     - Test
-     - Result
-   * - M01
-     - ``pipe/snd_free_list.v``
-     - control
-     - ``fl_wr_ptr_q <= {W{1'b0}};``
-     - ``fl_wr_ptr_q <= {W{1'b1}};``
-     - ``pipe_random_1``
-     - killed
-   * - M02
-     - ``axi/snd_axi_write.v``
-     - control
-     - ``axw_count_q <= {COUNT_W{1'b0}};``
-     - ``axw_count_q <= {COUNT_W{1'b1}};``
-     - ``axi_random_1``
-     - killed
-   * - M03
-     - ``pipe/snd_hazard_tracker.v``
-     - control
-     - ``ld_valid[cc_ctx] = 1'b1;``
-     - ``ld_valid[cc_ctx] = 1'b0;``
-     - ``pipe_random_1``
-     - killed
-   * - M04
-     - ``ecc/snd_ecc_decoder.v``
-     - control
-     - ``assign dec_zero_s1[j] = (syndrome0 == {SYM_W{1'b0}}) && (syndrome1 == {SYM_W{1'b0}});``
-     - ``assign dec_zero_s1[j] = (syndrome0 != {SYM_W{1'b0}}) && (syndrome1 == {SYM_W{1'b0}});``
-     - ``ecc_vectors_b2b``
-     - killed
-   * - M05
-     - ``amo/snd_fp_add.v``
-     - control
-     - ``wire fpa_a_frac_zero = (fpa_a_frac == {FRAC_W{1'b0}});``
-     - ``wire fpa_a_frac_zero = (fpa_a_frac != {FRAC_W{1'b0}});``
-     - ``fp_add_gaps``
-     - killed
-   * - M06
-     - ``mgmt/snd_regs.v``
-     - control
-     - ``if (regs_hit_lim_lo && regs_byte_we[b]) begin``
-     - ``if (regs_hit_lim_lo || regs_byte_we[b]) begin``
-     - ``regs_apb``
-     - killed
-   * - M08
-     - ``pipe/snd_line_buffer.v``
-     - control
-     - ``wire rd_en = (b == 0) ? rd0_valid : rd1_valid;``
-     - ``wire rd_en = (b != 0) ? rd0_valid : rd1_valid;``
-     - ``pipe_random_1``
-     - killed
-   * - M09
-     - ``pipe/snd_sched_if.v``
-     - control
-     - ``assign sif_rd_push = rd_valid && !sif_rd_bypass;``
-     - ``assign sif_rd_push = rd_valid || !sif_rd_bypass;``
-     - ``sched_if_credits``
-     - killed
-   * - M10
-     - ``pipe/snd_rr_pick.v``
-     - control
-     - ``rp_ptr_q <= rp_index + 1'b1;``
-     - ``rp_ptr_q <= rp_index - 1'b1;``
-     - ``rr_pick_fair``
-     - killed
-   * - M11
-     - ``pipe/snd_hazard_tracker.v``
-     - control
-     - ``assign trk_stall_entry = req_valid && !tk_hit && !tk_free_any;``
-     - ``assign trk_stall_entry = req_valid || !tk_hit && !tk_free_any;``
-     - ``pipe_hit_entries_full``
-     - killed
-   * - M12
-     - ``mgmt/snd_regs.v``
-     - control
-     - ``wire regs_hit_threshold = (apb_paddr == REG_CE_THRESHOLD);``
-     - ``wire regs_hit_threshold = (apb_paddr != REG_CE_THRESHOLD);``
-     - ``regs_apb``
-     - killed
-   * - M14
-     - ``mgmt/snd_error_log.v``
-     - control
-     - ``wire log_pop = cmd_log_pop && (log_level_q != {LEVEL_W{1'b0}});``
-     - ``wire log_pop = cmd_log_pop && (log_level_q == {LEVEL_W{1'b0}});``
-     - ``error_log_random``
-     - killed
-   * - M15
-     - ``pipe/snd_hazard_tracker.v``
-     - control
-     - ``wire tk_go = req_valid && !tk_collide && (tk_hit || tk_free_any) && (!tk_need_buf || a4_ok) && tk_port_ok &&``
-     - ``wire tk_go = req_valid || !tk_collide && (tk_hit || tk_free_any) && (!tk_need_buf || a4_ok) && tk_port_ok &&``
-     - ``pipe_random_1``
-     - killed
-   * - M16
-     - ``mgmt/snd_error_log.v``
-     - data
-     - ``log_rd_q <= {PTR_W{1'b0}};``
-     - ``log_rd_q <= {PTR_W{1'b1}};``
-     - ``error_log_random``
-     - killed
-   * - M17
-     - ``pipe/snd_hazard_tracker.v``
-     - data
-     - ``wire [ 1:0] al_taken1 = a1_ok ? {a1_bank, !a1_bank} : 2'b00;``
-     - ``wire [ 1:0] al_taken1 = a1_ok ? {a1_bank, a1_bank} : 2'b00;``
-     - ``pipe_alloc_bank``
-     - killed
-   * - M18
-     - ``mgmt/snd_regs.v``
-     - data
-     - ``wire [REG_BYTES-1:0] regs_byte_we = {REG_BYTES{regs_write}} & apb_pstrb;``
-     - ``wire [REG_BYTES-1:0] regs_byte_we = {REG_BYTES{regs_write}} | apb_pstrb;``
-     - ``regs_apb``
-     - killed
-   * - M19
-     - ``pipe/snd_seq_context.v``
-     - data
-     - ``cx_yield_q <= 1'b0;``
-     - ``cx_yield_q <= 1'b1;``
-     - ``pipe_random_1``
-     - survived, proved equivalent
-   * - M20
-     - ``amo/snd_amo_alu.v``
-     - data
-     - ``wire alu_size_ok = alu_size_4 | alu_size_8 | alu_size_16;``
-     - ``wire alu_size_ok = alu_size_4 & alu_size_8 | alu_size_16;``
-     - ``amo_alu_vectors``
-     - killed
-   * - M21
-     - ``pipe/snd_hazard_tracker.v``
-     - data
-     - ``idle_set[a2_buf] = 1'b1;``
-     - ``idle_set[a2_buf] = 1'b0;``
-     - ``pipe_random_1``
-     - killed
-   * - M22
-     - ``pipe/snd_hazard_tracker.v``
-     - data
-     - ``ent_has_buf_q[e] <= 1'b0;``
-     - ``ent_has_buf_q[e] <= 1'b1;``
-     - ``pipe_random_1``
-     - killed
-   * - M23
-     - ``pipe/snd_hazard_tracker.v``
-     - data
-     - ``ent_patrol_q[e] <= 1'b0;``
-     - ``ent_patrol_q[e] <= 1'b1;``
-     - ``pipe_patrol_source``
-     - killed
-   * - M24
-     - ``ecc/snd_ecc_decoder.v``
-     - data
-     - ``dec_agree_s1[candidate] = dec_agree_s1[candidate] & dec_match_s1[SYMS*codeword+candidate];``
-     - ``dec_agree_s1[candidate] = dec_agree_s1[candidate] | dec_match_s1[SYMS*codeword+candidate];``
-     - ``ecc_vectors_b2b``
-     - killed
-   * - M25
-     - ``mgmt/snd_scrubber.v``
-     - data
-     - ``scr_passes_q <= {PASSES_W{1'b0}};``
-     - ``scr_passes_q <= {PASSES_W{1'b1}};``
-     - ``scrubber_random``
-     - killed
-   * - M26
-     - ``amo/snd_fp_add.v``
-     - data
-     - ``wire fpa_inf = (fpa_a_inf | fpa_b_inf) & ~fpa_nan;``
-     - ``wire fpa_inf = (fpa_a_inf | fpa_b_inf) & fpa_nan;``
-     - ``fp_add_gaps``
-     - killed
-   * - M28
-     - ``pipe/snd_hazard_tracker.v``
-     - data
-     - ``wire [1:0] al_taken3 = al_taken2 | (a3_ok ? {a3_bank, !a3_bank} : 2'b00);``
-     - ``wire [1:0] al_taken3 = al_taken2 | (a3_ok ? {a3_bank, a3_bank} : 2'b00);``
-     - ``pipe_random_1``
-     - killed
-   * - M29
-     - ``pipe/snd_hazard_tracker.v``
-     - data
-     - ``wire a1_bank = !bk_has[0];``
-     - ``wire a1_bank = bk_has[0];``
-     - ``pipe_alloc_bank``
-     - killed
-   * - M30
-     - ``pipe/snd_rr_pick.v``
-     - data
-     - ``rp_index = rp_index | i[W-1:0];``
-     - ``rp_index = rp_index & i[W-1:0];``
-     - ``pipe_random_1``
-     - killed
-
-In this run 26 of the 27 mutants were killed. M19 survived its test and
-is proved equivalent to the RTL (section 4.2), so no row is open and none is
-waived. The target prints ``mutants: 26 killed, 1 not killed (0 listed as
-open, 1 proved equivalent), 0 not yet run`` and exits 0.
-
-4 Survivors of the First Run
-============================
-
-The first run, on the RTL of the draw with every row's test set to the
-unit's default, killed 23 mutants. The 7 survivors were all in the line
-pipeline and all survived ``pipe_random_1``. None of them was killed by
-``pipe_random_2``, ``pipe_random_init``, ``pipe_random_init_trk``,
-``pipe_random_init_seq``, ``pipe_hot_1``, ``pipe_hot_wb0``,
-``pipe_full_resources``, ``pipe_exhaust``, ``pipe_scrub`` or
-``pipe_errors`` either. Each survivor was read against the RTL. A fault that
-changes what can be seen at the ports, in a performance bound of the
-Interface Specification (section 12), in the fairness of an arbiter or in an
-invariant got a new test or a bound assertion. A fault that changes nothing
-that can be seen needs a proof of equivalence instead.
+The first run of the table, on the RTL of the first draw with every row's
+test set to the unit's default, left 7 survivors, all in the line pipeline and
+all passing ``pipe_random_1``. None of them was killed by ``pipe_random_2``,
+``pipe_random_init``, ``pipe_random_init_trk``, ``pipe_random_init_seq``,
+``pipe_hot_1``, ``pipe_hot_wb0``, ``pipe_full_resources``, ``pipe_exhaust``,
+``pipe_scrub`` or ``pipe_errors`` either. Each survivor was read against the
+RTL. A fault that changes what can be seen at the ports, a performance bound
+of the Interface Specification (section 12), the fairness of an arbiter or
+an invariant got a new test. A fault that changes nothing that can be seen got
+a proof of equivalence.
 
 The outcome of each survivor is listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 34 30 30
+   :widths: 6 40 24 30
 
    * - ID
      - Effect of the fault
@@ -346,13 +223,14 @@ The outcome of each survivor is listed below.
      - ``pipe_alloc_bank``
    * - M19
      - Reset value of the yield flag of a replay context
-     - Proved equivalent, unbounded
+     - Proved equivalent
      - Proof ``m19.sby``
    * - M22
-     - See below. The row now lands on a hit that loads a buffered line into
-       a context, and the entry keeps a buffer it has released
-     - Killed by its own test on the RTL of this revision
-     - ``pipe_random_1``
+     - A fill that finds an empty queue and a clean buffer frees its entry
+       with the buffer flag set instead of cleared
+     - Proved equivalent on an 8-entry build, under three assumptions that
+       a new bound checker asserts in simulation
+     - Proof ``m22.sby``, checker ``snd_entry_env_chk``
    * - M23
      - A fill sets the entry's patrol flag instead of clearing it, so the
        next fill of the same entry reports a demand read as patrol
@@ -364,12 +242,17 @@ The outcome of each survivor is listed below.
      - New directed test and bound checker
      - ``pipe_alloc_bank``
 
-M22 and M23 are not reset values. The runner replaces the occurrence of the
-old text nearest the row's line. On the RTL of the draw that was line 927
-for M22 (a fill into a buffer that finds an empty queue and a clean buffer
-and frees its entry) and line 906 for M23 (every fill leaving the decoder).
+Until this revision the runner replaced the occurrence of the old text
+nearest the row's line number. The old text of M22 occurs five times in the
+entry logic, and as the tracker grew the row landed on another occurrence (a
+READY line loaded into a context), which ``pipe_random_1`` kills. The drawn
+occurrence, line 927 of the tracker at the first draw, is now fixed by the
+row's context and survives its test, so it needed the proof of section 6.3.
 
-4.1 New Tests and Checkers
+M10, M11 and M23 also survived every top-level test. Cases for the top-level
+testbench that show the same behaviour at the ports were handed to its owner.
+
+6.1 New Tests and Checkers
 --------------------------
 
 The new tests are listed in ``dv/lists/mutants.list``. The directed line
@@ -377,13 +260,13 @@ pipeline cases are in ``dv/unit/pipe/snd_pipe_dir_tb.sv``, which drives
 ``snd_pipe`` against the scheduler model of the unit testbench and checks
 every response, every reorder slot write and every error event against a
 reference of its own. Its file list ``dv/mutants/pipe_mut.f`` takes the unit
-file list of the pipeline and adds the two new checkers. Each directed case
+file list of the pipeline and adds the checkers below. Each directed case
 also checks that it reached the situation it was written for (for example
 that no tracker entry is free), so that a change of the RTL that moves the
 case away from it fails instead of passing quietly.
 
-The new checkers are listed below. Each is bound to every instance of its
-module.
+The checkers added for the survivors are listed below. Each is bound to every
+instance of its module.
 
 ==========================  ================================================
 Checker                     Assertions
@@ -397,17 +280,18 @@ Checker                     Assertions
                             pick, and fills, decoded fills, write-backs and
                             context ends each name an entry in the matching
                             state
+``snd_entry_env_chk``       An accepted hit, a fill loaded into a context
+                            and a fill leaving the decoder each name an
+                            entry of the entry table that is not FREE
 ==========================  ================================================
 
 M10 is caught by ``rr_pick_fair``, a unit testbench of ``snd_rr_pick`` at 8
 and 128 requesters that compares every pick with a pointer model. The
-fairness assertion of ``snd_rr_pick_chk`` also fails on its own, in
-``rr_pick_fairness_only``, which runs the same testbench with the model
-off. In the line pipeline the fault changes no
-response and no DRAM content, so the checks of the unit testbench pass, but
-the fairness assertion fails in the READY pick of the tracker in
-``pipe_exhaust_chk`` and ``pipe_hot_chk`` (a requester passed over 250 and
-179 times).
+fairness assertion of ``snd_rr_pick_chk`` also fails on its own in
+``rr_pick_fairness_only``, which runs the same testbench with the model off.
+In the line pipeline the fault changes no response and no DRAM content, so
+the checks of the unit testbench pass, but the fairness assertion fails in
+the READY pick of the tracker in ``pipe_exhaust_chk`` and ``pipe_hot_chk``.
 
 M11 is caught by ``pipe_hit_entries_full``. Stalled responses hold a line in
 a replay context, and 80 lone reads and 47 atomic misses with a 600-cycle
@@ -415,8 +299,7 @@ read latency take the other 127 tracker entries. Eight atomics then hit the
 line one at a time. A hit needs no tracker entry, so by the Interface
 Specification (section 12.2) it is accepted within 4 cycles of its
 handshake. The RTL accepts each hit 1 cycle after its handshake, and the
-mutant holds the second hit for 470 cycles, until a read returns and frees
-an entry.
+mutant holds the second hit until a read returns and frees an entry.
 
 M17 and M29 are caught by ``pipe_alloc_bank``. Stalled responses hold all
 four contexts, and the read model corrects every fill, so each lone read's
@@ -425,8 +308,7 @@ such fills meet a stream of 36 partial-write misses that allocate in the
 same cycles, which fails M17 at ``snd_tracker_alloc_chk`` (two allocations
 in bank 0) and at the tracker checker (one buffer held by two entries).
 Eight more lone reads then return while bank 0 has no free buffer, which
-fails M29 at the tracker checker (buffer allocated while held) and at
-``snd_tracker_alloc_chk``.
+fails M29 at the tracker checker and at ``snd_tracker_alloc_chk``.
 
 M23 is caught by ``pipe_patrol_source``, the first test that checks
 ``err_patrol``. In strict mode, with every fill corrected, a line with two
@@ -436,10 +318,9 @@ for its first event only (Interface Specification, section 9.4). The mutant
 reports the second event of each re-read line as patrol.
 
 The checkers also run on the traffic of the pipeline unit testbench through
-``dv/mutants/pipe_mut.f``, in the seven ``*_chk`` tests of the list. All 12
-tests of the list pass on the RTL of this revision.
+``dv/mutants/pipe_mut.f``, in the seven ``*_chk`` tests of the list.
 
-4.2 Equivalence Proof of M19
+6.2 Equivalence Proof of M19
 ----------------------------
 
 M19 changes the reset value of ``cx_yield_q`` in ``snd_seq_context`` from 0
@@ -450,45 +331,67 @@ only through a load, which clears the flag.
 The proof is a miter (``dv/mutants/proofs/m19_miter.sv``) of the RTL module
 and its mutant copy on the same inputs, run by SymbiYosys on the smtbmc
 engine with Yices (``m19.sby``). ``dv/mutants/proofs/prove.py`` builds the
-mutant copy from the table row with the runner's rule, renames its module and
-runs the proof. ``make mutants`` calls it for every survivor that has a proof
-file. Both copies start in reset, with the registers that have no reset equal
-between them. The miter asserts that every output is equal at every cycle,
-together with a relation that makes the step inductive: every register is
-equal, except the yield flag while the context is in neither WAIT nor RUN.
-No input is constrained. The proof passes by k-induction at depth 4, and its
-cover task reaches a state in which the two flags differ.
+mutant copy from the table row with the runner's search, renames its module
+and runs the proof. ``make mutants`` calls it for every survivor that has a
+proof file. Both copies start in reset, with the registers that have no
+reset equal between them. The miter asserts that every output is equal at
+every cycle, together with a relation that makes the step inductive: every
+register is equal, except the yield flag while the context is in neither
+WAIT nor RUN. No input is constrained. The proof passes by k-induction at
+depth 4, and its cover task reaches a state in which the two flags differ.
 
-On the RTL of the draw M22 was equivalent by the same kind of argument. A
-free entry's buffer flag is written again by the accept that takes the
-entry, and the flag is read only for the entry named by a fill. A miter of
-two trackers was tried by k-induction at depth 1, under the assumption that
-fills, decoded fills and write completions name entries in their matching
-state. It gave no answer after 50 minutes and was stopped. A second form, in
-which the two copies share every register but the differing flags, was
-begun and not finished, so no proof of that case exists. The tracker has
-since gained lines, the row now lands on line 952, and its test kills it
-(section 3).
+6.3 Equivalence Proof of M22
+----------------------------
 
-5 Limits
+M22 changes the value that ``ent_has_buf_q`` takes when a fill frees its
+entry, in ``snd_entry_table``. The flag of an entry is read only through
+``f0_has_buf``, for the entry named by a fill. Read by hand, the tracker
+uses that output only in the cycle of a fill (``cc_ok``) and in the fill
+stages behind it, where every use is gated by the stage's valid. An entry
+leaves FREE only through the accept of a miss, which writes the flag.
+
+The proof is a miter (``dv/mutants/proofs/m22_miter.sv``) of the entry table
+and its mutant copy, run like the proof of M19 (``m22.sby``). The relation
+is that every register is equal, except the buffer flag of a FREE entry. The
+miter asserts that every output is equal at every cycle, and
+``f0_has_buf`` whenever the fill names an entry that is not FREE. It assumes
+three facts of the tracker's use of the table: an accepted hit, a fill
+loaded into a context and a fill leaving the decoder each name an entry that
+is not FREE. These are not proved. ``snd_entry_env_chk`` asserts them in
+every test of ``dv/mutants/pipe_mut.f``, and ``snd_tracker_alloc_chk``
+asserts the last two in the stronger form of the matching state.
+
+The proof runs on the table built with 8 entries (``ENTRIES`` 8,
+``ENTRY_W`` 3 and ``ENT_CNT_W`` 4, set by ``m22.params`` in a copy of the
+include files). Every entry's logic is the same loop body, and the flag of
+one entry is read for no other entry, but the proof does not cover the
+128-entry build itself. That build was run for 42 minutes without an
+answer. At 8 entries the proof passes by k-induction at depth 2 in about a
+minute, and its cover task reaches a FREE entry whose flags differ being
+taken by an accept. PROOF32_TEXT
+
+7 Waivers
+=========
+
+No row is waived.
+
+8 Limits
 ========
 
 The following limits are known.
 
-* The old text of M22 occurs five times in ``snd_hazard_tracker.v``. Which
-  occurrence is mutated depends on the line numbers of the tracker, and a
-  change of a few lines moves the row to another occurrence. The kill of
-  M22 in this revision comes from such a move.
+* The proof of M22 covers an 8-entry build of the entry table under three
+  assumptions that are asserted in simulation only (section 6.3).
+* The seed of the first draw is not recorded, so that draw cannot be
+  repeated from the repository.
 * The directed tests and ``snd_tracker_alloc_chk`` name internal signals of
   the tracker (``bk_has``, ``a1_ok``, ``tk_alloc_buf``, ``cx_free``,
-  ``ent_state_q``). A change of the tracker that renames them breaks the
-  build of those tests, and a build error is no kill.
+  ``trk_entry_free``, ``u_table.ent_state_q``). A change of the tracker that
+  renames them breaks the build of those tests, and a build error is no
+  kill.
 * The pipeline unit testbench does not check ``err_patrol``. Only
   ``pipe_patrol_source`` does, in directed cases.
-* The seed of the committed draw is not recorded, so the draw cannot be
-  repeated from the repository.
-* ``scripts/draw_mutants.py`` numbers new rows from the count of rows in the
-  table. With rows left as comments, a later draw would reuse the numbers
-  M28 to M30.
-* ``snd_wr_pending.v`` did not exist when the lines were drawn and holds no
-  mutant.
+* A width rename that also changes a constant's value, or names a constant
+  other than a width (``2'd1`` becoming ``PF_ONE``), is not found by the
+  search and reports the line as gone. Such a row must be read by hand before
+  it leaves the table.

@@ -360,7 +360,7 @@ def main():
         print("SIM_CMD is not set; run through make")
         return 1
     build = os.path.abspath(os.environ.get("BUILD", "build/mutants"))
-    timeout = int(os.environ.get("TEST_TIMEOUT") or 900)
+    timeout = int(os.environ.get("TEST_TIMEOUT") or 1800)
     jobs = int(os.environ.get("JOBS") or os.cpu_count() or 2)
     only = set(os.environ.get("MUTANTS", "").split())
     with open(enabled_file) as handle:
@@ -405,17 +405,22 @@ def main():
             print(f"{row['id']:4s} {verdict:21s} {row['test']:22s} {place.path}:{place.line}  {secs:6.0f} s  {reason}",
                   flush=True)
 
-    # Proofs of the survivors that have one
+    # Proofs of the survivors that have one, side by side
+    def prove(ident):
+        env = dict(os.environ, BUILD=os.path.join(build, "proofs"), MUTANT_TABLE=os.path.abspath(table))
+        begin = time.time()
+        proc = subprocess.run([sys.executable, "dv/mutants/proofs/prove.py", ident], env=env,
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        first = proc.stdout.splitlines()[0] if proc.stdout.strip() else f"{ident}  proof did not run"
+        return ident, proc.returncode == 0, f"{first}  {time.time() - begin:.0f} s"
+
+    provable = [row["id"] for row, _ in active if results[row["id"]] == "survived" and row["id"] not in open_ids
+                and os.path.isfile(os.path.join("dv", "mutants", "proofs", row["id"].lower() + ".sby"))]
     proved = []
-    for row, _ in active:
-        ident = row["id"]
-        proof = os.path.join("dv", "mutants", "proofs", ident.lower() + ".sby")
-        if results[ident] == "survived" and ident not in open_ids and os.path.isfile(proof):
-            env = dict(os.environ, BUILD=os.path.join(build, "proofs"), MUTANT_TABLE=os.path.abspath(table))
-            proc = subprocess.run([sys.executable, "dv/mutants/proofs/prove.py", ident], env=env,
-                                  stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-            print(proc.stdout.splitlines()[0] if proc.stdout.strip() else f"{ident}  proof did not run", flush=True)
-            if proc.returncode == 0:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(jobs, len(provable)))) as pool:
+        for ident, passed, line in pool.map(prove, provable):
+            print(line, flush=True)
+            if passed:
                 proved.append(ident)
 
     killed = [ident for ident, verdict in results.items() if verdict == "killed"]

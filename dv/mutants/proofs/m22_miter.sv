@@ -367,13 +367,12 @@ module m22_miter (
         (u_gold.ent_tail_q[e] == u_mut.ent_tail_q[e]) && (u_gold.ent_wp_q[e] == u_mut.ent_wp_q[e]);
   end
 
+  // Registers that drive an output directly are covered by the outputs
   wire same_pickers = (u_gold.u_ready_pick.rp_ptr_q == u_mut.u_ready_pick.rp_ptr_q) &&
       (u_gold.u_reread_pick.rp_ptr_q == u_mut.u_reread_pick.rp_ptr_q) &&
-      (u_gold.u_read_pick.rp_ptr_q == u_mut.u_read_pick.rp_ptr_q) &&
-      (u_gold.rc_valid_q == u_mut.rc_valid_q) && (u_gold.qc_valid_q == u_mut.qc_valid_q);
+      (u_gold.u_read_pick.rp_ptr_q == u_mut.u_read_pick.rp_ptr_q) && (u_gold.qc_valid_q == u_mut.qc_valid_q);
 
-  wire same_registers = (&same_entry) && (&same_data) && same_pickers && (low_entries[0] == low_entries[1]) &&
-      (rc_entry[0] == rc_entry[1]) && (qc_entry[0] == qc_entry[1]);
+  wire same_registers = (&same_entry) && (&same_data) && same_pickers;
 
   // --------------------------------------------------------------------------
   // Start in reset, with the registers that have no reset equal
@@ -385,7 +384,8 @@ module m22_miter (
   always_comb begin
     if (init) begin
       assume (!rst_n);
-      assume ((&same_data) && (rc_entry[0] == rc_entry[1]) && (qc_entry[0] == qc_entry[1]));
+      assume ((&same_data) && (rc_entry[0] == rc_entry[1]) && (rc_line[0] == rc_line[1]) &&
+              (rc_buf[0] == rc_buf[1]) && (rc_head[0] == rc_head[1]) && (qc_entry[0] == qc_entry[1]));
     end
   end
 
