@@ -10,19 +10,21 @@ Soundings-AMO Protocol Models
 ========
 
 Every request to a line passes through the hazard tracker of its pipeline.
-The tracker, the op pool, the replay sequencer, the line buffer and the
-scheduler interface together keep the requests of a line in engine arrival
-order while the line is read, replayed, saved and written back. This protocol
-is checked with two Murphi models under the Rumur model checker.
+The tracker, the write-pending table, the op pool, the replay sequencer, the
+line buffer and the scheduler interface together keep the requests of a line
+in engine arrival order while the line is read, replayed, saved and written
+back. This protocol is checked with two Murphi models under the Rumur model
+checker.
 
-* The message model holds the tracker entry states, the buffer, one context
-  and the DRAM of one line, and lets every message and every decision happen
-  in any order. A message that arrives in a state that does not expect it is
-  an error.
-* The cycle model holds the tracker, the pool queues, the sequencer and the
-  fill pipeline of two lines cycle by cycle, with the latencies, tables,
-  stalls and bypasses stated in the Soundings-AMO Architecture (sections 4 to
-  6 and 11) and the Soundings-AMO Interface Specification.
+* The message model holds the tracker entry states, the write-pending table,
+  the buffer, one context and the DRAM of one line, and lets every message
+  and every decision happen in any order. A message that arrives in a state
+  that does not expect it is an error.
+* The cycle model holds the tracker, the write-pending table, the pool
+  queues, the sequencer and the fill pipeline of two lines cycle by cycle,
+  with the latencies, tables, stalls and bypasses stated in the Line pipeline
+  (snd_pipe) document (sections 3 to 5 and 8) and the Soundings-AMO Interface
+  Specification (sections 6 and 7).
 
 Both models check the same properties against a reference memory that
 applies the requests of a line one at a time in acceptance order (section 4).
@@ -43,44 +45,69 @@ Each run is a copy of a model with some constants set by ``set_consts.sh``.
 The copy, its C verifier (``rumur``, then ``cc -O2 -mcx16``) and its log go to
 ``build/model/``. A run passes only when the search ends within the time limit
 (``TIME_LIMIT``, 300 s), every property holds and every cover is hit. A
-time-out, a missing verdict or a cover not hit fails ``make model``.
+time-out, a missing verdict or a cover not hit fails ``make model``. Rumur
+comes from the Debian package ``rumur`` (version 2025.02.02 was used), which
+CI does not install. Fields that no longer hold a value (a freed entry, slot
+or request, a context that is not loaded) are undefined, so that they do not
+split states.
 
 1.1 Runs
 --------
 
-``make model`` makes the five runs listed below. A line is one 64-byte line,
+``make model`` makes the six runs listed below. A line is one 64-byte line,
 and a request in flight is one accepted and not yet answered or applied.
 
 ==================  =======  ===========================================  ==========
 Run                 Model    Sizes                                        Checks
 ==================  =======  ===========================================  ==========
 ``msg_line``        message  Line A alone, 3 requests, 3 pool slots,      all, data
-                             1 buffer, 1 context
+                             1 buffer, 1 context, 1 write-pending slot
 ``msg_lines``       message  Line A and the other lines, 2 requests on    all, data
-                             A, 2 pool slots, 2 buffers, 1 context
-``cycle``           cycle    2 lines (values on one), 2 requests, 2 pool  all, data
-                             slots, 1 buffer, 1 context
+                             A, 2 pool slots, 2 buffers, 1 context,
+                             1 write-pending slot
+``cycle``           cycle    2 lines (values on one, partial writes and   all, data
+                             adds only on the other), 2 requests, 2 pool
+                             slots, 1 buffer, 1 context, 2 write-pending
+                             slots
 ``cycle_progress``  cycle    2 lines, 2 requests, 2 pool slots,           all but
-                             2 buffers, 1 context, progress bound 11      data,
-                                                                          progress
+                             2 buffers, 1 context, 2 write-pending        data,
+                             slots, progress bound 12                     progress
 ``cycle_contexts``  cycle    2 lines, 2 requests, 2 pool slots, 1         all but
-                             buffer, 2 contexts, progress bound 13        data,
-                                                                          progress
+                             buffer, 2 contexts, 2 write-pending slots,   data,
+                             progress bound 14                            progress
+``cycle_wp_full``   cycle    2 lines, 2 requests, 2 pool slots, 1         all but
+                             buffer, 1 context, 1 write-pending slot,     data,
+                             progress bound 15                            progress
 ==================  =======  ===========================================  ==========
 
 In every run a line has two words and a context yields after 1 op while
 another line waits. The cycle runs use ``WB_DELAY`` = 1, a watermark of 1
 free buffer (a dirty line is written back at once, and an idle line early,
-when no buffer is free), a read latency of 1 cycle, a write latency of 1
-cycle, the 3-cycle decoder and the 3-cycle FP adder. The second line of the
+when no buffer is free), a read latency of 1 cycle, a write latency of 2
+cycles, the 3-cycle decoder and the 3-cycle FP adder. The second line of the
 cycle runs sees a subset of the request and fill kinds (section 3.3).
 
 These are the smallest sizes at which requests collide on a line and lines
-collide on the tracker, the buffers and the context. Larger sizes were tried
-and cut back, each after about five minutes without a verdict: line A of the
-message model with three requests together with the other lines, the cycle
-model with values on both lines or with three requests, and the cycle model
-with two contexts and values.
+collide on the tracker, the buffers, the context and the write-pending
+table. In the cycle model two slots are needed for an IDLE write-back, which
+waits for two free slots as in the RTL, and one slot is needed for a context
+end to find the table full with two lines, so ``cycle_wp_full`` lets an IDLE
+write-back go with one free slot (section 3.2). In the message model line A
+never holds two slots, and the other lines fill the table, so one slot is
+enough. A write latency of 1 cycle hides the write-pending table from every
+request (section 5.1), and 2 is the smallest that does not.
+
+Larger sizes were tried and cut back, each after about five minutes without
+a verdict: line A of the message model with three requests together with the
+other lines, the cycle model with values on both lines or with three
+requests, and the cycle model with two contexts and values. With the
+write-pending table two more runs were cut. ``msg_lines`` with two
+write-pending slots (the other lines holding any of them) ended in 294 s on
+the loaded host, and was cut to one slot. ``cycle`` with reads and full
+writes on the second line (1,476,848 states) ended in 228 s under a load
+average near 50 and ran out of its 300 s under a load average near 85, so
+its second line now sees partial writes of word 0 and adds only. The other
+cycle runs keep reads and full writes on the second line.
 
 2 Message Model
 ===============
@@ -96,39 +123,58 @@ Part                   Model
 Requests               AXI read, partial write of one word, full write, add
                        on word 0, scrub. A request takes the lowest free
                        request number.
-Tracker entry          States Miss, FILL, READY, RUN, IDLE and WB_WAIT, the
-                       queue, a lone read, buffer, byte-valid mask, full
-                       write flag, poison, dirty and corrected flags
+Tracker entry          States Miss (FREE), FILL, READY, RUN, IDLE, WB_WAIT
+                       and REREAD, the queue, a lone read, buffer, byte-valid
+                       mask, full write flag, poison, dirty and corrected
+                       flags, and the write-pending slot of a line in WB_WAIT
+Write-pending table    Slots holding a line of A or of another line, taken
+                       at the write-back decision (the lowest free slot for a
+                       context end, the highest for an IDLE line) and freed
+                       by the write completion of that slot
 Accept                 One request at a time, with the stalls for a pool
                        slot and a buffer. Immediate merges during FILL with
-                       an empty queue. A full write cancels the queued
-                       partial writes back to the last read, atomic or scrub.
+                       an empty queue and into an IDLE line. A full write
+                       that misses goes to IDLE with no read. A request that
+                       finds its line in the write-pending table takes the
+                       entry in WB_WAIT with its op queued and no buffer. A
+                       full write cancels the queued partial writes back to
+                       the last read, atomic or scrub.
 Sequencer              One context. Issue in queue order, strict mode (one
                        op, then the end), yield after 1 op while another line
                        waits.
 End of a context       A request to the tracker, which decides and may
-                       refuse it (DR-2). Release, write-back at once, save as
-                       IDLE, save as READY for a yield, release or write-back
-                       with a re-read when no buffer is free for a save. The
-                       buffer is released as the line enters a context.
-DRAM                   One line. Read and write commands, read data returns
-                       that are CLEAN, CORRECTED, UE or (for a line stored
-                       with the poison pattern) POISON, write completions
-Other lines            The buffers, pool slots and context they hold, taken
-                       and given back in any order, and whether one is
-                       waiting for a context
+                       refuse it (DR-2). A dirty context does not end while
+                       the table is full. Release, write-back (the entry is
+                       freed, or stays in WB_WAIT on the slot when ops are
+                       queued), save as IDLE, save as READY for a yield,
+                       release to REREAD when no buffer is free for a save.
+                       The buffer is released as the line enters a context.
+Corrected lone read    With demand scrub the line goes to a free context,
+                       else to a free buffer as IDLE, else to REREAD
+DRAM and scheduler     One line. Read commands carry the entry (the line),
+                       write commands carry the slot. Read data returns that
+                       are CLEAN, CORRECTED, UE or (for a line stored with
+                       the poison pattern) POISON, write completions by slot
+Other lines            The buffers, pool slots, context and write-pending
+                       slots they hold, taken and given back in any order,
+                       and whether one is waiting for a context
 =====================  =======================================================
 
 Every step is a separate rule, so all interleavings of accepts, returns,
 context steps and tracker decisions are explored. The rules that receive a
 read data return, a write completion and an end request fire on the message
-alone and give an error in any state that does not expect the message.
+alone and give an error in any state that does not expect it: a read data
+return for an entry not in FILL, a completion for a free slot or for a slot
+that holds another line, a completion for a line whose entry is in a state
+other than WB_WAIT on that slot or free, and an end request for a line that
+is not running in that context.
 
 Timing choices are free. A dirty line that ends in folding mode with a buffer
 free may be saved as IDLE or written back at once, which stands for every
 ``WB_DELAY`` value and watermark. An idle line may be written back at any
-time. MODE.STRICT is chosen afresh at every context load and
-MODE.DEMAND_SCRUB at every fill, since the specification samples them there.
+time while a slot is free. MODE.STRICT is chosen afresh at every context
+load and MODE.DEMAND_SCRUB at every fill, since the specification samples
+them there.
 
 2.2 Reference and values
 ------------------------
@@ -155,10 +201,14 @@ remove old values from the state.
 The message model leaves out:
 
 * more than one line in full (every other line is seen only through the
-  resources it holds),
-* scheduler credits, the write-out queue and a full atomic response queue,
+  resources it holds, and takes the lowest free write-pending slot),
+* scheduler credits, the write-out slots and a full atomic response queue
+  (a write command leaves in the cycle of its decision),
+* the two free slots that an IDLE write-back waits for in the RTL, which
+  matter only when two write-backs are decided in one cycle,
 * the AXI front end, the reorder buffer and the write data store,
-* tracker entry exhaustion (there are always enough entries),
+* tracker entry exhaustion and entry indices (every line has its own entry,
+  so a read id is the line),
 * atomics other than add, failed compare-and-swap and FP adds,
 * the ERROR mode of MODE.UE_ERROR, which changes a status only,
 * marks (a correction on a marked device is a CLEAN fill), error events and
@@ -182,7 +232,7 @@ Event                   Cycle
 ======================  ======================================================
 Accept                  *a*, at most one per cycle
 Read command            *a* for a miss, read data return at *a* + 1
-Decoder                 codeword in at *f*, out at *f* + 3
+Decoder                 Codeword in at *f*, out at *f* + 3
 Buffer read for the     *f* + 2, so the merged line is ready at *f* + 3
 fill merge
 Line in a context       From *f* + 4 after a fill, or from the cycle after a
@@ -194,10 +244,12 @@ FP add                  Issued at *t*, result in the line at the end of
                         *t* + 2, a dependent op issues at *t* + 3
 End request             From the state at the start of the cycle, granted or
                         refused in the same cycle
-Write command           In the cycle of the write-back decision, completion
-                        one cycle later
-Re-read                 The cycle after the completion, or later when no
-                        buffer is free
+Write-back decision     Slot taken, entry freed or left in WB_WAIT, write
+                        command sent, all in the cycle of the decision *w*
+Write completion        *w* + 2. The slot is free from *w* + 3, and an entry
+                        in WB_WAIT on it is in REREAD from *w* + 3
+Re-read                 The cycle after REREAD is entered, or later when no
+                        buffer is free or a request for the line is presented
 ======================  ======================================================
 
 3.2 Tables and decisions
@@ -205,15 +257,24 @@ Re-read                 The cycle after the completion, or later when no
 
 Every decision of a cycle is taken from the state at the start of the cycle.
 Two paths inside a cycle are modelled. The accept of a line refuses a
-release, write-back or save of the same line in that cycle (DR-2), and a
-write completion or a lone read's fill sees the accept of its line in that
-cycle (R4).
+release, write-back, save or re-read of the same line in that cycle (DR-2),
+and a lone read's fill sees the accept of its line in that cycle (R4).
 
 * One end or idle write-back request reaches the tracker per cycle, contexts
   first, then idle lines.
-* Buffers go first to a save, then to a WB_WAIT line that reads again, then
-  to the accept, which stalls when a save or re-read of the cycle needs the
-  last buffer.
+* A dirty context end waits while no write-pending slot is free, whether it
+  would be saved or written back, and takes the lowest free slot. An IDLE
+  write-back waits for ``WP_IDLE`` free slots (2, and 1 in
+  ``cycle_wp_full``) and takes the highest.
+* An accept stalls in the cycle in which a write of its line completes, both
+  for an entry in WB_WAIT and for a line in the write-pending table with no
+  entry (R6).
+* A completion wakes the entry that was in WB_WAIT on its slot at the start
+  of the cycle, with the queue as it stands after the accept of the cycle.
+* Buffers go first to a save, then to a REREAD line, then to the accept,
+  which stalls when a save or re-read of the cycle needs the last buffer.
+  A corrected lone read with no free context takes a buffer left after
+  these, else goes to REREAD.
 * READY lines wait in a first-in first-out ready list.
 * A context issues in queue order. An op whose bytes overlap an FP add in
   flight waits (reads, full writes, adds, and partial writes of the same
@@ -222,32 +283,48 @@ cycle (R4).
   for strict mode or a yield, also with its ops retired.
 * An idle line is due for write-back after ``WB_DELAY`` idle cycles, in the
   cycle ``WB_DELAY`` + 1 after its save, or at once when no buffer is free at
-  the start of a cycle.
+  the start of a cycle. A write merged into it restarts the count.
 * Free contexts go to the ready list first, then to a fill leaving the
-  decoder.
+  decoder. A fill that finds no context waits as READY with ops queued, as
+  IDLE when dirty with an empty queue, and is released when clean with an
+  empty queue.
 * One read data return per cycle, so the decoder outputs at most one line
   per cycle.
 
-The tables are the tracker entries, the pool queues, the ready list, the
-contexts with their FP add in flight, the buffers with byte-valid masks and
-the DRAM commands in flight.
+The tables are the tracker entries, the write-pending slots, the write
+commands by slot, the pool queues, the ready list, the contexts with their FP
+add in flight, the buffers with byte-valid masks and the reads in flight.
+
+The slot order (lowest for a context end, highest for an IDLE write-back,
+two free slots for the latter) is taken from the RTL of the write-pending
+table (``rtl/pipe/snd_wr_pending.v``). The wait of a dirty end for a slot, the
+REREAD wait beside a presented request and the stall beside a completion of
+the line are taken from the hazard tracker RTL
+(``rtl/pipe/snd_hazard_tracker.v``), where the documents leave them open or
+state them in words only.
 
 3.3 Left out
 ------------
 
-The cycle model leaves out what the message model leaves out, and also:
+The cycle model leaves out what the message model leaves out (except the two
+free slots of an IDLE write-back), and also:
 
 * values on the second line (its values stay 0), which also sees only
   reads, partial writes of word 0, full writes and adds, with clean or
-  corrected fills (a run with every kind on both lines gave the same
-  progress bound with four times the states),
+  corrected fills, and in ``cycle`` only the partial writes and adds,
 * the pool's linked lists, its next-pointer reads and the op queue of a
   context (an enqueue is seen one cycle later, which is what forwarding
   gives),
 * bank conflicts of the line buffer and the pool memories,
+* the context reserved as a codeword enters the decoder (a context is taken
+  as the line leaves it), the stall of a request for a line that the READY
+  picker loads, and the stall of an accept beside a fill of its entry (the
+  model lets the fill see the accept instead, R4),
+* a context end and an IDLE write-back decided in the same cycle,
 * more than one context together with values or with a waiting line (two
   contexts run in ``cycle_contexts`` only, without values, and never yield),
-* read latencies above 1 cycle and variable DRAM latency.
+* read latencies above 1 cycle, write latencies other than 2 cycles and
+  variable DRAM latency.
 
 4 Properties
 ============
@@ -264,10 +341,18 @@ in every state, and a cover must be hit at least once.
      - Check
      - Runs
    * - At most one DRAM operation per line
-     - Assertion at every read and write command, invariant that a line
-       has never both in flight, and that a read is in flight only in FILL
-       and a write only in WB_WAIT
+     - Assertion at every read and write command, invariants that a line
+       never has both in flight, that a read is in flight only in FILL, and
+       that a line with a write in flight has no entry or one in WB_WAIT on
+       that write's slot, which reads nothing
      - all
+   * - Write ids
+     - Assertion that a write command takes a free slot whose id has no
+       write outstanding, invariants that a line holds at most one slot and
+       that the busy slots are exactly the write commands outstanding, with
+       the same lines. Cover that a read and a write carry the same id at
+       once.
+     - all (the cover in all but ``msg_line``)
    * - Answers equal the reference
      - Assertion at every read answer (data and poison) and atomic answer
        (old value and status), against the reference line with every
@@ -291,7 +376,7 @@ in every state, and a cover must be hit at least once.
      - all with data
    * - Unexpected messages
      - Error when a read data return, write completion or end request finds
-       a state that does not expect it
+       a state that does not expect it (section 2.1)
      - all
    * - No deadlock, every request answered
      - Message model: Rumur liveness property that from every state a state
@@ -304,34 +389,67 @@ The liveness property of the message model says that the engine can always
 finish its requests. It does not say that it will under every schedule. The
 progress bound of the cycle model is the stronger check, because the
 hardware in it is deterministic: whatever the requests and fills, no more
-than 11 cycles (``cycle_progress``) or 13 cycles (``cycle_contexts``) in a
-row pass with a request in flight and none applied or answered. The same
-runs with bounds of 10 and 12 fail, so the bounds are tight at these sizes
-and latencies.
-Rumur's liveness check was tried on the cycle model and did not end within
-five minutes.
+than 12 cycles (``cycle_progress``), 14 cycles (``cycle_contexts``) or 15
+cycles (``cycle_wp_full``) in a row pass with a request in flight and none
+applied or answered. The same runs with bounds of 11, 13 and 14 fail, so the
+bounds are tight at these sizes and latencies. The first two are one cycle
+above their bounds before the write-pending table, when the models had a
+write latency of 1 cycle. Rumur's liveness check was tried on the cycle model and did not
+end within five minutes.
 
 5 Results
 =========
 
 The runs of the last ``make model`` are listed below. The times are wall
-times on a shared host with other jobs running, and they vary with its load.
-Under the heaviest load seen, with a load average near 100 on 8 cores, the
-slowest run (``cycle``) took 161 s of its 300 s.
+times on a shared host with other jobs running (a load average between 52
+and 77 on 8 cores), and they vary with its load.
 
 ==================  =========  ===========  ========  ======
 Run                 States     Rules fired  Time (s)  Result
 ==================  =========  ===========  ========  ======
-``msg_line``        2,160,939  4,563,874    75        passed
-``msg_lines``       1,060,698  3,894,794    40        passed
-``cycle``           832,142    2,882,894    85        passed
-``cycle_progress``  371,425    1,222,641    33        passed
-``cycle_contexts``  493,674    1,786,636    21        passed
+``msg_line``        2,157,343  4,538,783    88        passed
+``msg_lines``       2,110,488  9,380,752    82        passed
+``cycle``           566,571    1,867,010    49        passed
+``cycle_progress``  380,292    1,295,020    36        passed
+``cycle_contexts``  691,644    2,288,000    87        passed
+``cycle_wp_full``   257,566    809,753      28        passed
 ==================  =========  ===========  ========  ======
+
+``make model`` took 462 s in all, with the builds. In earlier runs of the
+same models under load averages between 50 and 85, the slowest times were
+107 s (``msg_line``), 143 s (``msg_lines``) and 126 s (``cycle_contexts``).
 
 ``make -C model counterexamples`` runs each model once for every rule of
 section 6, with that rule taken out, and passes only when each such run ends
-on an error trace. Its results are listed in section 6.3.
+on an error trace. Its results are listed in section 6.3. It took 185 s
+in all, after the runs of the table above.
+
+5.1 Found with the write-pending table
+--------------------------------------
+
+The models found the points below while the write-pending table was added.
+
+* A request can meet a pending write only when the write takes 2 cycles or
+  more from its decision to its completion. A request for the line in the
+  decision cycle holds the decision off (DR-2), and one in the completion
+  cycle stalls (R6), so at 1 cycle no request ever takes an entry in WB_WAIT
+  on a slot. The first ``cycle`` run missed that cover. A directed test must
+  give the write at least two cycles, which the engine always does, since
+  its write command leaves after the encoder and the completion comes at
+  least one cycle after the command.
+* An accept that finds its line in the write-pending table in the cycle its
+  write completes must stall, or go straight to REREAD. Taken as it stands,
+  it creates an entry in WB_WAIT on a slot that the completion frees in the
+  same cycle, and the entry waits for ever (R6). The design states the stall
+  and the RTL has it.
+* The progress bounds grew by one cycle, because a line now waits out the
+  write latency in WB_WAIT before it reads again.
+* With one slot, an IDLE line that waits for two free slots is never written
+  back, and it holds its buffer until a request for it arrives. The RTL has
+  128 slots, so this matters only to a model, which then lets the IDLE
+  write-back go with one free slot (``cycle_wp_full``).
+
+No run found a fault in the specification or the RTL.
 
 6 Counterexamples and Rules
 ===========================
@@ -341,37 +459,63 @@ on an error trace. Its results are listed in section 6.3.
 
 Each rule below is needed for the properties of section 4. Taking it out of
 the model (its constant set to false) gives the counterexample of
-section 6.2. Every rule must be stated in the specification and built in the
-RTL.
+section 6.2, except R5 (below). Every rule must be stated in the
+specification or the design and built in the RTL. The last column says where
+it is stated.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 92
+   :widths: 6 64 30
 
    * - Rule
      - Statement
+     - Stated in
    * - R1
      - A lone read counts as an op ahead of every later request of its line.
        While it waits for its fill, a write to the line takes a buffer and
        joins the queue instead of merging at once, and the read is answered
        from the decoded line before any queued op.
+     - Interface 6.3 (same line, any kinds) as an outcome. Line pipeline
+       4.2 as the rule.
    * - R2
      - A full write merged into the buffer before the fill exempts the line
        from the poison of any fill, UE or POISON.
+     - Interface 9.1. Line pipeline 9.
    * - R3
      - A write merged at once must reach the line that the fill delivers.
        Writes stop merging at once no later than the cycle in which the fill
        merge reads the buffer. The model stops them from the cycle after the
        read data return.
+     - Interface 6.4 (merged writes keep their bytes). Line pipeline 3.2
+       (the context is reserved at the decoder input, after which writes
+       queue).
    * - R4
      - An entry is never freed in a cycle in which a request for its line is
-       accepted. A write completion or a lone read's fill with such an
-       accept keeps the entry (it reads the line again, or keeps the decoded
-       line for the new request).
+       accepted. A lone read's fill with such an accept keeps the entry for
+       the new request.
+     - Interface 6.3 (each request gets one response). Line pipeline 4.1
+       (the accept stalls beside a return on its entry).
    * - R5
      - When a lone read's fill is written back for demand scrub and an
        accept took a buffer for the line in the same cycle, that buffer is
        given back, and the line is read again after the write.
+     - Line pipeline 4.1 and 5.5 (the accept stalls, and the corrected line
+       goes through a context)
+   * - R6
+     - An accept that finds its line in the write-pending table in the cycle
+       that write completes stalls, so that no entry waits on a freed slot.
+     - Line pipeline 4.1. Interface 7.3 as an outcome (the read is sent
+       after the completion).
+
+R5 can no longer be taken out of the cycle model. The design now sends a
+corrected lone read through a context (Line pipeline, section 5.5), so a
+buffer taken by an accept in that cycle stays with the queued request, and
+its counterexample run was dropped. The rule still describes the engine
+before that change, and its directed test stays.
+
+The rule that a full write cancels the queued partial writes back to the
+last read, atomic or scrub (M11 and M13) is stated in the Interface
+Specification, section 6.3.
 
 6.2 Directed tests
 ------------------
@@ -383,16 +527,19 @@ rule taken out. Cycle numbers are those of one trace of the cycle model,
 counted in tracker cycles. Rumur searches with several threads, so another
 run can give another trace of the same fault. In the RTL the second request
 must be swept over the cycles around the event, because the model's cycle
-map is not the RTL's. None of these tests is written yet.
+map is not the RTL's. The test of each rule is listed below. The tests are
+top-level tests (``make test TESTS=<test>``), and they were read for this
+table but not run with these models.
 
 .. list-table::
    :header-rows: 1
-   :widths: 7 38 25 30
+   :widths: 7 33 22 25 13
 
    * - Rule
      - Stimulus
      - Expected
      - Seen without the rule
+     - Test
    * - R1
      - Line X absent. AXI read of X (a lone read). Before its read data
        returns, an AXI partial write of X.
@@ -401,6 +548,7 @@ map is not the RTL's. None of these tests is written yet.
        and the read returns the new bytes (message model: accept read,
        accept partial write, fill. One cycle trace: read at 1, write at 2,
        answer at 5).
+     - ``proto_r1``
    * - R2
      - Line X stored with the poison pattern. A partial write of X (miss,
        read issued) and, before the read data returns, a full write of X.
@@ -408,6 +556,7 @@ map is not the RTL's. None of these tests is written yet.
      - The line is not poisoned. RUSER 0 and the full write's data. The
        write-back is not poisoned.
      - The line stays poisoned although the full write replaced every byte.
+     - ``proto_r2``
    * - R3
      - Partial write P1 of line X (miss, merged at once, read issued). A
        second partial write P2 of X accepted at every cycle from 2 before to
@@ -415,36 +564,46 @@ map is not the RTL's. None of these tests is written yet.
      - A read of X after both returns P1 and P2 merged over the DRAM line.
      - P2 accepted in the cycle the buffer is read for the fill, or later
        while the line is still in FILL, is merged into the buffer after that
-       read and is lost (one trace: P1 at 1, data return at 2, P2 and the
-       buffer read at 4).
+       read and is lost (one trace: P1 at 1, data return at 2, buffer read
+       at 4, P2 at 5).
+     - ``proto_r3``
    * - R4
-     - A write-back of line X with nothing queued (for example strict mode,
-       or a lone read of a line with a single-device error and demand scrub
-       on). An atomic or read of X accepted at every cycle around the write
-       completion. Then a lone read of X, with a second request accepted at
-       every cycle around its read data return.
-     - Every request is answered, the second one after a fresh read or from
+     - A lone read of X, with a second request of X accepted at every cycle
+       around its read data return.
+     - Every request is answered, the second one from a fresh read or from
        the decoded line.
-     - The completion (or the lone read's fill) frees the entry with the
-       request just queued, which is never answered (one trace: partial
-       write miss at 1, strict write-back at 6, a read accepted with the
-       completion at 7).
+     - The lone read's fill frees the entry with the request just queued,
+       which is never answered (one trace: an atomic to Y at 1, a read of X
+       at 3, a second read of X accepted as the fill leaves the decoder
+       at 7).
+     - ``proto_r4``
    * - R5
-     - As R4, with the second request accepted in the cycle the lone read's
-       line leaves the decoder. Repeat until the buffers would run out.
+     - A lone read of X with a single-device error and demand scrub on, a
+       second request of X accepted in the cycle the line leaves the
+       decoder. Repeat until the buffers would run out.
      - Every request is answered, and every buffer is free again at the end.
-     - The buffer taken by the second request stays with the entry in
-       WB_WAIT and is never given back (one trace: read of X at 1, fill out
-       corrected and a second read of X at 5).
+     - (Earlier model.) The buffer taken by the second request stays with
+       the entry in WB_WAIT and is never given back.
+     - ``proto_r5``
+   * - R6
+     - Full write of X (no read), its write-back decided at once. A read of
+       X accepted at every cycle from the write command to 3 cycles after
+       its completion, with a write latency of at least 2 cycles.
+     - The read returns the full write's data, after a read command for X
+       sent after the completion.
+     - The read takes an entry in WB_WAIT on the slot that completes in the
+       same cycle and is never answered (one trace: full write at 1, IDLE
+       write-back at the watermark at 2, completion and the read at 4).
+     - ``proto_r6``
 
 6.3 Counterexample runs
 -----------------------
 
 The runs of ``make -C model counterexamples`` are listed below. The last
-three take out rules that the specification already has: the refusal of
-DR-2, the retire rule of DR-3 and the forwarding of an enqueue to a draining
-context (Soundings-AMO Architecture, section 6). Their runs show that the
-models need them.
+three take out rules that the Line pipeline document already has: the
+refusal of DR-2, the retire rule of DR-3 and the forwarding of an enqueue to
+a draining context (sections 4.1 and 5). Their runs show that the models
+need them.
 
 ============================================  ================================
 Run                                           Error found
@@ -460,29 +619,37 @@ Run                                           Error found
 ``cycle-no-RULE_QUEUE_AT_RETURN``             Working line differs from the
                                               reference (a write lost)
 ``cycle-no-RULE_FREE_SEES_ACCEPT``            Entry freed with an op queued
-``cycle-no-RULE_LONE_GIVES_BUF``              Buffer held by a line in
-                                              WB_WAIT
-``cycle-no-RULE_DR2_REFUSE``                  Write in flight for a line that
-                                              is not in WB_WAIT
+``cycle-no-RULE_WP_DONE_STALL``               Entry in WB_WAIT with no write
+                                              in flight for its line
+``cycle-no-RULE_DR2_REFUSE``                  Write in flight for a line whose
+                                              entry is not in WB_WAIT
 ``cycle-no-RULE_DR3_RETIRE``                  FP add no longer held anywhere
-``cycle-no-RULE_FORWARD``                     Entry freed with an op queued
+``cycle-no-RULE_FORWARD``                     An op lost (entry freed with
+                                              it queued, or the line saved
+                                              without it)
 ============================================  ================================
 
-The run without DR-2 is a second case for the review's DR-2 test. A dirty
-idle line is at the watermark, and a read of the line is accepted in the
-cycle its write-back is requested. Without the refusal the entry is READY
-with its buffer released and its write in flight. The run without DR-3 ends
-a context whose last op is an FP add in the cycle after the add issues, and
-the add is never answered. The run without forwarding sees an enqueue two
-cycles late, so the context asks for a release in the cycle after the
-accept, the tracker grants it and the request is lost.
+The run without DR-2 is a second case for the review's DR-2 test. A full
+write makes a line IDLE in the last buffer, so it is due at the watermark,
+and a read of the line is accepted in the cycle its write-back is requested.
+Without the refusal the entry is READY with its buffer released and its write
+in flight. The run without DR-3 ends a context whose last op is an FP add in
+the cycle after the add issues, and the add is never answered. The run
+without forwarding sees an enqueue two cycles late, so the context asks for a
+release or a save in the cycle after the accept, the tracker grants it and
+the request is lost. Rumur searches with several threads, so a run can stop
+on either form of that error.
+
+The directed tests of these three are ``proto_dr2``, ``proto_dr3`` and
+``proto_forward``.
 
 7 Decisions Taken
 =================
 
-The Soundings-AMO Architecture and the specification leave the points below
-open. The models take them as listed. Each one that the RTL takes
-differently must keep the properties of section 4.
+The Line pipeline document and the specification leave the points below
+open, or the models take them more simply. The models take them as listed.
+Each one that the RTL takes differently must keep the properties of
+section 4.
 
 .. list-table::
    :header-rows: 1
@@ -494,26 +661,30 @@ differently must keep the properties of section 4.
      - A lone read holds no pool slot. The entry keeps its reference, and its
        fill answers it straight from the decoded line.
    * - M2
-     - A full write that misses takes a buffer, is READY (joins the ready
-       list) and issues no read.
+     - A full write that misses takes a buffer, goes to IDLE and issues no
+       read, as in the design. A write that hits an IDLE line merges into its
+       buffer at once.
    * - M3
      - A clean line that leaves its context with ops queued (a yield with no
-       free buffer, a strict end) goes to WB_WAIT with no write and reads
+       free buffer, a strict end) goes to REREAD with no write and reads
        again when a buffer is free.
    * - M4
-     - A lone read corrected with demand scrub is written back straight from
-       the decoder output.
+     - A lone read corrected with demand scrub goes to a free context as a
+       dirty line with no ops, else to a free buffer as IDLE, else to
+       REREAD, as in the design. The cycle model takes the context after the
+       READY load and the buffer after saves, re-reads and the accept, where
+       the design gives it the buffer first.
    * - M5
      - Saves and yields go to the tail of a first-in first-out ready list.
        READY lines take a free context ahead of a fill, and a fill with no
        free context is written into its buffer as READY.
    * - M6
      - One end or idle write-back request reaches the tracker per cycle,
-       contexts before idle lines.
+       contexts before idle lines. The RTL can take one of each in a cycle,
+       on two ports of the write-pending table.
    * - M7
      - In a cycle, buffers go to a save, then to a re-read, then to the
-       accept. Re-reads are served ahead of new misses, as section 11 of the
-       architecture asks.
+       accept. Re-reads are served ahead of new misses.
    * - M8
      - Integer ops take effect in their issue cycle. An FP add lands at the
        end of its third cycle, and only ops whose bytes overlap it wait.
@@ -543,33 +714,50 @@ differently must keep the properties of section 4.
        M11 that codeword is the line before the first cancelled write, which
        section 6.4 of the Interface Specification allows as a residency cut,
        and no answer lies between the two. Section 6.3 of the specification
-       should say that a cancelled partial write is never applied, and that
-       a scrub closes the run.
+       now says so.
    * - M14
      - The scheduler returns one read per cycle and each pipeline's decoder
        takes one codeword per cycle.
+   * - M15
+     - The write command leaves in the cycle of the write-back decision and
+       completes 2 cycles later. The write-out slots and credits between the
+       two are left out, since a request sees the write-pending table the
+       same way during that wait.
+   * - M16
+     - A dirty context end waits for a free write-pending slot even when it
+       would be saved, as the RTL does, and a clean end never waits.
+   * - M17
+     - An accept stalls in the cycle a write of its line completes, for an
+       entry in WB_WAIT as well as for a line with no entry, as the design
+       states. Only the second stall is needed (R6). For an entry in WB_WAIT
+       the completion sees the queue after the accept, and the entry always
+       has ops queued.
+   * - M18
+     - A request that finds its line in the write-pending table takes an
+       entry in WB_WAIT whatever its kind. A read there is a queued op, not a
+       lone read, and a full write waits for the re-read.
 
 7.1 The models and the line pipeline design
 -------------------------------------------
 
-The Line pipeline (snd_pipe) document was written alongside the models and
-takes several of these points its own way. It states R1 (section 4.2, a
-request to a lone read queues the read first), R2 (section 9) and R4 and R5
-(section 4.1, an accept stalls when a return touches its entry in the same
-cycle, and no release is granted while a request for the line is
-presented). By its text and the line buffer RTL it also keeps R3, because a
-fill that finds a free context reserves it as the codeword enters the
-decoder, after which writes queue, and a fill written into a buffer is
-masked by the byte-valid bits of its own cycle. None of this was checked by
+The Line pipeline (snd_pipe) document was written alongside the models. Its
+entry states (section 4), write-pending table (section 4.3), full write
+misses to IDLE, write hits on IDLE lines and the path of a corrected lone
+read are now in both models. It states R1 (section 4.2), R2 (section 9), R4
+and R6 (section 4.1, an accept stalls when a return or a write completion
+touches its entry or its write-pending line in the same cycle, and no
+release, write-back, save or re-read is granted while a request for the line
+is presented). By its text and the line buffer RTL it also keeps R3, because
+a fill that finds a free context reserves it as the codeword enters the
+decoder, after which writes queue, and a fill written into a buffer is masked
+by the byte-valid bits of its own cycle. None of this was checked by
 simulation here. It closes the cancel run at a scrub (section 6), as the
 models do (M11).
 
-Its write-pending table (section 4.3) frees the entry at the write-back
-decision and sends a later request of the line to WB_WAIT until the write
-completes. At the level of messages this is the models' WB_WAIT with an empty
-queue. The points where the document differs from the models, and which the
-models therefore do not check, are the REREAD state, a full write miss that
-goes to IDLE, write hits on IDLE lines that merge at once, a lone read
-corrected with demand scrub that goes through a context, contexts reserved at
-the decoder input, the op queue of a context, the stall of a request for a
-line the READY picker loads, and the write-pending slots as a resource.
+The points where the document differs from the models, and which the models
+therefore do not check, are contexts reserved at the decoder input, the op
+queue of a context, the stall of a request for a line the READY picker
+loads, the stall of an accept beside a fill of its entry (the models let the
+fill see the accept, R4), a context end and an IDLE write-back decided in one
+cycle, the write-out slots, and a write-pending table of 128 slots against
+the models' one or two.

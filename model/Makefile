@@ -16,24 +16,28 @@ OUT   := $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/model
 # Models and their sizes
 # ----------------------------------------------------------------------------
 
-MODELS := msg_line msg_lines cycle cycle_progress cycle_contexts
+MODELS := msg_line msg_lines cycle cycle_progress cycle_contexts cycle_wp_full
 
 msg_line_SRC       := snd_msg.m
 msg_line_SET       := OTHER_LINES=false REQS=3 SLOTS=3 BUFFERS=1 DROP='other lines'
 msg_lines_SRC      := snd_msg.m
 msg_lines_SET      :=
 cycle_SRC          := snd_cycle.m
-cycle_SET          := DROP='two buffers'
+cycle_SET          := OTHER_FEW=true DROP='two buffers' DROP='one slot'
 cycle_progress_SRC := snd_cycle.m
-cycle_progress_SET := DATA_LINES=0 BUFFERS=2 STALL_CHECK=true DROP='one buffer'
+cycle_progress_SET := DATA_LINES=0 BUFFERS=2 STALL_CHECK=true MAX_STALL=12 \
+                      DROP='one buffer' DROP='one slot'
 cycle_contexts_SRC := snd_cycle.m
-cycle_contexts_SET := CONTEXTS=2 DATA_LINES=0 STALL_CHECK=true MAX_STALL=13 \
-                      DROP='two buffers' DROP='one context'
+cycle_contexts_SET := CONTEXTS=2 DATA_LINES=0 STALL_CHECK=true MAX_STALL=14 \
+                      DROP='two buffers' DROP='one context' DROP='one slot'
+cycle_wp_full_SRC  := snd_cycle.m
+cycle_wp_full_SET  := WP_SLOTS=1 WP_IDLE=1 DATA_LINES=0 STALL_CHECK=true \
+                      MAX_STALL=15 DROP='two buffers'
 
 # Rules that each give a counterexample when taken out
 MSG_RULES   := RULE_LONE_READ_AHEAD RULE_FULL_BEATS_FILL
 CYCLE_RULES := RULE_LONE_READ_AHEAD RULE_FULL_BEATS_FILL \
-               RULE_QUEUE_AT_RETURN RULE_FREE_SEES_ACCEPT RULE_LONE_GIVES_BUF \
+               RULE_QUEUE_AT_RETURN RULE_FREE_SEES_ACCEPT RULE_WP_DONE_STALL \
                RULE_DR2_REFUSE RULE_DR3_RETIRE RULE_FORWARD
 
 COUNTEREXAMPLES := $(addprefix msg_lines-no-,$(MSG_RULES)) \

@@ -10,6 +10,7 @@ const
   LINES       : 2;
   DATA_LINES  : 1;      -- lines whose values are tracked
   FULL_LINES  : 1;      -- lines that see every request and fill kind
+  OTHER_FEW   : false;  -- other lines see partial writes and adds only
   REQS        : 2;      -- requests in flight, all lines
   SLOTS       : 2;      -- op pool slots
   BUFFERS     : 1;
@@ -25,7 +26,7 @@ const
   DEC_LAT     : 3;      -- read data to decoder output
   FP_LAT      : 3;      -- FP add issue to result
   STALL_CHECK : false;  -- count cycles without progress
-  MAX_STALL   : 11;     -- cycles with a request pending and none applied
+  MAX_STALL   : 12;     -- cycles with a request pending and none applied
 
   -- Rules found by the models. Each false brings back its counterexample.
   RULE_LONE_READ_AHEAD : true;   -- a lone read counts as an op ahead
@@ -165,7 +166,8 @@ var
 -- they take part in every protocol step without multiplying the states.
 -- Lines from FULL_LINES on see reads, partial writes of word 0, full writes
 -- and adds, with clean or corrected fills, which is enough for them to hold
--- buffers, contexts and the tracker.
+-- buffers, contexts, slots and the tracker. With OTHER_FEW they see partial
+-- writes and adds only.
 function written(r: req_t): value_t;
 begin
   if req[r].line >= DATA_LINES then return 0; end;
@@ -808,7 +810,8 @@ ruleset nc: choice_t; nl: line_t; fk: fill_t; strict: boolean;
 rule "cycle"
   (nc != N_NONE | nl = 0)
   & (nl < FULL_LINES
-     | nc = N_NONE | nc = N_READ | nc = N_PWRITE0 | nc = N_FWRITE | nc = N_ADD)
+     | nc = N_NONE | nc = N_PWRITE0 | nc = N_ADD
+     | ((nc = N_READ | nc = N_FWRITE) & !OTHER_FEW))
   & (fk = F_CLEAN | fk = F_CORRECTED
      | exists l: line_t do entry[l].dec_left = 1 & l < FULL_LINES end)
   & (exists l: line_t do entry[l].dec_left = 1
