@@ -198,9 +198,12 @@ COV_VFLAGS         ?= --cc --exe --main --timing --assert --coverage-line --cove
                       -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
 COV_OPT            ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-# SymbiYosys proofs, one .sby file per property group
+# SymbiYosys proofs, one .sby file per property group. A task that runs past
+# FORMAL_TIMEOUT seconds fails.
 FORMAL_BUILD       ?= $(BUILD)/formal
 FORMAL_SBY         := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_JOBS        ?= $(shell nproc)
+FORMAL_TIMEOUT     ?= 900
 
 .PHONY: coverage formal
 
@@ -211,4 +214,5 @@ coverage:
 	    python3 scripts/run_coverage.py $(TEST_LIST)
 
 formal:
-	FORMAL_BUILD='$(FORMAL_BUILD)' python3 scripts/run_formal.py $(FORMAL_SBY)
+	FORMAL_BUILD='$(FORMAL_BUILD)' FORMAL_JOBS='$(FORMAL_JOBS)' FORMAL_TIMEOUT='$(FORMAL_TIMEOUT)' \
+	    python3 scripts/run_formal.py $(FORMAL_SBY)

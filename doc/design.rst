@@ -28,8 +28,8 @@ document.
 
 The units are listed below. Module names carry the ``snd_`` prefix. Units
 marked per pipeline are instantiated inside ``snd_pipe``, once in each
-pipeline. ``snd_top`` instantiates the shared units and the two pipelines
-and gates the ready outputs of its ports with ``rst_n``.
+pipeline. ``snd_top`` instantiates the shared units and the two pipelines.
+Every ready output comes from a flop that reset clears.
 
 .. list-table::
    :header-rows: 1
@@ -490,8 +490,8 @@ Signal            Width   Dir  Meaning
 ``snd_regs`` has the APB4 ports of the Interface Specification, section 2.5,
 without PPROT, the configuration outputs of section 2.7 and the patrol and
 error log links below. It decodes the address in the setup phase and drives
-PRDATA and PSLVERR from flops in the access phase. ``snd_top`` gates PREADY,
-like every other ready output, with ``rst_n``.
+PRDATA and PSLVERR from flops in the access phase. PREADY comes from a flop
+that reset clears and the first clock edge with ``rst_n`` high sets.
 
 The patrol links between ``snd_regs`` and ``snd_scrubber`` are listed
 below, with the direction seen from the scrubber. The two commands are
@@ -559,11 +559,13 @@ burst at its head at one beat per cycle. The reorder slot of a beat records
 its ID and whether it ends its burst. The held beats of one ID form a chain
 through their slots in AR order. A new beat is linked behind the youngest
 held beat of its ID, which is found by comparing the ID with every held slot
-of both banks, and it starts a new chain when there is none or when that
-beat leaves for R in the same cycle. The first beat of a chain may go out on
-R once its line is filled. Each bank picks among its ready beats
-round-robin, the two banks take turns, and a slot is freed as its line is
-read out, which passes the head of the chain to the next beat. No table of
+of both banks, and it starts a new chain when there is none. A beat linked
+behind one that leaves for R in the same cycle becomes the head in the next
+cycle. The first beat of a chain may go out on R once its line is filled.
+Each bank picks among its ready beats round-robin with a one-hot grant, the
+two banks take turns, and a slot is freed as its line is read out. That
+read-out marks the next beat of the chain, which counts as the head from the
+next cycle. No table of
 outstanding bursts is kept, so the reads in flight are bounded by the
 reorder slots alone. At 0.5 beats per cycle per pipeline the 80 slots of a
 bank cover a hold of 160 cycles, which is above the hold of a lone read at a
@@ -588,7 +590,8 @@ Accepted write bursts wait in a ring of 16 bursts in AW order. W beats are
 taken only for a burst whose AW is in the ring, and each beat is pushed into
 its pipeline's dispatch queue together with the ring index of its burst,
 which goes into an accept queue of 16 for that pipeline. Each ``wr_accept``
-pulse pops that queue and counts down the beats left in the burst. B is sent
+pulse is registered, then pops that queue and counts down the beats left in
+the burst, so B follows the acceptance of a burst's last beat by 2 cycles. B is sent
 for the oldest burst of the ring once its count reaches zero, so B responses
 leave in AW order.
 
@@ -1015,8 +1018,10 @@ state, credit counter and free-list pointer is reset. RAM contents are not
 reset, and nothing reads a RAM word before it has been written after reset.
 
 While ``rst_n`` is low every ready and valid output is low, so no port
-accepts a transfer while the logic behind it is in reset. Every port may
-accept a transfer in the first cycle after reset ends. Reset drops every
+accepts a transfer while the logic behind it is in reset. The readies come
+from flops that reset clears and the first clock edge with ``rst_n`` high
+sets, so no port accepts in the first cycle after reset ends and the ports
+accept from the second (Interface Specification, section 13). Reset drops every
 request in flight and every dirty line not yet written, and the credit
 counters start at zero until the scheduler grants credits again. The
 Interface Specification, section 13, lists the behaviour at the ports.

@@ -453,7 +453,9 @@ flags, idle counters, contexts and cancel marks are flops as well.
 
 A fill's bank read is scheduled from the fill pipeline one cycle ahead, and a
 fill's bank write from the decoder output, so both always win their bank.
-Saves and immediate merges pick a bank the fill leaves free. A buffer is
+Saves and immediate merges pick a bank the fill leaves free, so a bank has
+one writer per cycle. The bank takes the merge as its last choice, so that
+the accept decision reaches only the write enable of the macro. A buffer is
 allocated from a bank that has a free buffer, at most one per bank and cycle,
 in the order: corrected lone read, save, re-read, new request. The read port
 of a bank serves, in order: the fill merge, the READY load, the hit load and
@@ -532,7 +534,11 @@ idle counter restarts one cycle after its event, from 1, for the same reason,
 and the due check skips a counter in that cycle. The free lists issue their
 RAM reads on registered counts alone, with three prefetch places, so that a
 take does not reach a RAM address. The write-pending CAM runs in parallel with the
-tracker CAM, and its hit only chooses among the miss cases.
+tracker CAM, and its hit only chooses among the miss cases. The READY
+candidate's line, buffer and queue head are registered with its pick, and its
+ready flag is registered too, cleared when a load takes the entry in the pick
+cycle, so that the READY load and the pool read address it gives start from
+registers and not from a 128-way entry multiplexer.
 
 11. Reset
 =========
@@ -542,8 +548,10 @@ busy flags of the write-pending table among them. RAM contents, entry fields
 other than state and flags, line addresses of the write-pending table,
 byte-valid masks and next pointers are not, because they are written before
 they are read. While ``rst_n`` is low every ready and valid output is low.
-All ports accept in the first cycle after reset ends, and the engine holds no
-credits until the scheduler grants them.
+The source readies come from a flop that reset clears and the first clock
+edge with ``rst_n`` high sets, so the ports accept from the cycle after that
+edge, and ``rst_n`` reaches no port as data. The engine holds no credits
+until the scheduler grants them.
 
 12. Measured results
 ====================

@@ -99,9 +99,10 @@ test is listed in the Soundings-AMO Known Issues document, runs in every
      - ``reset_mid``, ``reset_mid_s2``: four resets in random traffic with
        errors, an AXI read, an AXI write and an atomic presented in the
        first cycle after each. ``regs_reset``: an APB access in that cycle.
-       ``pipe_reset_mid``. The testbench checks every ready and valid
-       output low in reset and every ready high in the first cycle after
-       it. ``a_reset_quiet``, and the check of ``snd_pipe_chk`` that no
+       ``pipe_reset_mid``, ``wp_reset_first``, ``wp_reset_alone``. The
+       testbench checks every ready and valid output low in reset and in
+       the first cycle after it, and the readies of Interface 13 high in the
+       second. ``a_reset_quiet``, and the check of ``snd_pipe_chk`` that no
        return names an idle ID.
      - Passes
    * - DR-6
@@ -148,12 +149,11 @@ test is listed in the Soundings-AMO Known Issues document, runs in every
      - ``mixed_read_rmw``: two lone reads per partial write, 0.76 lines
        per cycle together, above the 0.512 that buffers held by reads would
        allow. ``meas_rmw_reads``: lone reads offered as fast as AR takes
-       them beside the RMW stream, 0.26 RMW lines per cycle against 0.5.
-       ``pipe_rmw_mixed``: one read miss per cycle between RMW lines, 0.427
-       RMW lines per cycle.
-     - ``mixed_read_rmw`` passes. ``meas_rmw_reads`` and
-       ``pipe_rmw_mixed`` fail, known issue: lone reads take the tracker
-       entries that RMW lines need.
+       them beside the RMW stream, 0.50 RMW lines per cycle.
+       ``pipe_rmw_mixed``: one read miss between RMW lines, 0.500 RMW lines
+       per cycle. Both reached 0.5 once the write-pending table freed the
+       tracker entry at the write-back decision (section 3).
+     - Passes
    * - DR-10
      - A hit waits behind another line's 32-op turn, about 41 cycles, so
        the 6-cycle hit holds only when the sequencer is idle.
@@ -163,9 +163,10 @@ test is listed in the Soundings-AMO Known Issues document, runs in every
        contention is stated (Interface 12.2).
      - ``meas_hit_latency``: 6 cycles in an idle engine.
        ``pipe_hit_latency``. ``hit_while_hot``: 240 hits beside 1 to 3 hot
-       lines replaying, 25 of them late against the bound of Interface 12.2,
-       24 by one cycle and one by two, each beside FP adds.
-     - ``meas_hit_latency`` passes. ``hit_while_hot`` fails, known issue.
+       lines replaying, with and without FP adds, the worst 2 cycles inside
+       the bound of Interface 12.2. It missed by up to 2 cycles until FP
+       responses were pushed at execute.
+     - Passes
    * - DR-11
      - With a 32-op turn limit, op 33 of 64 folded adds waits for another
        line's turn and misses k+8.
@@ -252,12 +253,11 @@ first fix.
      - high
      - A line's buffer is released when the line enters a context, so the
        hold is about 125 cycles (Design 3.3 and 5.3, Interface 12.4).
-     - ``rmw_fadd``: one FP64 add per line at R = W = 120, 0.40 lines per
-       cycle against 0.5. The buffer hold is 126 cycles as intended, but
-       the tracker entry is held until the write completes, 289 cycles on
-       average.
-     - Fails, known issue. The release of the tracker entry is being
-       changed.
+     - ``rmw_fadd``: one FP64 add per line at R = W = 120, 0.50 lines per
+       cycle, buffer hold 126 cycles. It measured 0.40 while the tracker
+       entry was held until the write completed. The write-pending table
+       frees it at the write-back decision (section 3).
+     - Passes
 
 3 Review of the Write-Pending Table
 ===================================
@@ -265,8 +265,10 @@ first fix.
 The write-pending table changes the architecture, so it was reviewed in the
 same way before it landed. The reviewer had the Interface Specification,
 the Design document and the Pipeline Design document only, worked the cases
-below through them, and reported four faults. Each fix is in the documents
-named, and the Result column gives the state of the covering test.
+below through them, and reported four faults. The cases were a
+write-pending line hit by every request kind, the table full, a reset with
+writes pending, a write completion racing a new miss of its line, and a scrub
+of a write-pending line. Each fix is in the documents named.
 
 .. list-table::
    :header-rows: 1
@@ -287,35 +289,107 @@ named, and the Result column gives the state of the covering test.
      - high
      - Reads and writes have separate ID spaces of 128 each, unique within
        their kind (Interface 2.4 and 7.3, Design 2.10 and 2.12).
-     - not yet written
-     - Open
+     - ``wp_id_overlap``: R = W = 120, 100 read and 100 write credits and
+       lone reads between RMW lines, 2,000 commands on subchannel 0 whose
+       ID was outstanding in the other kind, every response correct.
+       ``a_rd_id_unique`` and ``a_wr_id_unique`` of ``snd_sched_line_chk``.
+     - Passes
    * - DR-17
      - In strict mode a context that ends dirty with ops still queued had
        no transition in the entry state table, so its entry could be freed
        and the queued op left without a response.
      - medium
      - The table has rows for a strict end with ops queued, dirty or clean
-       (Pipeline Design 4.2 and 4.3).
-     - not yet written
-     - Open
+       (Pipeline Design 4.2 and 4.3). The RTL already kept the entry.
+     - ``wp_strict_queued``: 32 lines in strict mode, each with two ops
+       sent in consecutive cycles (ADD then ADD, failed CAS then ADD, SWAP).
+       ``pipe_strict``, ``pipe_strict_dirty``.
+     - Passes
    * - DR-18
      - With 127 of 128 slots taken, an idle line's write-back waited for a
        slot past the drain bound of Interface 11.2.
      - medium
-     - not yet decided
-     - not yet written
-     - Open
+     - An idle line's write-back may take the last free slot when no
+       context asks for one. Interface 11.2 states that a write-back needs a
+       free slot.
+     - ``wp_drain_full``: the reviewer's case, with the write command of
+       the last line 330 cycles after its full write against a bound of
+       357.
+     - Passes
    * - DR-19
      - With the table full, a line that has filled cannot enter a context
        until the oldest write completes, which the worst-case latency of
        Interface 12.2 did not count.
      - medium
-     - not yet decided
-     - not yet written
-     - Open
+     - Interface 12.2 adds the wait for a slot and the re-read's wait for a
+       buffer, and lists the slots among the resources. The wait is bounded
+       by the oldest write completion, not by a figure.
+     - ``wp_full_latency``: the reviewer's case with 1,000-cycle write
+       completions. The worst atomic latency was 756 cycles, for 8 lines
+       that waited for a slot. The others met R + 13.
+     - Passes
 
 4 Protocol Model Findings
 =========================
 
-The findings of the protocol models are listed in the Protocol Models
-document until they are entered in this table.
+The message and cycle models of the ordering protocol (``make model``) found
+the rules below. Taking a rule out of a model gives the failing case, and the
+Protocol Models document, section 6, gives each trace. Each rule is stated in
+the documents named and has a directed top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 7 24 25 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - R1
+     - A partial write to a line whose lone read waits for its fill merges
+       into the buffer at once, and the read returns the new bytes.
+     - high
+     - A lone read counts as an op ahead of later requests of its line
+       (Interface 6.3, Pipeline Design 4.2).
+     - ``proto_r1``
+     - Passes
+   * - R2
+     - A full write merged before a POISON fill leaves the line poisoned
+       although it replaced every byte.
+     - medium
+     - Only a full write exempts a line from fill poison or clears it
+       (Interface 9.1).
+     - ``proto_r2``
+     - Passes
+   * - R3
+     - A partial write accepted in the cycle the fill reads the buffer, or
+       later while the line is in FILL, is merged after that read and lost.
+     - high
+     - Writes stop merging at once when the context is reserved at the
+       decoder input (Interface 6.4, Pipeline Design 3.2).
+     - ``proto_r3``
+     - Passes
+   * - R4
+     - A lone read's fill frees its entry in the cycle a second request of
+       the line is accepted, and that request is never answered.
+     - high
+     - The accept stalls beside a return on its entry (Pipeline Design 4.1).
+     - ``proto_r4``
+     - Passes
+   * - R5
+     - A buffer taken by a request accepted as a corrected lone read leaves
+       the decoder stays with the entry and is never given back.
+     - medium
+     - The corrected line goes through a context (Pipeline Design 5.5).
+     - ``proto_r5``
+     - Passes
+   * - R6
+     - A read accepted in the cycle its line's write completes waits in
+       WB_WAIT on the slot just freed and is never answered.
+     - high
+     - The accept stalls in the completion cycle (Pipeline Design 4.1,
+       Interface 7.3).
+     - ``proto_r6``
+     - Passes

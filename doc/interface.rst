@@ -568,8 +568,14 @@ below.
        by that read is reported (section 9.4) although the full write then
        replaces every byte of the line.
    * - Full write and queued partial writes ahead of it
-     - The partial writes ahead are cancelled back to the last read or atomic
-       in the queue. The result equals applying all of them in order.
+     - The partial writes ahead are cancelled back to the last read, atomic
+       or scrub in the queue, so only partial writes lie between a cancelled
+       write and its full write. A cancelled partial write is never applied.
+       A write-back that falls between them (a strict context end or a
+       yield) carries the line as it was before the first cancelled write,
+       which is a residency cut (section 6.4) with no read or atomic between.
+       Once the full write is applied, the result equals applying all of them
+       in order.
    * - Partial writes that together cover the line
      - Treated as partial writes. They never clear poison.
    * - Mode or mark change and queued ops
@@ -882,16 +888,20 @@ CLEAN           The data, not poisoned
 CORRECTED       The corrected data, not poisoned. Dirty when demand scrub
                 applies (9.3)
 UE              The raw data, poisoned, unless a full write of the same
-                residency is already merged, which leaves the line clean
-POISON          The delivered data of 8.8, poisoned. Not a new error
+                residency is already merged (below)
+POISON          The delivered data of 8.8, poisoned, unless a full write of
+                the same residency is already merged (below). Not a new
+                error
 ==============  ===========================================================
 
 Bytes merged by partial writes before the fill keep the written values, and
 the other bytes take the fill data. Poison is a property of the whole line.
 
-A full write clears poison. Partial writes and atomics never clear it, even
-when together they cover every byte, so the outcome does not depend on when
-the fill lands. A dirty poisoned line is written back with the poison
+Only a full write exempts a line from the poison of a fill or clears it. A
+full write merged before a UE or POISON fill leaves the line not poisoned,
+with the data of the full write, and a full write applied after the fill
+clears the poison. Partial writes and atomics do neither, even when together
+they cover every byte, so the outcome does not depend on when the fill lands. A dirty poisoned line is written back with the poison
 pattern. A poisoned line that is not dirty is not written back, and a later
 read of it decodes as before.
 
