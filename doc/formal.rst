@@ -394,9 +394,8 @@ the task.
      - proved
 
 All 65 property instances in 15 tasks passed: 64 proved for every reachable
-state and one to its bound. The longest task (``snd_op_pool``) took 26 s, and
-the whole target finished within half a minute on 8 cores shared with other
-work.
+state and one to its bound. The longest task (``snd_op_pool``) took 20 s. The
+run used two jobs (``FORMAL_JOBS=2``) beside a coverage run on 8 cores.
 
 4 Planted Faults
 ================

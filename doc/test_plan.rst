@@ -381,59 +381,62 @@ case it describes, listed below with a test that reaches it.
 6 Results
 =========
 
-The figures below were measured with ``make coverage`` on 8 cores. The run
-built 19 testbenches and ran 243 tests: 215 passed and 28 failed. The failing
-tests are 14 top-level tests (``rand_mixed_strict``, ``mode_switch``,
-``wr_credit_hold``, ``strict_errors``, ``meas_rmw_pwrite``, ``meas_rmw_amo``,
-``meas_rmw_reads``, ``meas_axi_ports``, ``rmw_byte_writes``,
-``rmw_narrow_writes``, ``rmw_writes_amo``, ``rmw_fadd``, ``mixed_read_rmw``,
-``regs_reset``) and their runs from a random start state. Each reports a
-scheduler ID reused while its DRAM operation is outstanding, in the simulator
-as in Verilator, on RTL that was being changed at the time, so the target
-failed on that run. Their data are not merged. From an empty build folder
-the run took 7 minutes 19 seconds (42.7 CPU-minutes): 54 s of verilation,
-then 294 s until the last testbench was compiled, while the tests of each
-testbench started as soon as it was built.
+The figures below were measured with ``make coverage`` with ``COV_JOBS=6`` on
+a machine of 8 cores shared with other work. The run built all 19
+testbenches and ran 311 tests: 309 passed and 2 failed. It took 14 minutes
+16 seconds: 89 s of verilation and 494 s until the last testbench was
+compiled, while the tests of each testbench started as soon as it was built.
+The target failed on this run (exit 1) for the reasons below.
+
+* ``ready_fair`` and ``ready_fair_ri`` failed. Each stopped on the cycle
+  watchdog of the testbench with two atomics unanswered, and their data are
+  not merged.
+* The cover point ``c_pipe_fill_poison_marked`` was never hit (section 7).
 
 The line and branch figures of each file are listed below. Files without a
-procedural block or a conditional operator (``snd_top``, ``snd_axi_front``,
-``snd_amo_port``) have no point to count.
+procedural block or a conditional operator (``snd_top``, ``snd_axi_front``)
+have no point to count.
 
-==================================  ===========  ======  ===========  ======
-File                                Lines        %       Branches     %
-==================================  ===========  ======  ===========  ======
-``rtl/amo/snd_amo_alu.v``           12/12        100.0   34/34        100.0
-``rtl/amo/snd_fp_add.v``            50/50        100.0   72/72        100.0
-``rtl/amo/snd_resp_return.v``       7/7          100.0   4/4          100.0
-``rtl/axi/snd_axi_burst.v``         0/0          100.0   6/6          100.0
-``rtl/axi/snd_axi_read.v``          35/35        100.0   28/28        100.0
-``rtl/axi/snd_axi_rob.v``           34/34        100.0   12/12        100.0
-``rtl/axi/snd_axi_write.v``         44/44        100.0   28/28        100.0
-``rtl/common/snd_fifo.v``           17/17        100.0   15/15        100.0
-``rtl/common/snd_ram_1r1w.v``       17/17        100.0   14/14        100.0
-``rtl/common/snd_rr_arbiter.v``     5/5          100.0   3/3          100.0
-``rtl/ecc/snd_ecc_decoder.v``       76/76        100.0   20/20        100.0
-``rtl/ecc/snd_ecc_encoder.v``       15/15        100.0   8/8          100.0
-``rtl/ecc/snd_gf_mul_const.v``      4/4          100.0   0/0          100.0
-``rtl/mgmt/snd_error_log.v``        47/47        100.0   42/42        100.0
-``rtl/mgmt/snd_regs.v``             135/135      100.0   101/101      100.0
-``rtl/mgmt/snd_scrubber.v``         36/36        100.0   28/28        100.0
-``rtl/pipe/snd_buf_ctrl.v``         92/92        100.0   32/32        100.0
-``rtl/pipe/snd_free_list.v``        24/24        100.0   13/13        100.0
-``rtl/pipe/snd_hazard_tracker.v``   301/303      99.3    194/196      99.0
-``rtl/pipe/snd_line_buffer.v``      35/35        100.0   38/38        100.0
-``rtl/pipe/snd_merge.v``            0/0          100.0   24/24        100.0
-``rtl/pipe/snd_op_pool.v``          25/25        100.0   19/19        100.0
-``rtl/pipe/snd_pipe.v``             52/52        100.0   31/31        100.0
-``rtl/pipe/snd_replay_seq.v``       54/54        100.0   32/32        100.0
-``rtl/pipe/snd_rr_pick.v``          13/13        100.0   7/7          100.0
-``rtl/pipe/snd_sched_if.v``         30/30        100.0   20/20        100.0
-``rtl/pipe/snd_seq_context.v``      66/66        100.0   48/48        100.0
-``rtl/pipe/snd_wr_pending.v``       35/35        100.0   16/16        100.0
-Total                               1261/1263    99.8    889/891      99.8
-==================================  ===========  ======  ===========  ======
+=================================  ===========  ======  ===========  ======
+File                               Lines        %       Branches     %
+=================================  ===========  ======  ===========  ======
+``rtl/amo/snd_amo_alu.v``          12/12        100.0   34/34        100.0
+``rtl/amo/snd_amo_port.v``         5/5          100.0   2/2          100.0
+``rtl/amo/snd_fp_add.v``           51/51        100.0   78/78        100.0
+``rtl/amo/snd_resp_return.v``      12/12        100.0   6/6          100.0
+``rtl/axi/snd_axi_burst.v``        0/0          100.0   6/6          100.0
+``rtl/axi/snd_axi_read.v``         40/40        100.0   32/32        100.0
+``rtl/axi/snd_axi_rob.v``          40/40        100.0   17/17        100.0
+``rtl/axi/snd_axi_write.v``        56/56        100.0   32/32        100.0
+``rtl/common/snd_fifo.v``          17/17        100.0   15/15        100.0
+``rtl/common/snd_ram_1r1w.v``      17/17        100.0   14/14        100.0
+``rtl/common/snd_rr_arbiter.v``    5/5          100.0   3/3          100.0
+``rtl/ecc/snd_ecc_decoder.v``      76/76        100.0   20/20        100.0
+``rtl/ecc/snd_ecc_encoder.v``      15/15        100.0   8/8          100.0
+``rtl/ecc/snd_gf_mul_const.v``     4/4          100.0   0/0          100.0
+``rtl/include/snd_gf.vh``          0/0          100.0   0/0          100.0
+``rtl/mgmt/snd_error_log.v``       47/47        100.0   42/42        100.0
+``rtl/mgmt/snd_regs.v``            142/142      100.0   104/104      100.0
+``rtl/mgmt/snd_scrubber.v``        36/36        100.0   28/28        100.0
+``rtl/pipe/snd_buf_ctrl.v``        92/92        100.0   32/32        100.0
+``rtl/pipe/snd_context_load.v``    75/75        100.0   22/22        100.0
+``rtl/pipe/snd_entry_table.v``     149/151      98.7    77/79        97.5
+``rtl/pipe/snd_free_list.v``       24/24        100.0   13/13        100.0
+``rtl/pipe/snd_hazard_tracker.v``  92/92        100.0   99/99        100.0
+``rtl/pipe/snd_line_buffer.v``     35/35        100.0   38/38        100.0
+``rtl/pipe/snd_merge.v``           0/0          100.0   24/24        100.0
+``rtl/pipe/snd_op_pool.v``         25/25        100.0   19/19        100.0
+``rtl/pipe/snd_pipe.v``            57/57        100.0   33/33        100.0
+``rtl/pipe/snd_replay_seq.v``      54/54        100.0   32/32        100.0
+``rtl/pipe/snd_rr_pick.v``         13/13        100.0   7/7          100.0
+``rtl/pipe/snd_sched_if.v``        30/30        100.0   20/20        100.0
+``rtl/pipe/snd_seq_context.v``     66/66        100.0   48/48        100.0
+``rtl/pipe/snd_wr_pending.v``      35/35        100.0   16/16        100.0
+Total                              1322/1324    99.8    921/923      99.8
+=================================  ===========  ======  ===========  ======
 
-All 86 cover points of sections 3 and 4 were hit.
+Line coverage is 99.8% and branch coverage 99.8%, against the target of 90%
+for each. 95 of the 96 cover points of sections 3, 4 and 5 were hit.
 
 7 Gaps
 ======
@@ -460,14 +463,16 @@ is a transition of the entry table.
        no op leaves its queue while it waits. The arm looks unreachable, but
        this was not proved.
 
-Two cover points were not hit:
+The cover point ``c_pipe_fill_poison_marked`` (DR-13) was not hit. No test
+of the pipeline or the top level reads a poisoned line while a device is
+marked. The ECC unit tests reach that case in the decoder, but have no cover
+point there, so the target fails until a test of the engine reads a poisoned
+line under a mark.
 
-* ``c_pipe_fill_poison_marked`` (DR-13). No test of the pipeline or the top
-  level reads a poisoned line while a device is marked. The ECC unit tests
-  reach that case in the decoder, but they have no cover point there.
-* ``c_pipe_release_race`` (DR-2) is hit by ``pipe_release_race`` in the
-  simulator. ``release_race`` at the top level never presents a request for
-  the line in the cycle its context asks to end.
+``c_pipe_release_race`` (DR-2) is hit by ``pipe_release_race`` and by the
+random pipeline tests, but not by ``release_race`` at the top level, whose
+requests never reach the tracker in the cycle that the line's context asks
+to end.
 
 The coverage figures count only statements and branches. Expression and
 toggle coverage were not measured. Points are merged over instances, so a
