@@ -156,7 +156,216 @@ occurs more than once and has no context gets one. Nothing runs.
 4 Results
 =========
 
-RESULTS_PLACEHOLDER
+The results below were printed by ``make mutants BUILD=build/mut JOBS=4``
+on the frozen RTL of this revision, after ``make mutants-relocate``. File
+paths are relative to ``rtl/``, and runs of spaces in the old and new text are
+shown as one space. The table file holds the exact text, with the line
+numbers, contexts and notes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 17 30 30 12 10
+
+   * - ID
+     - File
+     - Old text
+     - New text
+     - Test
+     - Result
+   * - M01
+     - ``pipe/snd_free_list.v``
+     - ``fl_wr_ptr_q <= {W{1'b0}};``
+     - ``fl_wr_ptr_q <= {W{1'b1}};``
+     - ``pipe_random_1``
+     - killed
+   * - M02
+     - ``axi/snd_axi_write.v``
+     - ``axw_count_q <= {COUNT_W{1'b0}};``
+     - ``axw_count_q <= {COUNT_W{1'b1}};``
+     - ``axi_random_1``
+     - killed
+   * - M03
+     - ``pipe/snd_context_load.v``
+     - ``ld_valid[cc_ctx] = 1'b1;``
+     - ``ld_valid[cc_ctx] = 1'b0;``
+     - ``pipe_random_1``
+     - killed
+   * - M04
+     - ``ecc/snd_ecc_decoder.v``
+     - ``assign dec_zero_s1[j] = (syndrome0 == {SYM_W{1'b0}}) && (syndrome1 == {SYM_W{1'b0}});``
+     - ``assign dec_zero_s1[j] = (syndrome0 != {SYM_W{1'b0}}) && (syndrome1 == {SYM_W{1'b0}});``
+     - ``ecc_vectors_b2b``
+     - killed
+   * - M05
+     - ``amo/snd_fp_add.v``
+     - ``wire fpa_a_frac_zero = (fpa_a_frac == {FRAC_W{1'b0}});``
+     - ``wire fpa_a_frac_zero = (fpa_a_frac != {FRAC_W{1'b0}});``
+     - ``fp_add_gaps``
+     - killed
+   * - M06
+     - ``mgmt/snd_regs.v``
+     - ``if (regs_hit_lim_lo && regs_byte_we[b]) begin``
+     - ``if (regs_hit_lim_lo || regs_byte_we[b]) begin``
+     - ``regs_apb``
+     - killed
+   * - M08
+     - ``pipe/snd_line_buffer.v``
+     - ``wire rd_en = (b == 0) ? rd0_valid : rd1_valid;``
+     - ``wire rd_en = (b != 0) ? rd0_valid : rd1_valid;``
+     - ``pipe_random_1``
+     - killed
+   * - M09
+     - ``pipe/snd_sched_if.v``
+     - ``assign sif_rd_push = rd_valid && !sif_rd_bypass;``
+     - ``assign sif_rd_push = rd_valid || !sif_rd_bypass;``
+     - ``sched_if_credits``
+     - killed
+   * - M10
+     - ``pipe/snd_rr_pick.v``
+     - ``rp_ptr_q <= rp_index + 1'b1;``
+     - ``rp_ptr_q <= rp_index - 1'b1;``
+     - ``rr_pick_fair``
+     - killed
+   * - M11
+     - ``pipe/snd_hazard_tracker.v``
+     - ``assign trk_stall_entry = req_valid && !tk_hit && !tk_free_any;``
+     - ``assign trk_stall_entry = req_valid || !tk_hit && !tk_free_any;``
+     - ``pipe_hit_entries_full``
+     - killed
+   * - M12
+     - ``mgmt/snd_regs.v``
+     - ``wire regs_hit_threshold = (apb_paddr == REG_CE_THRESHOLD);``
+     - ``wire regs_hit_threshold = (apb_paddr != REG_CE_THRESHOLD);``
+     - ``regs_apb``
+     - killed
+   * - M14
+     - ``mgmt/snd_error_log.v``
+     - ``wire log_pop = cmd_log_pop && (log_level_q != {LEVEL_W{1'b0}});``
+     - ``wire log_pop = cmd_log_pop && (log_level_q == {LEVEL_W{1'b0}});``
+     - ``error_log_random``
+     - killed
+   * - M15
+     - ``pipe/snd_hazard_tracker.v``
+     - ``wire tk_go = req_valid && !tk_collide && (tk_hit || tk_free_any) && (!tk_need_buf || a4_ok) && tk_port_ok &&``
+     - ``wire tk_go = req_valid || !tk_collide && (tk_hit || tk_free_any) && (!tk_need_buf || a4_ok) && tk_port_ok &&``
+     - ``pipe_random_1``
+     - killed
+   * - M16
+     - ``mgmt/snd_error_log.v``
+     - ``log_rd_q <= {PTR_W{1'b0}};``
+     - ``log_rd_q <= {PTR_W{1'b1}};``
+     - ``error_log_random``
+     - killed
+   * - M17
+     - ``pipe/snd_hazard_tracker.v``
+     - ``wire [ BANKS-1:0] al_taken1 = a1_ok ? {a1_bank, !a1_bank} : {BANKS{1'b0}};``
+     - ``wire [ BANKS-1:0] al_taken1 = a1_ok ? {a1_bank, a1_bank} : {BANKS{1'b0}};``
+     - ``pipe_alloc_bank``
+     - killed
+   * - M18
+     - ``mgmt/snd_regs.v``
+     - ``wire [REG_BYTES-1:0] regs_byte_we = {REG_BYTES{regs_write}} & apb_pstrb;``
+     - ``wire [REG_BYTES-1:0] regs_byte_we = {REG_BYTES{regs_write}} | apb_pstrb;``
+     - ``regs_apb``
+     - killed
+   * - M19
+     - ``pipe/snd_seq_context.v``
+     - ``cx_yield_q <= 1'b0;``
+     - ``cx_yield_q <= 1'b1;``
+     - ``pipe_random_1``
+     - survived, proved equivalent
+   * - M20
+     - ``amo/snd_amo_alu.v``
+     - ``wire alu_size_ok = alu_size_4 | alu_size_8 | alu_size_16;``
+     - ``wire alu_size_ok = alu_size_4 & alu_size_8 | alu_size_16;``
+     - ``amo_alu_vectors``
+     - killed
+   * - M21
+     - ``pipe/snd_hazard_tracker.v``
+     - ``idle_set[a2_buf] = 1'b1;``
+     - ``idle_set[a2_buf] = 1'b0;``
+     - ``pipe_random_1``
+     - killed
+   * - M22
+     - ``pipe/snd_entry_table.v``
+     - ``ent_has_buf_q[e] <= 1'b0;``
+     - ``ent_has_buf_q[e] <= 1'b1;``
+     - ``pipe_random_1``
+     - survived, proved equivalent
+   * - M23
+     - ``pipe/snd_entry_table.v``
+     - ``ent_patrol_q[e] <= 1'b0;``
+     - ``ent_patrol_q[e] <= 1'b1;``
+     - ``pipe_patrol_source``
+     - killed
+   * - M24
+     - ``ecc/snd_ecc_decoder.v``
+     - ``dec_agree_s1[candidate] = dec_agree_s1[candidate] & dec_match_s1[SYMS*codeword+candidate];``
+     - ``dec_agree_s1[candidate] = dec_agree_s1[candidate] | dec_match_s1[SYMS*codeword+candidate];``
+     - ``ecc_vectors_b2b``
+     - killed
+   * - M25
+     - ``mgmt/snd_scrubber.v``
+     - ``scr_passes_q <= {PASSES_W{1'b0}};``
+     - ``scr_passes_q <= {PASSES_W{1'b1}};``
+     - ``scrubber_random``
+     - killed
+   * - M26
+     - ``amo/snd_fp_add.v``
+     - ``wire fpa_inf = (fpa_a_inf | fpa_b_inf) & ~fpa_nan;``
+     - ``wire fpa_inf = (fpa_a_inf | fpa_b_inf) & fpa_nan;``
+     - ``fp_add_gaps``
+     - killed
+   * - M28
+     - ``pipe/snd_hazard_tracker.v``
+     - ``wire [BANKS-1:0] al_taken3 = al_taken2 | (a3_ok ? {a3_bank, !a3_bank} : {BANKS{1'b0}});``
+     - ``wire [BANKS-1:0] al_taken3 = al_taken2 | (a3_ok ? {a3_bank, a3_bank} : {BANKS{1'b0}});``
+     - ``pipe_random_1``
+     - killed
+   * - M29
+     - ``pipe/snd_hazard_tracker.v``
+     - ``wire a1_bank = !bk_has[0];``
+     - ``wire a1_bank = bk_has[0];``
+     - ``pipe_alloc_bank``
+     - killed
+   * - M30
+     - ``pipe/snd_rr_pick.v``
+     - ``rp_index = rp_index | i[W-1:0];``
+     - ``rp_index = rp_index & i[W-1:0];``
+     - ``pipe_random_1``
+     - killed
+   * - M31
+     - ``pipe/snd_entry_table.v``
+     - ``if (acc_go && (acc_entry == e[ENTRY_W-1:0])) begin``
+     - ``if (acc_go && (acc_entry != e[ENTRY_W-1:0])) begin``
+     - ``pipe_random_1``
+     - killed
+   * - M32
+     - ``mgmt/snd_regs.v``
+     - ``wire regs_hit_mark0 = (apb_paddr == REG_MARK0);``
+     - ``wire regs_hit_mark0 = (apb_paddr != REG_MARK0);``
+     - ``regs_apb``
+     - killed
+   * - M33
+     - ``amo/snd_amo_alu.v``
+     - ``wire alu_less_signed = (alu_old_sign ^ alu_operand_sign) ? alu_old_sign : alu_less_unsigned;``
+     - ``wire alu_less_signed = (alu_old_sign | alu_operand_sign) ? alu_old_sign : alu_less_unsigned;``
+     - ``amo_alu_vectors``
+     - killed
+
+Of the 30 mutants, 28 were killed by their test and 2 survived and are
+proved equivalent (sections 6.2 and 6.3). No row is open and none is waived.
+Two kills come from the cycle watchdog of the pipeline unit testbench (M03
+and M30), and the rest from failed checks. The target printed
+``mutants: 28 killed, 2 proved equivalent, 0 open, 0 failed (none), 0 not
+yet run, 414 s`` and exited 0 after 6 minutes 54 seconds of wall clock, with
+4 rows at a time on a shared 8-core machine. The proofs took 264 s (M19) and
+66 s (M22) of that time.
+
+Before the freeze, the open survivors and the three new rows were also run
+on their own (``MUTANTS``) with the same results. On the unmutated frozen
+RTL, every test of ``dv/lists/mutants.list`` and every test named by a row
+passed.
 
 5 Rows That Left the Table
 ==========================
@@ -176,7 +385,7 @@ M27   ``pipe/snd_hazard_tracker.v``    Statement rewritten for the
 
 The split of ``snd_hazard_tracker.v`` into the tracker, the entry table
 (``snd_entry_table.v``) and the context load (``snd_context_load.v``) moved
-M03 to the context load and M22, M23 and M31 to the entry table. The named
+M03 to the context load and M22 and M23 to the entry table. The named
 widths reworded M17 and M28 (``[1:0]`` became ``[BANKS-1:0]`` and ``2'b00``
 became ``{BANKS{1'b0}}``). All of these are the same statements, and each row
 says so in its note.
@@ -228,8 +437,8 @@ The outcome of each survivor is listed below.
    * - M22
      - A fill that finds an empty queue and a clean buffer frees its entry
        with the buffer flag set instead of cleared
-     - Proved equivalent on an 8-entry build, under three assumptions that
-       a new bound checker asserts in simulation
+     - Proved equivalent on 8-entry and 32-entry builds, under three
+       assumptions that a new bound checker asserts in simulation
      - Proof ``m22.sby``, checker ``snd_entry_env_chk``
    * - M23
      - A fill sets the entry's patrol flag instead of clearing it, so the
@@ -245,7 +454,8 @@ The outcome of each survivor is listed below.
 Until this revision the runner replaced the occurrence of the old text
 nearest the row's line number. The old text of M22 occurs five times in the
 entry logic, and as the tracker grew the row landed on another occurrence (a
-READY line loaded into a context), which ``pipe_random_1`` kills. The drawn
+hit that loads a buffered line into a context), which ``pipe_random_1``
+kills. The drawn
 occurrence, line 927 of the tracker at the first draw, is now fixed by the
 row's context and survives its test, so it needed the proof of section 6.3.
 
@@ -290,8 +500,10 @@ and 128 requesters that compares every pick with a pointer model. The
 fairness assertion of ``snd_rr_pick_chk`` also fails on its own in
 ``rr_pick_fairness_only``, which runs the same testbench with the model off.
 In the line pipeline the fault changes no response and no DRAM content, so
-the checks of the unit testbench pass, but the fairness assertion fails in
-the READY pick of the tracker in ``pipe_exhaust_chk`` and ``pipe_hot_chk``.
+the checks of the unit testbench pass. On the frozen RTL the fairness
+assertion fails in the READY pick of the entry table in ``pipe_exhaust_chk``
+(a requester passed over 128 times), while ``pipe_hot_chk`` passes with the
+fault, so only ``rr_pick_fair`` is the row's test.
 
 M11 is caught by ``pipe_hit_entries_full``. Stalled responses hold a line in
 a replay context, and 80 lone reads and 47 atomic misses with a 600-cycle
@@ -368,7 +580,10 @@ one entry is read for no other entry, but the proof does not cover the
 128-entry build itself. That build was run for 42 minutes without an
 answer. At 8 entries the proof passes by k-induction at depth 2 in about a
 minute, and its cover task reaches a FREE entry whose flags differ being
-taken by an accept. PROOF32_TEXT
+taken by an accept. The same proof was also run once by hand on the frozen
+RTL with ``m22.params`` set to 32 entries (``ENTRY_W`` 5, ``ENT_CNT_W`` 6),
+and passed in 19 minutes. That run is too long for CI and is not part of
+``make mutants``.
 
 7 Waivers
 =========
@@ -380,8 +595,9 @@ No row is waived.
 
 The following limits are known.
 
-* The proof of M22 covers an 8-entry build of the entry table under three
-  assumptions that are asserted in simulation only (section 6.3).
+* The proof of M22 covers 8-entry and 32-entry builds of the entry table,
+  not the 128-entry build, under three assumptions that are asserted in
+  simulation only (section 6.3).
 * The seed of the first draw is not recorded, so that draw cannot be
   repeated from the repository.
 * The directed tests and ``snd_tracker_alloc_chk`` name internal signals of
