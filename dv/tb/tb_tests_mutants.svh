@@ -139,6 +139,10 @@ endtask
 // Lines waiting READY while four hot lines keep every context busy
 // ============================================================================
 
+// The feeder's stop flag is static. Verilator copies an automatic variable
+// that a join_none process only reads, so a local flag never stops it there.
+bit ready_fair_feed = 0;
+
 // Four hot lines on pipeline 0 are fed an ADD every cycle, so they keep the
 // four contexts and yield after 64 ops while a line waits. Twelve lines with
 // one ADD each then wait READY. Each must get its context within the bound
@@ -147,16 +151,16 @@ endtask
 task automatic t_ready_fair();
   bit [39:0] hot[4];
   amo_exp    waiters[$];
-  bit        feed = 1;
   int        worst_margin = -100000;
   int        longest = 0;
   set_fixed_latency(100, 60);
   foreach (hot[i]) hot[i] = fresh_line(0);
   for (int k = 0; k < 320; k++) amo_send(amo_op(OP_ADD, 3, hot[k%4] + 40'(8 * (k % 8)), 128'd1));
+  ready_fair_feed = 1;
   fork
     begin
       int k = 0;
-      while (feed) begin
+      while (ready_fair_feed) begin
         if (amo_q.size() < 2) begin
           amo_send(amo_op(OP_ADD, 3, hot[k%4] + 40'(8 * (k % 8)), 128'd1));
           k++;
@@ -172,7 +176,7 @@ task automatic t_ready_fair();
     amo_send(e);
   end
   foreach (waiters[i]) wait_amo(waiters[i]);
-  feed = 0;
+  ready_fair_feed = 0;
   foreach (waiters[i]) begin
     longint d = rd_data_cycle[waiters[i].addr[39:6]];
     int     ahead = 4;

@@ -320,6 +320,10 @@ endfunction
 // DR-11: 64 requesters folding on one word beside unrelated traffic
 // ============================================================================
 
+// The stop flag of the third line's traffic is static. Verilator copies an
+// automatic variable that a join_none process only reads.
+bit fold_busy_done = 0;
+
 // Phase 0: one other hot line replays in the same pipeline (c = 1, s = 1).
 // Phase 1: that hot line, partial writes and reads of a third line of the
 // pipeline, and a hot line replaying in the other pipeline (c = 2, s = 2).
@@ -340,7 +344,7 @@ task automatic t_fold_busy();
     longint    d;
     int        c = phase ? 2 : 1;
     int        s = phase ? 2 : 1;
-    bit        done = 0;
+    fold_busy_done = 0;
 
     // The other line's read goes first, then the 64 adds, then its queue
     e = amo_op(OP_ADD, 3, other, 128'd5);
@@ -372,7 +376,7 @@ task automatic t_fold_busy();
       fork
         begin
           // Writes and reads of the third line during the replay
-          for (int i = 0; i < 60 && !done; i++) begin
+          for (int i = 0; i < 60 && !fold_busy_done; i++) begin
             if (i % 3) axi_write(wr_bytes(third + 40'(8 * (i % 8)), 3, gen.rand_line()));
             else axi_read(rd_line(third));
             wait_cycles(1);
@@ -381,7 +385,7 @@ task automatic t_fold_busy();
       join_none
     end
     foreach (fold[k]) wait_amo(fold[k]);
-    done = 1;
+    fold_busy_done = 1;
     foreach (rest[k]) wait_amo(rest[k]);
     wait_idle();
 
