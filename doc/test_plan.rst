@@ -367,7 +367,7 @@ case it describes, listed below with a test that reaches it.
      - ``c_pipe_store_full_amo``
    * - DR-13
      - A poisoned line read with a marked device
-     - none (see section 7)
+     - ``fill_poison_marked``
      - ``c_pipe_fill_poison_marked``
    * - DR-14
      - Demand scrub of a corrected lone read
@@ -463,11 +463,12 @@ is a transition of the entry table.
        no op leaves its queue while it waits. The arm looks unreachable, but
        this was not proved.
 
-The cover point ``c_pipe_fill_poison_marked`` (DR-13) was not hit. No test
-of the pipeline or the top level reads a poisoned line while a device is
-marked. The ECC unit tests reach that case in the decoder, but have no cover
-point there, so the target fails until a test of the engine reads a poisoned
-line under a mark.
+The cover point ``c_pipe_fill_poison_marked`` (DR-13) samples a POISON
+fill while the subchannel's mark is set. It first sampled the decoder's
+marked flag, which the decoder sets only for a correction on the marked
+device (Interface Specification, section 8.7), so it could not be hit.
+``fill_poison_marked`` reads 288 poisoned lines through contexts under marks
+on devices 0, 3, 8 and 9.
 
 ``c_pipe_release_race`` (DR-2) is hit by ``pipe_release_race`` and by the
 random pipeline tests, but not by ``release_race`` at the top level, whose

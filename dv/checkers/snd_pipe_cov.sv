@@ -35,6 +35,7 @@ module snd_pipe_cov (
     input logic         dec_valid,
     input logic [  1:0] dec_status,
     input logic         dec_marked,
+    input logic         mark_valid,
     input logic         fill_merged,
     input logic         lone_scrub,
     input logic         reread_start,
@@ -116,8 +117,10 @@ module snd_pipe_cov (
   c_pipe_fill_marked : cover property (@(posedge clk) rst_n && dec_valid && dec_status == DEC_CORRECTED && dec_marked);
   c_pipe_fill_ue : cover property (@(posedge clk) rst_n && dec_valid && dec_status == DEC_UE);
   c_pipe_fill_poison : cover property (@(posedge clk) rst_n && dec_valid && dec_status == DEC_POISON);
+  // The decoder flags only a correction as marked, so a poisoned fill under a
+  // mark is seen through the mark register instead.
   c_pipe_fill_poison_marked : cover property (@(posedge clk) rst_n && dec_valid && dec_status == DEC_POISON &&
-      dec_marked);
+      mark_valid);
   c_pipe_fill_merged_corrected : cover property (@(posedge clk) rst_n && dec_valid && fill_merged &&
       dec_status == DEC_CORRECTED);
   c_pipe_fill_merged_ue : cover property (@(posedge clk) rst_n && dec_valid && fill_merged && dec_status == DEC_UE);

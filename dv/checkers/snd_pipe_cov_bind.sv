@@ -31,6 +31,7 @@ bind snd_pipe snd_pipe_cov u_snd_pipe_cov (
     .dec_valid         (u_tracker.dec_valid),
     .dec_status        (u_tracker.dec_status),
     .dec_marked        (u_tracker.dec_marked),
+    .mark_valid        (cfg_mark_valid),
     .fill_merged       (u_tracker.fs_has_buf_q[3] && (lb_vmask != 64'd0)),
     .lone_scrub        (u_tracker.ca_want),
     .reread_start      (u_tracker.a3_ok),

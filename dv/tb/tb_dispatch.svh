@@ -88,6 +88,7 @@ endtask
 `SND_TEST("fold_busy",           t_fold_busy())
 `SND_TEST("poison_uniform",      t_poison_uniform())
 `SND_TEST("poison_stuck_marked", t_poison_stuck_marked())
+`SND_TEST("fill_poison_marked",  t_fill_poison_marked())
 `SND_TEST("demand_scrub_lone",   t_demand_scrub_lone())
 `SND_TEST("mark_mid_traffic",    t_mark_mid_traffic())
 `SND_TEST("mark_plus_one",       t_mark_plus_one())

@@ -477,6 +477,7 @@ module tb_top;
   `include "tb_tests_mgmt.svh"
   `include "tb_tests_wp.svh"
   `include "tb_tests_model.svh"
+  `include "tb_tests_poison_mark.svh"
   `include "tb_tests_mutants.svh"
   `include "tb_dispatch.svh"
 
