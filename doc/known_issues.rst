@@ -34,10 +34,10 @@ The target below is missed.
        on its own (``make synth-units``). Figures are in the Synthesis and
        Timing document.
 
-2 Checks Not Run
-================
+2 Checks Not Run or Partly Run
+==============================
 
-The sign-off checks below have not been run.
+The checks below have not been run, or cover less than the whole design.
 
 .. list-table::
    :header-rows: 1
@@ -52,7 +52,21 @@ The sign-off checks below have not been run.
    * - Protocol models
      - Run outside CI by ``make model``, which needs the Debian package
        ``rumur``. The last run passed all six models in 462 s. The models
-       leave out what the Protocol Models document, section 5, lists.
+       leave out what the Protocol Models document lists in sections 2 and 3.
+   * - Equivalence of mutant M22
+     - M22 survives its test and is proved equivalent on an 8-entry build of
+       the entry table, which ``make mutants`` runs. A 32-entry build was
+       proved once outside CI. The 128-entry build ran 42 minutes without an
+       answer and is not proved. The proof assumes three facts about how the
+       tracker uses the table, which are asserted in simulation but not
+       proved (Mutants document, section 6.3).
+   * - Testbench in the coverage build
+     - Verilator gives a ``fork ... join_none`` process its own copy of an
+       automatic variable that the process only reads, so a loop stopped by
+       such a flag never stops there. The tests now use static flags. Cycle
+       stamps of the coverage build are one cycle lower than those of
+       ``make test`` with the same operation counts, and the cause has not
+       been looked into.
 
 3 Limits
 ========
@@ -85,5 +99,3 @@ it.
        for the oldest write completion. Section 12.2 bounds the wait by that
        completion, not by a figure. ``wp_full_latency`` measured 756 cycles
        at a 1,000-cycle write completion.
-   * - Mutants
-     - MUTANT_RESULT
