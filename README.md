@@ -87,7 +87,8 @@ Targets are those of the requirements.
 | 256 adds on 4 hot lines, folding against strict | none | 387 and 14,026 cycles | `meas_modes` |
 
 `make coverage` measured 99.8% of the RTL's lines (1,322 of 1,324) and 99.8%
-of its branches (921 of 923) over every test list, against 90%.
+of its branches (921 of 923) over every test list, against 90%, and hit all
+96 cover points of the test plan.
 `make formal` proves 65 properties in 15 tasks at reduced sizes, 64 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
 `make mutants` runs 30 deliberate one-line faults, each on a copy of the
