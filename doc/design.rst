@@ -484,6 +484,20 @@ Signal            Width   Dir  Meaning
 ``out_meta``      META_W  out  in_meta with the result
 ================  ======  ===  ===============================================
 
+The adder has three stages:
+
+* Stage 1 unpacks both operands, orders them by magnitude and aligns the
+  smaller one. The bits shifted out are kept as a sticky bit.
+* Stage 2 adds or subtracts and anticipates the leading zeros of the sum
+  from the operands. It also finds whether the normalizing shift can be 0, 1
+  or 2 places and takes the sticky bit below the round bit of each of these
+  shifts from the aligned operand.
+* Stage 3 normalizes, rounds and packs. A sum that needs a shift of 0 to 2
+  places takes one of three fixed shifts and is rounded. A longer shift
+  occurs only for a zero or for the difference of two operands whose
+  exponents differ by at most 1, and such a result is exact, so it takes
+  the full shift without rounding.
+
 2.14 Register file
 ------------------
 

@@ -51,6 +51,7 @@ module snd_fp_add (
   localparam PACK_W = FP_W - 1;  // packed magnitude, below the sign
   localparam RUN_W = PACK_W - 1;  // runs that carry into the bit above
   localparam RUN_LEVELS = $clog2(RUN_W);
+  localparam SHORT_W = 3;  // shifts of 0 to 2, the only ones that round
 
   localparam [EXP_W-1:0] DP_EXP_MAX = {EXP_W{1'b1}};
   localparam [SP_EXP_W-1:0] SP_EXP_MAX = {SP_EXP_W{1'b1}};
@@ -210,16 +211,48 @@ module snd_fp_add (
   wire [SHIFT_W-1:0] fpa_lzc = fpa_upper_found ? {1'b0, fpa_upper_count} :
                                fpa_lower_found ? {1'b1, fpa_lower_count} : SUM_W[SHIFT_W-1:0];
 
-  reg fpa_valid_s2;
-  reg fpa_double_s2;
-  reg [META_W-1:0] fpa_meta_s2;
-  reg [SUM_W-1:0] fpa_sum_s2;
+  // Setup of the short shifts of stage 3 (0 to 2 places). A count of k is
+  // fixed where the stop bit set it, and otherwise open: one place more is
+  // shifted when the sum bit it points at is clear.
+  wire [SHORT_W-1:0] fpa_lead_top = fpa_lzc_in[LZC_LEAVES-1-:SHORT_W];
+  reg [SHORT_W-1:0] fpa_count_fixed;
+  reg [SHORT_W-1:0] fpa_count_open;
+  reg fpa_count_is;
+  integer shift;
+
+  always @(*) begin
+    for (shift = 0; shift < SHORT_W; shift = shift + 1) begin
+      fpa_count_is           = ((fpa_lead_top >> (SHORT_W - 1 - shift)) == {{(SHORT_W - 1) {1'b0}}, 1'b1});
+      fpa_count_fixed[shift] = fpa_count_is && (fpa_exp_s1 == shift[EXP_W-1:0]);
+      fpa_count_open[shift]  = fpa_count_is && (fpa_exp_s1 != shift[EXP_W-1:0]);
+    end
+  end
+
+  // The larger operand is zero below its guard bit, so below the round bit
+  // of each short shift the sum is zero exactly where the smaller operand
+  // is. The sticky bits are therefore taken here, beside the add.
+  reg [SHORT_W-1:0] fpa_sticky;
+
+  always @(*) begin
+    for (shift = 0; shift < SHORT_W; shift = shift + 1) begin
+      if (fpa_double_s1) fpa_sticky[shift] = |(fpa_small_s1 & ~({EXT_W{1'b1}} << (DP_LSB - 1 - shift)));
+      else fpa_sticky[shift] = |(fpa_small_s1 & ~({EXT_W{1'b1}} << (SP_LSB - 1 - shift)));
+    end
+  end
+
+  reg               fpa_valid_s2;
+  reg               fpa_double_s2;
+  reg [ META_W-1:0] fpa_meta_s2;
+  reg [  SUM_W-1:0] fpa_sum_s2;
   reg [SHIFT_W-1:0] fpa_lzc_s2;
-  reg [EXP_W-1:0] fpa_exp_s2;
-  reg fpa_sign_s2;
-  reg fpa_sub_s2;
-  reg fpa_nan_s2;
-  reg fpa_inf_s2;
+  reg [  EXP_W-1:0] fpa_exp_s2;
+  reg               fpa_sign_s2;
+  reg               fpa_sub_s2;
+  reg               fpa_nan_s2;
+  reg               fpa_inf_s2;
+  reg [SHORT_W-1:0] fpa_fixed_s2;
+  reg [SHORT_W-1:0] fpa_open_s2;
+  reg [SHORT_W-1:0] fpa_sticky_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,6 +273,9 @@ module snd_fp_add (
       fpa_sub_s2    <= fpa_sub_s1;
       fpa_nan_s2    <= fpa_nan_s1;
       fpa_inf_s2    <= fpa_inf_s1;
+      fpa_fixed_s2  <= fpa_count_fixed;
+      fpa_open_s2   <= fpa_count_open;
+      fpa_sticky_s2 <= fpa_sticky;
     end
   end
 
@@ -247,34 +283,45 @@ module snd_fp_add (
   // Stage 3: normalize, round to nearest even, pack
   // ==========================================================================
 
-  // The anticipated count is exact or one short. One short leaves a zero in
-  // the carry position after the shift, and one more place is shifted, except
-  // where the stop bit set the count and the result is subnormal.
-  wire [SUM_W-1:0] fpa_coarse = fpa_sum_s2 << fpa_lzc_s2;
-  wire             fpa_stopped = (fpa_exp_s2 == {{(EXP_W - SHIFT_W) {1'b0}}, fpa_lzc_s2});
-  wire             fpa_fine = ~fpa_coarse[SUM_W-1] & ~fpa_stopped;
-  wire [SUM_W-1:0] fpa_norm = fpa_fine ? {fpa_coarse[SUM_W-2:0], 1'b0} : fpa_coarse;
-  wire [EXP_W-1:0] fpa_exp_less = fpa_exp_s2 - {{(EXP_W - SHIFT_W) {1'b0}}, fpa_lzc_s2};
-  wire [EXP_W-1:0] fpa_norm_exp = fpa_fine ? fpa_exp_less : fpa_exp_less + {{(EXP_W - 1) {1'b0}}, 1'b1};
-  wire             fpa_normal = fpa_norm[SUM_W-1];
-  wire             fpa_zero = (fpa_sum_s2 == {SUM_W{1'b0}});
-  wire [EXP_W-1:0] fpa_exp_field = fpa_normal ? fpa_norm_exp : {EXP_W{1'b0}};
+  // Stage 3 takes one of two paths. A total shift of 0 to 2 places covers
+  // every sum that can round: a larger one happens only for a difference of
+  // operands whose exponents differ by at most 1, which is exact, or for a
+  // zero. The short path selects one of three fixed shifts from the setup of
+  // stage 2 and rounds. The long path runs the full shift and does not round.
+
+  // Short path: shift
+  wire [SHORT_W-1:0] fpa_short;
+  assign fpa_short[0] = fpa_fixed_s2[0] | (fpa_open_s2[0] & fpa_sum_s2[SUM_W-1]);
+  assign fpa_short[1] = fpa_fixed_s2[1] | (fpa_open_s2[1] & fpa_sum_s2[SUM_W-2]) | (fpa_open_s2[0] & ~fpa_sum_s2[SUM_W-1]);
+  assign fpa_short[2] = fpa_fixed_s2[2] | (fpa_open_s2[2] & fpa_sum_s2[SUM_W-3]) | (fpa_open_s2[1] & ~fpa_sum_s2[SUM_W-2]);
+  wire fpa_long = ~|fpa_short;
+
+  wire [SUM_W-1:0] fpa_short_norm = ({SUM_W{fpa_short[0]}} & fpa_sum_s2) |
+                                    ({SUM_W{fpa_short[1]}} & {fpa_sum_s2[SUM_W-2:0], 1'b0}) |
+                                    ({SUM_W{fpa_short[2]}} & {fpa_sum_s2[SUM_W-3:0], 2'b00});
+  wire [EXP_W-1:0] fpa_exp_up = fpa_exp_s2 + {{(EXP_W - 1) {1'b0}}, 1'b1};
+  wire [EXP_W-1:0] fpa_exp_down = fpa_exp_s2 - {{(EXP_W - 1) {1'b0}}, 1'b1};
+  wire [EXP_W-1:0] fpa_short_exp = ({EXP_W{fpa_short[0]}} & fpa_exp_up) | ({EXP_W{fpa_short[1]}} & fpa_exp_s2) |
+                                   ({EXP_W{fpa_short[2]}} & fpa_exp_down);
+  wire fpa_short_normal = fpa_short_norm[SUM_W-1];
+  wire [EXP_W-1:0] fpa_short_field = fpa_short_normal ? fpa_short_exp : {EXP_W{1'b0}};
+  wire fpa_short_sticky = |(fpa_sticky_s2 & fpa_short);
 
   // Double: round bit below the LSB, then sticky
-  wire [ FP_W-2:0] fpa_dp_packed = {fpa_exp_field, fpa_norm[SUM_W-2:DP_LSB]};
-  wire             fpa_dp_round_up = fpa_norm[DP_LSB-1] & ((|fpa_norm[DP_LSB-2:0]) | fpa_norm[DP_LSB]);
-  wire             fpa_dp_overflow = fpa_normal & (fpa_norm_exp == DP_EXP_MAX);
+  wire [FP_W-2:0] fpa_dp_packed = {fpa_short_field, fpa_short_norm[SUM_W-2:DP_LSB]};
+  wire fpa_dp_round_up = fpa_short_norm[DP_LSB-1] & (fpa_short_sticky | fpa_short_norm[DP_LSB]);
+  wire fpa_dp_overflow = fpa_short_normal & (fpa_short_exp == DP_EXP_MAX);
 
   // Single: LSB further up, everything below the round bit is sticky
-  wire [ SP_W-2:0] fpa_sp_packed = {fpa_exp_field[SP_EXP_W-1:0], fpa_norm[SUM_W-2:SP_LSB]};
-  wire             fpa_sp_round_up = fpa_norm[SP_LSB-1] & ((|fpa_norm[SP_LSB-2:0]) | fpa_norm[SP_LSB]);
-  wire             fpa_sp_overflow = fpa_normal & (fpa_norm_exp[SP_EXP_W-1:0] == SP_EXP_MAX);
+  wire [SP_W-2:0] fpa_sp_packed = {fpa_short_field[SP_EXP_W-1:0], fpa_short_norm[SUM_W-2:SP_LSB]};
+  wire fpa_sp_round_up = fpa_short_norm[SP_LSB-1] & (fpa_short_sticky | fpa_short_norm[SP_LSB]);
+  wire fpa_sp_overflow = fpa_short_normal & (fpa_short_exp[SP_EXP_W-1:0] == SP_EXP_MAX);
 
   // The increment carries into the exponent field, which takes a subnormal
   // to the smallest normal and the largest finite value to infinity.
-  wire [ FP_W-2:0] fpa_packed = fpa_double_s2 ? fpa_dp_packed : {{(FP_W - SP_W) {1'b0}}, fpa_sp_packed};
-  wire             fpa_round_up = fpa_double_s2 ? fpa_dp_round_up : fpa_sp_round_up;
-  wire             fpa_overflow = fpa_double_s2 ? fpa_dp_overflow : fpa_sp_overflow;
+  wire [FP_W-2:0] fpa_packed = fpa_double_s2 ? fpa_dp_packed : {{(FP_W - SP_W) {1'b0}}, fpa_sp_packed};
+  wire fpa_round_up = fpa_double_s2 ? fpa_dp_round_up : fpa_sp_round_up;
+  wire fpa_overflow = ~fpa_long & (fpa_double_s2 ? fpa_dp_overflow : fpa_sp_overflow);
 
   // The increment flips every bit above a run of ones from bit 0. The runs
   // come from a prefix AND of log depth, so the carry does not ripple.
@@ -290,25 +337,42 @@ module snd_fp_add (
     end
   endgenerate
 
-  wire [ RUN_W-1:0] fpa_ones_upto = g_carry[RUN_LEVELS].ones;
+  wire [RUN_W-1:0] fpa_ones_upto = g_carry[RUN_LEVELS].ones;
   wire [PACK_W-1:0] fpa_carry = {fpa_ones_upto, 1'b1} & {PACK_W{fpa_round_up}};
   wire [PACK_W-1:0] fpa_rounded = fpa_packed ^ fpa_carry;
 
-  // An exact zero from opposite signs is +0 under round to nearest
-  wire              fpa_sign = fpa_sign_s2 & ~(fpa_zero & fpa_sub_s2);
+  // Long path: the anticipated count is exact or one short. One short leaves
+  // a zero in the carry position after the shift, and one more place is
+  // shifted, except where the stop bit set the count and the result is
+  // subnormal.
+  wire [SUM_W-1:0] fpa_coarse = fpa_sum_s2 << fpa_lzc_s2;
+  wire fpa_stopped = (fpa_exp_s2 == {{(EXP_W - SHIFT_W) {1'b0}}, fpa_lzc_s2});
+  wire fpa_fine = ~fpa_coarse[SUM_W-1] & ~fpa_stopped;
+  wire [SUM_W-1:0] fpa_long_norm = fpa_fine ? {fpa_coarse[SUM_W-2:0], 1'b0} : fpa_coarse;
+  wire [EXP_W-1:0] fpa_exp_less = fpa_exp_s2 - {{(EXP_W - SHIFT_W) {1'b0}}, fpa_lzc_s2};
+  wire [EXP_W-1:0] fpa_long_exp = fpa_fine ? fpa_exp_less : fpa_exp_less + {{(EXP_W - 1) {1'b0}}, 1'b1};
+  wire [EXP_W-1:0] fpa_long_field = fpa_long_norm[SUM_W-1] ? fpa_long_exp : {EXP_W{1'b0}};
+  wire [PACK_W-1:0] fpa_long_packed = fpa_double_s2 ? {fpa_long_field, fpa_long_norm[SUM_W-2:DP_LSB]} :
+      {{(FP_W - SP_W) {1'b0}}, fpa_long_field[SP_EXP_W-1:0], fpa_long_norm[SUM_W-2:SP_LSB]};
 
-  reg  [  FP_W-1:0] fpa_result;
+  wire [PACK_W-1:0] fpa_magnitude = fpa_long ? fpa_long_packed : fpa_rounded;
+  wire fpa_zero = (fpa_sum_s2 == {SUM_W{1'b0}});
+
+  // An exact zero from opposite signs is +0 under round to nearest
+  wire fpa_sign = fpa_sign_s2 & ~(fpa_zero & fpa_sub_s2);
+
+  reg [FP_W-1:0] fpa_result;
 
   always @(*) begin
     if (fpa_double_s2) begin
       if (fpa_nan_s2) fpa_result = DP_QNAN;
       else if (fpa_inf_s2 | fpa_overflow) fpa_result = {fpa_sign, DP_EXP_MAX, {FRAC_W{1'b0}}};
-      else fpa_result = {fpa_sign, fpa_rounded};
+      else fpa_result = {fpa_sign, fpa_magnitude};
     end else begin
       if (fpa_nan_s2) fpa_result = {{(FP_W - SP_W) {1'b0}}, SP_QNAN};
       else if (fpa_inf_s2 | fpa_overflow)
         fpa_result = {{(FP_W - SP_W) {1'b0}}, fpa_sign, SP_EXP_MAX, {SP_FRAC_W{1'b0}}};
-      else fpa_result = {{(FP_W - SP_W) {1'b0}}, fpa_sign, fpa_rounded[SP_W-2:0]};
+      else fpa_result = {{(FP_W - SP_W) {1'b0}}, fpa_sign, fpa_magnitude[SP_W-2:0]};
     end
   end
 

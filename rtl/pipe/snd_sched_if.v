@@ -143,10 +143,13 @@ module snd_sched_if (
     end
   end
 
+  // The tracker's line arrives late, behind the read pick and the entry
+  // read-out, so it passes a single select into the register. The queue
+  // head or the held command is chosen from registers alone.
+  wire [RDQ_W-1:0] sif_rd_cmd_kept = sif_rd_pop ? sif_rdq_data : {sif_rd_cmd_addr_q, sif_rd_cmd_id_q};
+
   always @(posedge clk) begin
-    if (sif_rd_issue) begin
-      {sif_rd_cmd_addr_q, sif_rd_cmd_id_q} <= sif_rdq_valid ? sif_rdq_data : {rd_line, rd_id};
-    end
+    {sif_rd_cmd_addr_q, sif_rd_cmd_id_q} <= sif_rd_bypass ? {rd_line, rd_id} : sif_rd_cmd_kept;
   end
 
   assign sch_rd_cmd_valid = sif_rd_cmd_valid_q;
