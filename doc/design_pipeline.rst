@@ -76,6 +76,14 @@ A presented request that stalls for any other reason (a same-cycle return on
 its entry, a bank port, a pool or store entry) stays at the head of its FIFO
 and the arbiter moves on to the next source.
 
+The source grant is a register. Every input of the choice is a register too
+(FIFO counts, the wait flags, the scrub wait, the free flags of the buffers,
+pool slots and store entries), so the choice for the next cycle is made at
+the end of the current one from the next values of these registers. The
+grants are exactly those of a round-robin arbiter that chooses among the
+sources eligible in the cycle of presentation, and the presented request
+starts from a flop.
+
 2.2 Accept outputs
 ------------------
 
@@ -457,7 +465,9 @@ Saves and immediate merges pick a bank the fill leaves free, so a bank has
 one writer per cycle. The bank takes the merge as its last choice, so that
 the accept decision reaches only the write enable of the macro. A buffer is
 allocated from a bank that has a free buffer, at most one per bank and cycle,
-in the order: corrected lone read, save, re-read, new request. The read port
+in the order: corrected lone read, save, re-read, new request. Each bank
+allocates only its lowest free buffer, which is held in a register with a
+valid flag and updated with the allocations and releases of the cycle. The read port
 of a bank serves, in order: the fill merge, the READY load, the hit load and
 the IDLE write-back read.
 
@@ -514,8 +524,9 @@ POISON mode sets ``rob_wr_poison`` or status POISON, ERROR mode sets
 10. Timing notes
 ================
 
-The paths that set the cycle are the accept decision (intake FIFO head, line
-mux, 128-entry CAM compare, state decision, bank and context choice) and the
+The paths that set the cycle are the accept decision (registered source
+grant, line mux, 128-entry CAM compare, state decision, bank and context
+choice) and the
 execute stage (context line mux, FP bypass, lane extract, 128-bit ALU, byte
 merge into the working line). RAM outputs are registered before logic, with
 three exceptions that each pass one byte select before a register: the write
@@ -539,6 +550,28 @@ candidate's line, buffer and queue head are registered with its pick, and its
 ready flag is registered too, cleared when a load takes the entry in the pick
 cycle, so that the READY load and the pool read address it gives start from
 registers and not from a 128-way entry multiplexer.
+
+The accept decision starts from registers and keeps encoders and adders off
+its path, as listed below. None of these changes a cycle of any operation.
+
+* The source grant is registered (2.1), so arbitration no longer precedes the
+  CAM.
+* The free flag and lowest free buffer of each bank are registered (7), so no
+  find-first over the free mask lies on the accept path. The next pick is the
+  first free buffer of the mask with or without the current pick, chosen by
+  the bank's allocation of the cycle.
+* The free lists keep their flag of fresh indices in a register, and report
+  the valid flag of the next cycle for the source choice.
+* The fields of the hit entry are read through the one-hot hit vectors, not
+  the encoded hit index. A collision with a fill at the decoder or with a
+  write completion is found in the same way, in the entry table and in the
+  write-pending table.
+* A context steps its count of unfetched ops from the loaded length and from
+  its register in parallel, and the load, enqueue and fetch of the cycle only
+  select the result. A hit load is decided last, so its queue head and
+  length are the default load values of every context.
+* The round-robin pickers over 64 and 128 requesters find the lowest request
+  from a prefix OR in doubling steps.
 
 11. Reset
 =========
@@ -612,7 +645,9 @@ checkers (``snd_pipe_chk``, ``snd_hazard_tracker_chk``) check handshakes,
 reset quiet, decoder timing, that every accepted read and atomic leaves
 exactly once, that no line has two DRAM operations outstanding and no read or
 write id is used twice, that an FP result lands in its own context, buffer
-ownership, context hand-over, the write-out slot count, that a write-pending
+ownership, the registered bank picks against the free mask, the registered
+source grant against a round-robin choice among the sources eligible in its
+cycle, context hand-over, the write-out slot count, that a write-pending
 slot is taken free and completed busy, that a line is in the write-pending
 table once at most, and that every entry in WB_WAIT waits on a slot of its
 own line. The tests are listed in ``dv/lists/pipe.list``.

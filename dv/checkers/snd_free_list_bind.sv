@@ -14,6 +14,7 @@ bind snd_free_list snd_free_list_chk #(
     .free_valid    (free_valid),
     .free_index    (free_index),
     .fresh         (fl_fresh_q),
+    .fresh_avail   (fl_fresh_avail_q),
     .ram_count     (fl_ram_cnt_q),
     .landing       (fl_land_q),
     .prefetch_count(fl_pf_cnt_q)

@@ -14,6 +14,7 @@ module snd_free_list_chk #(
     input logic         free_valid,
     input logic [W-1:0] free_index,
     input logic [  W:0] fresh,
+    input logic         fresh_avail,
     input logic [  W:0] ram_count,
     input logic         landing,
     input logic [  1:0] prefetch_count
@@ -51,6 +52,9 @@ module snd_free_list_chk #(
 
   a_index_range : assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> int'(out_index) < N)
   else $error("snd_free_list_chk %m: index %0d out of range", out_index);
+
+  a_fresh_flag : assert property (@(posedge clk) disable iff (!rst_n) fresh_avail == (int'(fresh) != N))
+  else $error("snd_free_list_chk %m: fresh flag %0d with %0d of %0d handed out", fresh_avail, fresh, N);
 
   // Fresh indices, the RAM queue, the word landing from it and the prefetch
   // queue hold every index that the caller does not

@@ -13,6 +13,9 @@ module snd_hazard_tracker_chk (
     input logic [  5:0] ent_buf  [0:127],
     input logic [ 63:0] buf_free,
     input logic [  6:0] buf_free_cnt,
+    input logic [  1:0] bank_has,
+    input logic [  5:0] pick0,
+    input logic [  5:0] pick1,
     input logic [ 63:0] alloc_mask,
     input logic [ 63:0] rel_mask,
     input logic [  7:0] seq_state,
@@ -58,6 +61,22 @@ module snd_hazard_tracker_chk (
 
   a_release_held : assert property (@(posedge clk) disable iff (!rst_n) (rel_mask & buf_free) == '0)
   else $error("snd_hazard_tracker_chk %m: buffer %h released while free", rel_mask & buf_free);
+
+  // The registered pick of each bank is its lowest free buffer
+  function automatic logic [6:0] lowest_free(input logic [63:0] free, input int bank);
+    for (int b = bank; b < 64; b += 2) begin
+      if (free[b]) return {1'b1, 6'(b)};
+    end
+    return '0;
+  endfunction
+
+  wire [6:0] low0 = lowest_free(buf_free, 0);
+  wire [6:0] low1 = lowest_free(buf_free, 1);
+
+  a_pick_first : assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_has == {low1[6], low0[6]}) && (!low0[6] || (pick0 == low0[5:0])) && (!low1[6] || (pick1 == low1[5:0])))
+  else $error("snd_hazard_tracker_chk %m: picks %0d and %0d with free banks %b, lowest free %0d and %0d",
+              $sampled(pick0), $sampled(pick1), $sampled(bank_has), $sampled(low0[5:0]), $sampled(low1[5:0]));
 
   // The free-buffer count trails the free mask by one cycle. The mask of
   // the cycle before is kept in a register with the design's asynchronous

@@ -53,5 +53,8 @@ bind snd_pipe snd_pipe_chk u_snd_pipe_chk (
     .ctx_state        (seq_state),
     .ctx_entry        (seq_entry),
     .rspq_count       (u_seq.sq_rspq_count),
-    .ws_free          (u_tracker.u_buf_ctrl.bc_wslots_q)
+    .ws_free          (u_tracker.u_buf_ctrl.bc_wslots_q),
+    .src_elig         (ar_elig),
+    .src_scrub_wait   (ar_scrub_wait_q),
+    .src_grant        (ar_grant)
 );

@@ -57,7 +57,12 @@ module snd_pipe_chk (
     input logic [  7:0] ctx_state,
     input logic [ 27:0] ctx_entry,
     input logic [  3:0] rspq_count,
-    input logic [  2:0] ws_free
+    input logic [  2:0] ws_free,
+
+    // Source choice
+    input logic [  3:0] src_elig,
+    input logic [  3:0] src_scrub_wait,
+    input logic [  3:0] src_grant
 );
 
   localparam int KIND_READ = 0;
@@ -107,6 +112,40 @@ module snd_pipe_chk (
   a_merge_save_bank : assert property (@(posedge clk) disable iff (!rst_n)
       !(lb_merge_valid && lb_save_valid && (lb_merge_buf[0] == lb_save_buf[0])))
   else $error("snd_pipe_chk %m: merge and save in one bank");
+
+  // --------------------------------------------------------------------------
+  // Source choice
+  // --------------------------------------------------------------------------
+
+  // The grant is registered from the next values of its inputs. It must
+  // equal a round-robin choice among the sources eligible now, with the
+  // scrubber held back until no other source is ready or its wait is over.
+  localparam int SRC_SCRUB = 3;
+  localparam int SCRUB_TURN = 15;
+
+  wire       src_others = (src_elig[2:0] != '0);
+  wire [3:0] src_req = src_elig & ~((src_others && (src_scrub_wait != SCRUB_TURN)) ? 4'b1000 : 4'b0000);
+
+  logic [1:0] src_last_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) src_last_q <= 2'(SRC_SCRUB);
+    else if (src_req != '0) begin
+      for (int i = 0; i < 4; i++) begin
+        if (src_grant[i]) src_last_q <= 2'(i);
+      end
+    end
+  end
+
+  function automatic logic [3:0] rr_choice(input logic [1:0] last, input logic [3:0] req);
+    for (int k = 1; k <= 4; k++) begin
+      if (req[2'(last+k)]) return 4'b0001 << 2'(last + k);
+    end
+    return '0;
+  endfunction
+
+  a_src_grant : assert property (@(posedge clk) disable iff (!rst_n) src_grant == rr_choice(src_last_q, src_req))
+  else $error("snd_pipe_chk %m: source grant %b, round robin after %0d over %b gives %b", $sampled(src_grant),
+              $sampled(src_last_q), $sampled(src_req), rr_choice($sampled(src_last_q), $sampled(src_req)));
 
   a_rspq_room : assert property (@(posedge clk) disable iff (!rst_n) rspq_count <= RSPQ_DEPTH)
   else $error("snd_pipe_chk %m: response queue overflow, %0d entries", rspq_count);

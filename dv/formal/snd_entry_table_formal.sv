@@ -119,6 +119,9 @@ module snd_entry_table_formal (
   logic [SLOT_W-1:0] hit_tail;
   logic [ROB_W-1:0] hit_rob;
   logic hit_done;
+  logic hit_fill;
+  logic hit_dec;
+  logic wp_hit_done;
   logic free_any;
   logic [ENTRY_W-1:0] free_entry;
   logic low_entries;
@@ -172,6 +175,8 @@ module snd_entry_table_formal (
       .hit_tail   (hit_tail),
       .hit_rob    (hit_rob),
       .hit_done   (hit_done),
+      .hit_fill   (hit_fill),
+      .hit_dec    (hit_dec),
       .free_any   (free_any),
       .free_entry (free_entry),
       .low_entries(low_entries),
@@ -253,6 +258,7 @@ module snd_entry_table_formal (
       .req_line  (req_line),
       .hit       (wp_hit),
       .hit_index (wp_hit_index),
+      .hit_done  (wp_hit_done),
       .a_want    (a_want),
       .a_ready   (wp_a_ready),
       .a_index   (wp_a_index),
@@ -392,6 +398,8 @@ module snd_entry_table_formal (
   f_et_one_op : assert property (@(posedge clk) !rst_n || (state_i != ENT_FILL) || !busy_k || (line_i != line_k));
 
   // A READY entry is the READY candidate within ENTRIES cycles
+  f_et_hit_fill : assert property (@(posedge clk) !rst_n || (hit_fill == (hit && (fill_id == hit_entry))));
+  f_et_hit_dec : assert property (@(posedge clk) !rst_n || (hit_dec == (hit && dec_valid && (dec_entry == hit_entry))));
   f_et_ready_turn : assert property (@(posedge clk) !rst_n || ready_wait_q <= ENT_CNT_W'(ENTRIES));
 
   // A read command names an entry in FILL

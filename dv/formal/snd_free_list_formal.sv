@@ -16,6 +16,7 @@ module snd_free_list_formal #(
   localparam int COUNT_W = W + 3;
 
   logic         out_valid;
+  logic         out_next;
   logic [W-1:0] out_index;
 
   snd_free_list #(
@@ -25,6 +26,7 @@ module snd_free_list_formal #(
       .clk       (clk),
       .rst_n     (rst_n),
       .out_valid (out_valid),
+      .out_next  (out_next),
       .out_index (out_index),
       .take      (take),
       .free_valid(free_valid),
@@ -82,5 +84,24 @@ module snd_free_list_formal #(
   f_fl_unique : assert property (@(posedge clk) !rst_n || !take || !held_q[out_index]);
   f_fl_range : assert property (@(posedge clk) !rst_n || !out_valid || int'(out_index) < N);
   f_fl_conserve : assert property (@(posedge clk) !rst_n || listed + held_count == COUNT_W'(N));
+
+  // The next-cycle flag foretells the valid output, and the fresh flag
+  // follows its count
+  logic next_q;
+  logic next_known_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_q       <= 1'b0;
+      next_known_q <= 1'b0;
+    end else begin
+      next_q       <= out_next;
+      next_known_q <= 1'b1;
+    end
+  end
+
+  f_fl_next : assert property (@(posedge clk) !rst_n || !next_known_q || (out_valid == next_q));
+  f_fl_fresh : assert property (@(posedge clk) !rst_n ||
+      (u_free_list.fl_fresh_avail_q == (int'(u_free_list.fl_fresh_q) != N)));
 
 endmodule

@@ -45,6 +45,8 @@ module snd_op_pool_formal (
   input logic [STORE_W-1:0] store_free;
 
   logic pool_slot_valid;
+  logic pool_slot_next;
+  logic store_next;
   logic [SLOT_W-1:0] pool_slot;
   logic store_valid;
   logic [STORE_W-1:0] store_idx;
@@ -58,12 +60,14 @@ module snd_op_pool_formal (
       .clk             (clk),
       .rst_n           (rst_n),
       .pool_slot_valid (pool_slot_valid),
+      .pool_slot_next  (pool_slot_next),
       .pool_slot       (pool_slot),
       .enq_valid       (enq_valid),
       .enq_payload     (enq_payload),
       .link_valid      (link_valid),
       .link_slot       (link_slot),
       .store_valid     (store_valid),
+      .store_next      (store_next),
       .store_idx       (store_idx),
       .store_take      (store_take),
       .store_data      ({LINE_W{1'b0}}),

@@ -34,6 +34,7 @@ module snd_wr_pending_formal (
 
   logic hit;
   logic [WP_W-1:0] hit_index;
+  logic hit_done;
   logic a_ready;
   logic [WP_W-1:0] a_index;
   logic b_ready;
@@ -46,6 +47,7 @@ module snd_wr_pending_formal (
       .req_line  (req_line),
       .hit       (hit),
       .hit_index (hit_index),
+      .hit_done  (hit_done),
       .a_want    (a_want),
       .a_ready   (a_ready),
       .a_index   (a_index),
@@ -130,6 +132,7 @@ module snd_wr_pending_formal (
   // Properties
   // --------------------------------------------------------------------------
 
+  f_wp_hit_done : assert property (@(posedge clk) !rst_n || (hit_done == (hit && done_valid && (done_id == hit_index))));
   f_wp_take_free_a : assert property (@(posedge clk) !rst_n || !a_take || !busy[a_index]);
   f_wp_take_free_b : assert property (@(posedge clk) !rst_n || !b_take || !busy[b_index]);
   f_wp_take_apart : assert property (@(posedge clk) !rst_n || !(a_take && b_take) || (a_index != b_index));

@@ -9,6 +9,7 @@ module snd_buf_ctrl (
     cfg_wb_delay,
     low_entries,
     alloc_mask,
+    alloc_bank,
     alloc_owner0,
     alloc_owner1,
     rel_mask,
@@ -16,6 +17,7 @@ module snd_buf_ctrl (
     idle_clr,
     idle_restart,
     bank_has,
+    bank_has_next,
     pick0,
     pick1,
     wb_now,
@@ -59,6 +61,7 @@ module snd_buf_ctrl (
 
   // Allocation, at most one buffer per bank and cycle
   input wire [BUFFERS-1:0] alloc_mask;
+  input wire [BANKS-1:0] alloc_bank;
   input wire [ENTRY_W-1:0] alloc_owner0;
   input wire [ENTRY_W-1:0] alloc_owner1;
   input wire [BUFFERS-1:0] rel_mask;
@@ -66,6 +69,7 @@ module snd_buf_ctrl (
   input wire [BUFFERS-1:0] idle_clr;
   input wire [BUFFERS-1:0] idle_restart;
   output wire [BANKS-1:0] bank_has;
+  output wire [BANKS-1:0] bank_has_next;
   output wire [BUF_W-1:0] pick0;
   output wire [BUF_W-1:0] pick1;
   output wire wb_now;
@@ -176,10 +180,34 @@ module snd_buf_ctrl (
         {{(FREE_CNT_W - 1) {1'b0}}, (bc_alloc_odd != {ROWS{1'b0}})};
   end
 
-  assign bank_has = {bc_free_odd != {ROWS{1'b0}}, bc_free_even != {ROWS{1'b0}}};
-  assign pick0    = {first_row(bc_free_even), 1'b0};
-  assign pick1    = {first_row(bc_free_odd), 1'b1};
-  assign wb_now   = cfg_strict || (cfg_wb_delay == {WB_DELAY_W{1'b0}}) || (bc_free_cnt_q < LOW_MARK) || low_entries;
+  // Next free buffer of each bank, registered with its valid flag, so that
+  // the allocations of the accept decision start from flops. A bank
+  // allocates only its pick, so the next pick is the first free buffer of
+  // the mask with or without the pick, and with this cycle's releases.
+  reg [ROWS-1:0] bc_rel_even;
+  reg [ROWS-1:0] bc_rel_odd;
+  reg [BANKS-1:0] bc_has_q;
+  reg [ROW_W-1:0] bc_pick_even_q;
+  reg [ROW_W-1:0] bc_pick_odd_q;
+
+  wire [ROWS-1:0] bc_row_one = {{(ROWS - 1) {1'b0}}, 1'b1};
+  wire [ROWS-1:0] bc_kept_even = (bc_free_even & ~(bc_row_one << bc_pick_even_q)) | bc_rel_even;
+  wire [ROWS-1:0] bc_kept_odd = (bc_free_odd & ~(bc_row_one << bc_pick_odd_q)) | bc_rel_odd;
+  wire [ROWS-1:0] bc_all_even = bc_free_even | bc_rel_even;
+  wire [ROWS-1:0] bc_all_odd = bc_free_odd | bc_rel_odd;
+
+  wire [BANKS-1:0] bc_has_next = {
+    alloc_bank[1] ? (bc_kept_odd != {ROWS{1'b0}}) : (bc_all_odd != {ROWS{1'b0}}),
+    alloc_bank[0] ? (bc_kept_even != {ROWS{1'b0}}) : (bc_all_even != {ROWS{1'b0}})
+  };
+  wire [ROW_W-1:0] bc_pick_even_next = alloc_bank[0] ? first_row(bc_kept_even) : first_row(bc_all_even);
+  wire [ROW_W-1:0] bc_pick_odd_next = alloc_bank[1] ? first_row(bc_kept_odd) : first_row(bc_all_odd);
+
+  assign bank_has = bc_has_q;
+  assign bank_has_next = bc_has_next;
+  assign pick0 = {bc_pick_even_q, 1'b0};
+  assign pick1 = {bc_pick_odd_q, 1'b1};
+  assign wb_now = cfg_strict || (cfg_wb_delay == {WB_DELAY_W{1'b0}}) || (bc_free_cnt_q < LOW_MARK) || low_entries;
 
   // ==========================================================================
   // IDLE lines due for write-back
@@ -280,9 +308,19 @@ module snd_buf_ctrl (
   wire [BUFFERS-1:0] bc_rel_all = rel_mask | (wb_rd_go ? (bc_one << bc_wbp_buf_q) : {BUFFERS{1'b0}});
   wire [BUFFERS-1:0] bc_idle_off = idle_clr | (wb_go ? (bc_one << bc_cand_q) : {BUFFERS{1'b0}}) | bc_rel_all;
 
+  always @(*) begin
+    for (r = 0; r < ROWS; r = r + 1) begin
+      bc_rel_even[r] = bc_rel_all[2*r];
+      bc_rel_odd[r]  = bc_rel_all[2*r+1];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bc_free_q       <= {BUFFERS{1'b1}};
+      bc_has_q        <= {BANKS{1'b1}};
+      bc_pick_even_q  <= {ROW_W{1'b0}};
+      bc_pick_odd_q   <= {ROW_W{1'b0}};
       bc_free_cnt_q   <= ALL_BUFFERS;
       bc_alloc_q      <= {BUFFERS{1'b0}};
       bc_rel_q        <= {BUFFERS{1'b0}};
@@ -295,6 +333,9 @@ module snd_buf_ctrl (
       bc_wslots_q     <= WSLOTS;
     end else begin
       bc_free_q       <= (bc_free_q & ~alloc_mask) | bc_rel_all;
+      bc_has_q        <= bc_has_next;
+      bc_pick_even_q  <= bc_pick_even_next;
+      bc_pick_odd_q   <= bc_pick_odd_next;
       bc_free_cnt_q   <= bc_free_cnt;
       bc_alloc_q      <= alloc_mask;
       bc_rel_q        <= bc_rel_all;

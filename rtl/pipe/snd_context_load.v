@@ -207,12 +207,14 @@ module snd_context_load (
   reg [CONTEXTS-1:0] lp_dirty_q;
   reg [CONTEXTS-1:0] lp_corrected_q;
 
+  // A hit load is decided last in the cycle, so the queue of the hit line is
+  // the default of every context and the hit does not select it.
   always @(*) begin
     ld_valid     = {CONTEXTS{1'b0}};
     ld_entry     = {(CONTEXTS * ENTRY_W) {1'b0}};
     ld_line      = {(CONTEXTS * SUB_LINE_W) {1'b0}};
-    ld_head      = {(CONTEXTS * SLOT_W) {1'b0}};
-    ld_len       = {(CONTEXTS * QLEN_W) {1'b0}};
+    ld_head      = {CONTEXTS{hit_head}};
+    ld_len       = {CONTEXTS{hit_len}};
     ld_fetch     = {CONTEXTS{1'b0}};
     ln_valid     = {CONTEXTS{1'b0}};
     ln_src       = {(CONTEXTS * LN_SRC_W) {1'b0}};
@@ -245,6 +247,8 @@ module snd_context_load (
       ld_valid[ca_ctx]                       = 1'b1;
       ld_entry[ca_ctx*ENTRY_W+:ENTRY_W]      = dec_entry;
       ld_line[ca_ctx*SUB_LINE_W+:SUB_LINE_W] = f3_line;
+      ld_head[ca_ctx*SLOT_W+:SLOT_W]         = {SLOT_W{1'b0}};
+      ld_len[ca_ctx*QLEN_W+:QLEN_W]          = {QLEN_W{1'b0}};
       ln_valid[ca_ctx]                       = 1'b1;
       ln_src[ca_ctx*LN_SRC_W+:LN_SRC_W]      = LN_FILL;
       ln_dirty[ca_ctx]                       = 1'b1;
@@ -275,8 +279,6 @@ module snd_context_load (
       ld_valid[cd_ctx]                       = 1'b1;
       ld_entry[cd_ctx*ENTRY_W+:ENTRY_W]      = hit_entry;
       ld_line[cd_ctx*SUB_LINE_W+:SUB_LINE_W] = req_line;
-      ld_head[cd_ctx*SLOT_W+:SLOT_W]         = hit_head;
-      ld_len[cd_ctx*QLEN_W+:QLEN_W]          = hit_len;
     end
   end
 

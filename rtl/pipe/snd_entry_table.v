@@ -18,6 +18,8 @@ module snd_entry_table (
     hit_tail,
     hit_rob,
     hit_done,
+    hit_fill,
+    hit_dec,
     free_any,
     free_entry,
     low_entries,
@@ -105,15 +107,17 @@ module snd_entry_table (
   input wire [SUB_LINE_W-1:0] req_line;
   output wire hit;
   output reg [ENTRY_W-1:0] hit_entry;
-  output wire [ENT_ST_W-1:0] hit_state;
-  output wire hit_lone;
-  output wire [BUF_W-1:0] hit_buf;
-  output wire [QLEN_W-1:0] hit_len;
-  output wire [CTX_W-1:0] hit_ctx;
-  output wire [SLOT_W-1:0] hit_head;
-  output wire [SLOT_W-1:0] hit_tail;
-  output wire [ROB_W-1:0] hit_rob;
+  output reg [ENT_ST_W-1:0] hit_state;
+  output reg hit_lone;
+  output reg [BUF_W-1:0] hit_buf;
+  output reg [QLEN_W-1:0] hit_len;
+  output reg [CTX_W-1:0] hit_ctx;
+  output reg [SLOT_W-1:0] hit_head;
+  output reg [SLOT_W-1:0] hit_tail;
+  output reg [ROB_W-1:0] hit_rob;
   output wire hit_done;
+  output wire hit_fill;
+  output wire hit_dec;
 
   // Free entries
   output wire free_any;
@@ -289,26 +293,37 @@ module snd_entry_table (
   // Line CAM
   // ==========================================================================
 
+  // The fields of the hit entry are read through the one-hot hit vector, not
+  // through its encoded index, to keep the index encoder off the accept
+  // decision. Every field reads zero on a miss.
   reg [ENTRIES-1:0] tk_hit_v;
   always @(*) begin
     hit_entry = {ENTRY_W{1'b0}};
+    hit_state = {ENT_ST_W{1'b0}};
+    hit_lone  = 1'b0;
+    hit_buf   = {BUF_W{1'b0}};
+    hit_len   = {QLEN_W{1'b0}};
+    hit_ctx   = {CTX_W{1'b0}};
+    hit_head  = {SLOT_W{1'b0}};
+    hit_tail  = {SLOT_W{1'b0}};
+    hit_rob   = {ROB_W{1'b0}};
     for (v = 0; v < ENTRIES; v = v + 1) begin
       tk_hit_v[v] = !ent_free_v[v] && (ent_line_q[v] == req_line);
       if (tk_hit_v[v]) begin
         hit_entry = hit_entry | v[ENTRY_W-1:0];
+        hit_state = hit_state | ent_state_q[v];
+        hit_lone  = hit_lone | ent_lone_q[v];
+        hit_buf   = hit_buf | ent_buf_q[v];
+        hit_len   = hit_len | ent_len_q[v];
+        hit_ctx   = hit_ctx | ent_ctx_q[v];
+        hit_head  = hit_head | ent_head_q[v];
+        hit_tail  = hit_tail | ent_tail_q[v];
+        hit_rob   = hit_rob | ent_rob_q[v];
       end
     end
   end
 
-  assign hit       = (tk_hit_v != {ENTRIES{1'b0}});
-  assign hit_state = ent_state_q[hit_entry];
-  assign hit_lone  = ent_lone_q[hit_entry];
-  assign hit_buf   = ent_buf_q[hit_entry];
-  assign hit_len   = ent_len_q[hit_entry];
-  assign hit_ctx   = ent_ctx_q[hit_entry];
-  assign hit_head  = ent_head_q[hit_entry];
-  assign hit_tail  = ent_tail_q[hit_entry];
-  assign hit_rob   = ent_rob_q[hit_entry];
+  assign hit = (tk_hit_v != {ENTRIES{1'b0}});
 
   wire h_empty = (hit_len == {QLEN_W{1'b0}});
   wire h_run = (hit_state == ENT_RUN);
@@ -321,7 +336,21 @@ module snd_entry_table (
     end
   end
 
-  assign hit_done   = ((tk_hit_v & dn_hit_v) != {ENTRIES{1'b0}});
+  assign hit_done = ((tk_hit_v & dn_hit_v) != {ENTRIES{1'b0}});
+
+  // Hit on the entry of the fill entering or leaving the decoder, from the
+  // hit vector as well
+  reg [ENTRIES-1:0] et_fill_v;
+  reg [ENTRIES-1:0] et_dec_v;
+  always @(*) begin
+    for (v = 0; v < ENTRIES; v = v + 1) begin
+      et_fill_v[v] = (fill_id == v[ENTRY_W-1:0]);
+      et_dec_v[v]  = dec_valid && (dec_entry == v[ENTRY_W-1:0]);
+    end
+  end
+
+  assign hit_fill   = ((tk_hit_v & et_fill_v) != {ENTRIES{1'b0}});
+  assign hit_dec    = ((tk_hit_v & et_dec_v) != {ENTRIES{1'b0}});
 
   // ==========================================================================
   // Lookups by index

@@ -9,6 +9,7 @@ module snd_free_list #(
     clk,
     rst_n,
     out_valid,
+    out_next,
     out_index,
     take,
     free_valid,
@@ -20,6 +21,7 @@ module snd_free_list #(
 
   // Allocation
   output wire out_valid;
+  output wire out_next;
   output wire [W-1:0] out_index;
   input wire take;
 
@@ -38,8 +40,10 @@ module snd_free_list #(
 
   // Indices 0 to N-1 are handed out in order after reset, so no loop fills
   // the list. Returned indices come back through the RAM queue below.
+  // The flag of a fresh index left is kept in its own register, so that the
+  // valid output and the index select start from flops.
   reg [W:0] fl_fresh_q;
-  wire fl_fresh_avail = (fl_fresh_q != LAST);
+  reg fl_fresh_avail_q;
 
   // ==========================================================================
   // Returned indices
@@ -53,8 +57,8 @@ module snd_free_list #(
   reg [W-1:0] fl_pf_q[0:PF_DEPTH-1];
   wire [W-1:0] fl_ram_rd_data;
 
-  wire fl_pop_fresh = take && fl_fresh_avail;
-  wire fl_pop_pf = take && !fl_fresh_avail;
+  wire fl_pop_fresh = take && fl_fresh_avail_q;
+  wire fl_pop_pf = take && !fl_fresh_avail_q;
 
   // Prefetch occupancy at the end of this cycle, before the next read lands.
   // A read is issued on registered counts alone, taking no credit for a pop
@@ -63,8 +67,12 @@ module snd_free_list #(
   wire [PF_CNT_W-1:0] fl_pf_after = fl_pf_cnt_q - {1'b0, fl_pop_pf} + {1'b0, fl_land_q};
   wire fl_rd_issue = (fl_ram_cnt_q != {(W + 1) {1'b0}}) && ((fl_pf_cnt_q + {1'b0, fl_land_q}) <= PF_ISSUE_MAX);
 
-  assign out_valid = fl_fresh_avail || (fl_pf_cnt_q != 2'd0);
-  assign out_index = fl_fresh_avail ? fl_fresh_q[W-1:0] : fl_pf_q[0];
+  // The valid flag of the next cycle, for a caller that registers its choice
+  wire fl_fresh_next = fl_pop_fresh ? (fl_fresh_q != LAST - 1'b1) : fl_fresh_avail_q;
+
+  assign out_valid = fl_fresh_avail_q || (fl_pf_cnt_q != 2'd0);
+  assign out_next  = fl_fresh_next || (fl_pf_after != 2'd0);
+  assign out_index = fl_fresh_avail_q ? fl_fresh_q[W-1:0] : fl_pf_q[0];
 
   snd_ram_1r1w #(
       .DEPTH (N),
@@ -83,16 +91,18 @@ module snd_free_list #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fl_fresh_q   <= {(W + 1) {1'b0}};
-      fl_wr_ptr_q  <= {W{1'b0}};
-      fl_rd_ptr_q  <= {W{1'b0}};
-      fl_ram_cnt_q <= {(W + 1) {1'b0}};
-      fl_land_q    <= 1'b0;
-      fl_pf_cnt_q  <= 2'd0;
+      fl_fresh_q       <= {(W + 1) {1'b0}};
+      fl_fresh_avail_q <= 1'b1;
+      fl_wr_ptr_q      <= {W{1'b0}};
+      fl_rd_ptr_q      <= {W{1'b0}};
+      fl_ram_cnt_q     <= {(W + 1) {1'b0}};
+      fl_land_q        <= 1'b0;
+      fl_pf_cnt_q      <= 2'd0;
     end else begin
       if (fl_pop_fresh) begin
         fl_fresh_q <= fl_fresh_q + 1'b1;
       end
+      fl_fresh_avail_q <= fl_fresh_next;
       if (free_valid) begin
         fl_wr_ptr_q <= fl_wr_ptr_q + 1'b1;
       end

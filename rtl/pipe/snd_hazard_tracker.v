@@ -19,6 +19,7 @@ module snd_hazard_tracker (
     trk_stall_buf,
     trk_entry_free,
     trk_buf_free,
+    trk_buf_free_next,
     pool_slot_valid,
     pool_slot,
     store_valid,
@@ -144,6 +145,7 @@ module snd_hazard_tracker (
   output wire trk_stall_buf;
   output wire trk_entry_free;
   output wire trk_buf_free;
+  output wire trk_buf_free_next;
 
   // Op pool
   input wire pool_slot_valid;
@@ -287,6 +289,8 @@ module snd_hazard_tracker (
   wire [SLOT_W-1:0] h_tail;
   wire [ROB_W-1:0] h_rob;
   wire h_done;
+  wire h_fill;
+  wire h_dec;
   wire tk_free_any;
   wire [ENTRY_W-1:0] tk_free_idx;
   wire tk_low_entries;
@@ -321,6 +325,7 @@ module snd_hazard_tracker (
   // ==========================================================================
 
   wire [BANKS-1:0] bk_has;
+  wire [BANKS-1:0] bk_has_next;
   wire [BUF_W-1:0] bk_pick0;
   wire [BUF_W-1:0] bk_pick1;
   wire tk_wb_now;
@@ -333,6 +338,7 @@ module snd_hazard_tracker (
   // new entry in WB_WAIT, which reads the line after the write completes.
   wire wp_hit;
   wire [WP_W-1:0] wp_idx;
+  wire wp_done;
   wire wp_a_ready;
   wire [WP_W-1:0] wp_a_idx;
   wire wp_a_take;
@@ -484,8 +490,7 @@ module snd_hazard_tracker (
   wire r_write = r_pw || r_fw;
 
   // An entry changed by a return this cycle takes no request
-  wire tk_collide = (tk_hit && ((fill_valid && (fill_id == tk_e)) || (f3_valid && (e3 == tk_e)) || h_done)) ||
-      (tk_wp && done_valid && (done_id == wp_idx)) || (cb_ok && rc_same);
+  wire tk_collide = (tk_hit && ((fill_valid && h_fill) || h_dec || h_done)) || (tk_wp && wp_done) || (cb_ok && rc_same);
 
   // A request to a lone read in flight first queues that read, then joins
   wire h_pre = (h_state == ENT_FILL) && h_lone;
@@ -510,12 +515,13 @@ module snd_hazard_tracker (
   wire tk_alloc_buf = tk_go && tk_need_buf;
   wire [ENTRY_W-1:0] tk_target = tk_hit ? tk_e : tk_free_idx;
 
-  assign trk_accept      = tk_acc;
-  assign trk_pre         = tk_pre_go;
-  assign trk_stall_entry = req_valid && !tk_hit && !tk_free_any;
-  assign trk_stall_buf   = req_valid && tk_need_buf && (bk_has == {BANKS{1'b0}});
-  assign trk_entry_free  = tk_free_any;
-  assign trk_buf_free    = (bk_has != {BANKS{1'b0}});
+  assign trk_accept        = tk_acc;
+  assign trk_pre           = tk_pre_go;
+  assign trk_stall_entry   = req_valid && !tk_hit && !tk_free_any;
+  assign trk_stall_buf     = req_valid && tk_need_buf && (bk_has == {BANKS{1'b0}});
+  assign trk_entry_free    = tk_free_any;
+  assign trk_buf_free      = (bk_has != {BANKS{1'b0}});
+  assign trk_buf_free_next = (bk_has_next != {BANKS{1'b0}});
 
   // A hit on a buffered line loads it into a free context at once
   wire h_buffered = (h_state == ENT_READY) || ((h_state == ENT_IDLE) && !h_merge);
@@ -593,6 +599,7 @@ module snd_hazard_tracker (
   reg  [BUFFERS-1:0] idle_restart;
 
   wire [  BUF_W-1:0] tk_new_buf = a4_buf;
+  wire [  BANKS-1:0] al_bank = al_taken3 | (tk_alloc_buf ? {a4_bank, !a4_bank} : {BANKS{1'b0}});
 
   always @(*) begin
     al_mask      = {BUFFERS{1'b0}};
@@ -702,6 +709,8 @@ module snd_hazard_tracker (
       .hit_tail   (h_tail),
       .hit_rob    (h_rob),
       .hit_done   (h_done),
+      .hit_fill   (h_fill),
+      .hit_dec    (h_dec),
       .free_any   (tk_free_any),
       .free_entry (tk_free_idx),
       .low_entries(tk_low_entries),
@@ -843,6 +852,7 @@ module snd_hazard_tracker (
       .req_line  (req_line),
       .hit       (wp_hit),
       .hit_index (wp_idx),
+      .hit_done  (wp_done),
       .a_want    ((seq_end_req & seq_dirty) != {CONTEXTS{1'b0}}),
       .a_ready   (wp_a_ready),
       .a_index   (wp_a_idx),
@@ -864,6 +874,7 @@ module snd_hazard_tracker (
       .cfg_wb_delay (cfg_wb_delay),
       .low_entries  (tk_low_entries),
       .alloc_mask   (al_mask),
+      .alloc_bank   (al_bank),
       .alloc_owner0 (al_owner0),
       .alloc_owner1 (al_owner1),
       .rel_mask     (rel_mask),
@@ -871,6 +882,7 @@ module snd_hazard_tracker (
       .idle_clr     (idle_clr),
       .idle_restart (idle_restart),
       .bank_has     (bk_has),
+      .bank_has_next(bk_has_next),
       .pick0        (bk_pick0),
       .pick1        (bk_pick1),
       .wb_now       (tk_wb_now),

@@ -6,12 +6,14 @@ module snd_op_pool (
     clk,
     rst_n,
     pool_slot_valid,
+    pool_slot_next,
     pool_slot,
     enq_valid,
     enq_payload,
     link_valid,
     link_slot,
     store_valid,
+    store_next,
     store_idx,
     store_take,
     store_data,
@@ -44,6 +46,7 @@ module snd_op_pool (
 
   // Slot allocation and enqueue
   output wire pool_slot_valid;
+  output wire pool_slot_next;
   output wire [SLOT_W-1:0] pool_slot;
   input wire enq_valid;
   input wire [PAY_W-1:0] enq_payload;
@@ -52,6 +55,7 @@ module snd_op_pool (
 
   // Write data store allocation
   output wire store_valid;
+  output wire store_next;
   output wire [STORE_W-1:0] store_idx;
   input wire store_take;
   input wire [LINE_W-1:0] store_data;
@@ -93,6 +97,7 @@ module snd_op_pool (
       .clk       (clk),
       .rst_n     (rst_n),
       .out_valid (pool_slot_valid),
+      .out_next  (pool_slot_next),
       .out_index (pool_slot),
       .take      (enq_valid),
       .free_valid(slot_free_valid),
@@ -106,6 +111,7 @@ module snd_op_pool (
       .clk       (clk),
       .rst_n     (rst_n),
       .out_valid (store_valid),
+      .out_next  (store_next),
       .out_index (store_idx),
       .take      (store_take),
       .free_valid(store_free_valid),

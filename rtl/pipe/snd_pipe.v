@@ -197,10 +197,8 @@ module snd_pipe #(
   wire [  RD_REQ_W-1:0] in_rd;
   wire [  WR_REQ_W-1:0] in_wr;
   wire [SUB_LINE_W-1:0] in_scrub;
-  wire [INTAKE_CNT_W-1:0] in_amo_count_unused;
-  wire [INTAKE_CNT_W-1:0] in_rd_count_unused;
-  wire [INTAKE_CNT_W-1:0] in_wr_count_unused;
-  wire [INTAKE_CNT_W-1:0] in_scrub_count_unused;
+  wire [SOURCES*INTAKE_CNT_W-1:0] in_count;
+  wire [   SOURCES-1:0] in_offer;
 
   // Readies come from a flop that reset clears, so that rst_n reaches no
   // port as data. They rise in the cycle after the first clock edge that
@@ -215,19 +213,24 @@ module snd_pipe #(
     end
   end
 
+  assign in_offer[SRC_AMO]   = amo_valid && in_run_q;
+  assign in_offer[SRC_READ]  = rd_valid && in_run_q;
+  assign in_offer[SRC_WRITE] = wr_valid && in_run_q;
+  assign in_offer[SRC_SCRUB] = scrub_valid && in_run_q;
+
   snd_fifo #(
       .WIDTH(AMO_REQ_W),
       .DEPTH(INTAKE_DEPTH)
   ) u_amo_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (amo_valid && in_run_q),
+      .in_valid (in_offer[SRC_AMO]),
       .in_ready (in_ready[SRC_AMO]),
       .in_data  ({amo_line, amo_offset, amo_op, amo_size, amo_tag, amo_operand0, amo_operand1}),
       .out_valid(in_valid[SRC_AMO]),
       .out_ready(in_pop[SRC_AMO]),
       .out_data (in_amo),
-      .count    (in_amo_count_unused)
+      .count    (in_count[SRC_AMO*INTAKE_CNT_W+:INTAKE_CNT_W])
   );
 
   snd_fifo #(
@@ -236,13 +239,13 @@ module snd_pipe #(
   ) u_rd_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rd_valid && in_run_q),
+      .in_valid (in_offer[SRC_READ]),
       .in_ready (in_ready[SRC_READ]),
       .in_data  ({rd_line, rd_rob}),
       .out_valid(in_valid[SRC_READ]),
       .out_ready(in_pop[SRC_READ]),
       .out_data (in_rd),
-      .count    (in_rd_count_unused)
+      .count    (in_count[SRC_READ*INTAKE_CNT_W+:INTAKE_CNT_W])
   );
 
   snd_fifo #(
@@ -251,13 +254,13 @@ module snd_pipe #(
   ) u_wr_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (wr_valid && in_run_q),
+      .in_valid (in_offer[SRC_WRITE]),
       .in_ready (in_ready[SRC_WRITE]),
       .in_data  ({wr_line, wr_data, wr_strb}),
       .out_valid(in_valid[SRC_WRITE]),
       .out_ready(in_pop[SRC_WRITE]),
       .out_data (in_wr),
-      .count    (in_wr_count_unused)
+      .count    (in_count[SRC_WRITE*INTAKE_CNT_W+:INTAKE_CNT_W])
   );
 
   snd_fifo #(
@@ -266,13 +269,13 @@ module snd_pipe #(
   ) u_scrub_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (scrub_valid && in_run_q),
+      .in_valid (in_offer[SRC_SCRUB]),
       .in_ready (in_ready[SRC_SCRUB]),
       .in_data  (scrub_line),
       .out_valid(in_valid[SRC_SCRUB]),
       .out_ready(in_pop[SRC_SCRUB]),
       .out_data (in_scrub),
-      .count    (in_scrub_count_unused)
+      .count    (in_count[SRC_SCRUB*INTAKE_CNT_W+:INTAKE_CNT_W])
   );
 
   assign amo_ready   = in_ready[SRC_AMO] && in_run_q;
@@ -285,41 +288,71 @@ module snd_pipe #(
   // ==========================================================================
 
   wire pool_slot_valid;
+  wire pool_slot_valid_next;
   wire store_valid;
+  wire store_valid_next;
   wire trk_accept;
   wire trk_pre;
   wire trk_stall_entry;
   wire trk_stall_buf;
   wire trk_entry_free;
   wire trk_buf_free;
-  wire [SOURCES-1:0] ar_grant;
+  wire trk_buf_free_next;
 
   // A source held up by a missing entry or buffer sits out until one frees,
   // so the other sources go on. A source waiting for a buffer is back in the
   // cycle one is free, because under load a buffer left idle for a cycle
-  // between lines costs the RMW rate. The free flag comes from the buffer
-  // free mask register.
+  // between lines costs the RMW rate. The free flag comes from the
+  // registered free flags of the two banks.
   reg [SOURCES-1:0] ar_wait_entry_q;
   reg [SOURCES-1:0] ar_wait_buf_q;
   reg [SCRUB_WAIT_W-1:0] ar_scrub_wait_q;
+  reg [SOURCES-1:0] ar_grant_q;
+
+  wire [SOURCES-1:0] ar_grant = ar_grant_q;
 
   wire [SOURCES-1:0] ar_elig = in_valid & ~ar_wait_entry_q & ~(ar_wait_buf_q & {SOURCES{!trk_buf_free}}) &
       {SOURCES{pool_slot_valid}} & ~({SOURCES{!store_valid}} & (4'b0001 << SRC_WRITE));
 
   // The scrubber goes when no other source is ready, or when it has waited
   // its turn, so it is never starved.
-  wire ar_others = (ar_elig & ~(4'b0001 << SRC_SCRUB)) != {SOURCES{1'b0}};
-  wire ar_scrub_turn = !ar_others || (ar_scrub_wait_q == SCRUB_TURN);
-  wire [SOURCES-1:0] ar_req = ar_elig & ~({SOURCES{!ar_scrub_turn}} & (4'b0001 << SRC_SCRUB));
+  wire [SCRUB_WAIT_W-1:0] ar_scrub_wait_next = (!ar_elig[SRC_SCRUB] || ar_grant[SRC_SCRUB]) ? {SCRUB_WAIT_W{1'b0}} :
+      (ar_scrub_wait_q == SCRUB_TURN) ? SCRUB_TURN : ar_scrub_wait_q + 1'b1;
+
+  // The grant is registered. Every input of the source choice is a register,
+  // so the choice for the next cycle is made from their next values, and the
+  // presented request starts from a flop. The arbiter sees the requests of
+  // the next cycle, so its last grant is the one presented now.
+  wire [SOURCES-1:0] ar_wait_entry_next = trk_entry_free ? {SOURCES{1'b0}} :
+      (ar_wait_entry_q | ({SOURCES{trk_stall_entry}} & ar_grant));
+  wire [SOURCES-1:0] ar_wait_buf_next = trk_buf_free ? {SOURCES{1'b0}} :
+      (ar_wait_buf_q | ({SOURCES{trk_stall_buf}} & ar_grant));
+
+  reg [SOURCES-1:0] in_valid_next;
+  integer src;
+  always @(*) begin
+    for (src = 0; src < SOURCES; src = src + 1) begin
+      in_valid_next[src] = (in_offer[src] && in_ready[src]) || (in_count[src*INTAKE_CNT_W+:INTAKE_CNT_W] > 2'd1) ||
+          (in_valid[src] && !in_pop[src]);
+    end
+  end
+
+  wire [SOURCES-1:0] ar_elig_next = in_valid_next & ~ar_wait_entry_next &
+      ~(ar_wait_buf_next & {SOURCES{!trk_buf_free_next}}) & {SOURCES{pool_slot_valid_next}} &
+      ~({SOURCES{!store_valid_next}} & (4'b0001 << SRC_WRITE));
+  wire ar_others_next = (ar_elig_next & ~(4'b0001 << SRC_SCRUB)) != {SOURCES{1'b0}};
+  wire ar_scrub_turn_next = !ar_others_next || (ar_scrub_wait_next == SCRUB_TURN);
+  wire [SOURCES-1:0] ar_req_next = ar_elig_next & ~({SOURCES{!ar_scrub_turn_next}} & (4'b0001 << SRC_SCRUB));
+  wire [SOURCES-1:0] ar_grant_next;
 
   snd_rr_arbiter #(
       .N(SOURCES)
   ) u_src_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (ar_req),
+      .req    (ar_req_next),
       .advance(1'b1),
-      .grant  (ar_grant)
+      .grant  (ar_grant_next)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -327,14 +360,12 @@ module snd_pipe #(
       ar_wait_entry_q <= {SOURCES{1'b0}};
       ar_wait_buf_q   <= {SOURCES{1'b0}};
       ar_scrub_wait_q <= {SCRUB_WAIT_W{1'b0}};
+      ar_grant_q      <= {SOURCES{1'b0}};
     end else begin
-      ar_wait_entry_q <= trk_entry_free ? {SOURCES{1'b0}} : (ar_wait_entry_q | ({SOURCES{trk_stall_entry}} & ar_grant));
-      ar_wait_buf_q <= trk_buf_free ? {SOURCES{1'b0}} : (ar_wait_buf_q | ({SOURCES{trk_stall_buf}} & ar_grant));
-      if (!ar_elig[SRC_SCRUB] || ar_grant[SRC_SCRUB]) begin
-        ar_scrub_wait_q <= {SCRUB_WAIT_W{1'b0}};
-      end else if (ar_scrub_wait_q != SCRUB_TURN) begin
-        ar_scrub_wait_q <= ar_scrub_wait_q + 1'b1;
-      end
+      ar_wait_entry_q <= ar_wait_entry_next;
+      ar_wait_buf_q   <= ar_wait_buf_next;
+      ar_scrub_wait_q <= ar_scrub_wait_next;
+      ar_grant_q      <= ar_grant_next;
     end
   end
 
@@ -546,12 +577,14 @@ module snd_pipe #(
       .clk             (clk),
       .rst_n           (rst_n),
       .pool_slot_valid (pool_slot_valid),
+      .pool_slot_next  (pool_slot_valid_next),
       .pool_slot       (pool_slot),
       .enq_valid       (pool_enq),
       .enq_payload     (enq_payload),
       .link_valid      (pool_link_valid),
       .link_slot       (pool_link_slot),
       .store_valid     (store_valid),
+      .store_next      (store_valid_next),
       .store_idx       (store_idx),
       .store_take      (pool_store_take),
       .store_data      (rq_wdata),
@@ -596,6 +629,7 @@ module snd_pipe #(
       .trk_stall_buf    (trk_stall_buf),
       .trk_entry_free   (trk_entry_free),
       .trk_buf_free     (trk_buf_free),
+      .trk_buf_free_next(trk_buf_free_next),
       .pool_slot_valid  (pool_slot_valid),
       .pool_slot        (pool_slot),
       .store_valid      (store_valid),

@@ -21,10 +21,12 @@ module snd_rr_pick #(
   output wire valid;
   output wire [W-1:0] index;
 
-  // The search starts at the index after the last pick. Lowest set bit by
-  // two's complement, so no ripple chain runs across the vector.
+  // The search starts at the index after the last pick. The lowest set bit
+  // is found from a prefix OR in log2(N) doubling steps, which keeps the
+  // loop from the pointer back to itself shallow for 128 requesters.
   reg [W-1:0] rp_ptr_q;
   reg [N-1:0] rp_from_ptr;
+  reg [N-1:0] rp_prefix;
 
   integer i;
   always @(*) begin
@@ -35,7 +37,16 @@ module snd_rr_pick #(
 
   wire [N-1:0] rp_upper = req & rp_from_ptr;
   wire [N-1:0] rp_pool = (rp_upper != {N{1'b0}}) ? rp_upper : req;
-  wire [N-1:0] rp_hot = rp_pool & (~rp_pool + 1'b1);
+
+  integer d;
+  always @(*) begin
+    rp_prefix = rp_pool;
+    for (d = 1; d < N; d = d * 2) begin
+      rp_prefix = rp_prefix | (rp_prefix << d);
+    end
+  end
+
+  wire [N-1:0] rp_hot = rp_pool & ~(rp_prefix << 1);
 
   reg  [W-1:0] rp_index;
   always @(*) begin

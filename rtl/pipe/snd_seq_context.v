@@ -192,25 +192,38 @@ module snd_seq_context (
   // ==========================================================================
 
   // A load and an enqueue can meet in one cycle, so the enqueue applies to
-  // the queue being loaded.
-  wire [SLOT_W-1:0] cx_base_ptr = ld_valid ? ld_head : cx_fetch_ptr_q;
-  wire [QLEN_W-1:0] cx_base_cnt = ld_valid ? ld_len : cx_unfetched_q;
+  // the queue being loaded. The count is stepped from the loaded length and
+  // from the register in parallel, and the load, enqueue and fetch only
+  // select, because they are decided late in the cycle.
+  wire cx_link = enq_valid && !enq_fwd;
+  wire cx_up = cx_link && !fetch_grant;
+  wire cx_down = fetch_grant && !cx_link;
 
-  reg  [SLOT_W-1:0] cx_ptr_next;
-  reg  [QLEN_W-1:0] cx_cnt_next;
+  wire [QLEN_W-1:0] cx_ld_up = ld_len + 1'b1;
+  wire [QLEN_W-1:0] cx_ld_down = ld_len - 1'b1;
+  wire [QLEN_W-1:0] cx_q_up = cx_unfetched_q + 1'b1;
+  wire [QLEN_W-1:0] cx_q_down = cx_unfetched_q - 1'b1;
+  wire cx_ld_empty = (ld_len == {QLEN_W{1'b0}});
+  wire cx_q_empty = (cx_unfetched_q == {QLEN_W{1'b0}});
+
+  reg [SLOT_W-1:0] cx_ptr_next;
+  reg [QLEN_W-1:0] cx_cnt_next;
 
   always @(*) begin
-    cx_ptr_next = cx_base_ptr;
-    cx_cnt_next = cx_base_cnt;
-    if (fetch_grant) begin
-      cx_ptr_next = fetch_next;
-      cx_cnt_next = cx_cnt_next - 1'b1;
+    if (cx_up) begin
+      cx_cnt_next = ld_valid ? cx_ld_up : cx_q_up;
+    end else if (cx_down) begin
+      cx_cnt_next = ld_valid ? cx_ld_down : cx_q_down;
+    end else begin
+      cx_cnt_next = ld_valid ? ld_len : cx_unfetched_q;
     end
-    if (enq_valid && !enq_fwd) begin
-      if (cx_base_cnt == {QLEN_W{1'b0}}) begin
-        cx_ptr_next = enq_slot;
-      end
-      cx_cnt_next = cx_cnt_next + 1'b1;
+
+    if (cx_link && (ld_valid ? cx_ld_empty : cx_q_empty)) begin
+      cx_ptr_next = enq_slot;
+    end else if (fetch_grant) begin
+      cx_ptr_next = fetch_next;
+    end else begin
+      cx_ptr_next = ld_valid ? ld_head : cx_fetch_ptr_q;
     end
   end
 

@@ -8,6 +8,7 @@ module snd_wr_pending (
     req_line,
     hit,
     hit_index,
+    hit_done,
     a_want,
     a_ready,
     a_index,
@@ -33,6 +34,7 @@ module snd_wr_pending (
   input wire [SUB_LINE_W-1:0] req_line;
   output wire hit;
   output wire [WP_W-1:0] hit_index;
+  output wire hit_done;
 
   // Allocation: port a takes the lowest free slot, port b the highest
   input wire a_want;
@@ -99,8 +101,17 @@ module snd_wr_pending (
     end
   end
 
+  // Hit on the slot whose write completes this cycle, from the hit vector
+  reg [WP_SLOTS-1:0] wp_done_v;
+  always @(*) begin
+    for (v = 0; v < WP_SLOTS; v = v + 1) begin
+      wp_done_v[v] = done_valid && (done_id == v[WP_W-1:0]);
+    end
+  end
+
   assign hit       = (wp_hit_v != {WP_SLOTS{1'b0}});
   assign hit_index = wp_hit_index;
+  assign hit_done  = ((wp_hit_v & wp_done_v) != {WP_SLOTS{1'b0}});
 
   // ==========================================================================
   // Free slots
