@@ -473,3 +473,157 @@ to end.
 The coverage figures count only statements and branches. Expression and
 toggle coverage were not measured. Points are merged over instances, so a
 branch taken in one pipeline counts for both.
+
+8 Gate-Level Checks
+===================
+
+``make gate`` runs the tests of ``dv/gate/gate.list`` on the netlist of the
+whole engine that ``make synth`` writes into the same build folder
+(``$(BUILD)/syn/snd_top/snd_top.v``). It is not part of CI, because synthesis
+takes six to ten minutes and each netlist run holds about 2 GB. The target
+fails when the netlist is missing, when its synthesis run wrote no summary, or
+when an RTL file is newer than the netlist. In ``make synth gate`` a synthesis
+run that misses timing still hands its netlist to the tests.
+
+The netlist runs in four states, and every register and RAM word starts
+unknown. The cells are the ASAP7 RVT models of the platform with their specify
+blocks off, so every cell has zero delay and the clock is ideal. The RAM
+macros use the models in ``dv/models``. Timing is not checked.
+
+8.1 Tests
+---------
+
+The top-level tests need the accept interface and the error event outputs of
+each pipeline (Interface Specification, sections 6.2 and 9.5), which the flat
+netlist does not keep. With ``SND_GATE`` defined, as ``dv/gate/gate.f`` does,
+``tb_top`` puts the netlist on its ports and an RTL copy beside it on the same
+inputs, under the instance name that the monitors read. The reference model
+checks every response of the netlist as it does at RTL, and takes the arrival
+order from the RTL copy. That order holds for the netlist only while the two
+agree, so every output of the netlist is compared with the RTL copy at each
+falling clock edge. Valids, readies and ``irq`` are compared in every cycle,
+reset included, so an unknown control output fails at once. Payloads are
+compared while their valid is high, and PSLVERR in access phases. The bound
+checkers are left out, because they bind into RTL modules.
+
+The tests of the list are given below.
+
+.. list-table:: Tests of the synthesized netlist
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Test
+     - Testbench
+     - Check
+   * - ``gate_reset``
+     - ``tb_gate_reset``
+     - Reset goes low before the first clock edge. The 14 control outputs
+       (every ready and valid, PSLVERR and ``irq``) must be known and low
+       before that edge and at each of 8 edges in reset. In cycle 0 they
+       must be low and PRDATA 0. For 64 idle cycles from cycle 1, AWREADY,
+       ARREADY, ``amo_req_ready`` and PREADY must be high, the others low,
+       PSLVERR known and PRDATA 0. Reset is then asserted between two edges
+       and checked before the next one, held for 4 edges, and released for
+       16 idle cycles.
+   * - ``gate_reset_x_payload``
+     - ``tb_gate_reset``
+     - The same, with every payload input unknown while its valid is low
+   * - ``gate_rand_mixed``
+     - ``tb_top``
+     - ``rand_mixed`` of the top-level list, seed 13, ``+N=800``
+   * - ``gate_err_correctable``
+     - ``tb_top``
+     - ``err_correctable`` of the top-level list, seed 21, ``+N=600``
+   * - ``gate_reset_mid``
+     - ``tb_top``
+     - ``reset_mid`` of the top-level list, seed 33, ``+N=800``
+
+8.2 Results
+-----------
+
+The netlist was written by ``make synth gate BUILD=build/gate
+SYN_THREADS=3`` from the RTL of this revision. It has 519,910 cells, 103,173
+of them registers, and 130 RAM macros. Synthesis exited 1 because its estimate
+of the layout misses the 3,125 ps clock by 216 ps, and the netlist was
+written. The list then held the first three tests of the table below, which
+passed, and the run took 7 min 52 s in all.
+
+The results of a second ``make gate BUILD=build/gate`` on the same netlist are
+listed below. It took 4 min 51 s and exited 0. Each ``tb_top`` test ran the
+same number of cycles as the same line at RTL, and the netlist differed from
+the RTL copy in no compared cycle.
+
+.. list-table:: Results of make gate
+   :header-rows: 1
+   :widths: 22 7 45 10 8 8
+
+   * - Test
+     - Seed
+     - Requests accepted by the trackers
+     - Cycles
+     - Result
+     - Time
+   * - ``gate_reset``
+     - 1
+     - None (96 checks of 14 outputs)
+     - 94
+     - Pass
+     - 8.7 s
+   * - ``gate_reset_x_payload``
+     - 1
+     - None (96 checks of 14 outputs)
+     - 94
+     - Pass
+     - 6.7 s
+   * - ``gate_rand_mixed``
+     - 13
+     - 862 read beats, 1,034 partial writes, 44 full writes, 579 atomics
+     - 2,531
+     - Pass
+     - 101.3 s
+   * - ``gate_err_correctable``
+     - 21
+     - 738 read beats, 777 partial writes, 63 full writes, 378 atomics,
+       63 error events
+     - 2,115
+     - Pass
+     - 91.4 s
+   * - ``gate_reset_mid``
+     - 33
+     - 1,010 read beats, 1,098 partial writes, 82 full writes, 511
+       atomics, 56 error events, 2 resets
+     - 2,846
+     - Pass
+     - 80.8 s
+
+To show that the checks can fail, two deliberate test faults were applied by
+hand to copies of the netlist and run outside ``make gate``. They are listed
+below and are not part of the product or of any list.
+
+.. list-table:: Deliberate test faults in copies of the netlist
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Fault
+     - Test
+     - Outcome
+   * - The reset pin of the register behind PREADY, AWREADY, ARREADY and
+       ``amo_req_ready`` tied high
+     - ``gate_reset``
+     - Failed with 16 errors. The four readies were unknown before the
+       first edge and high in reset.
+   * - The OR3 cell that drives ``amo_rsp_data[3]`` replaced by an AND3
+     - ``gate_rand_mixed``
+     - Failed with 648 errors, 350 of them port mismatches, the first in
+       cycle 51
+
+8.3 Limits
+----------
+
+The netlist is the one of synthesis, before layout. It is run without delays,
+so neither timing nor the clock tree of the routed netlist is checked here.
+The arrival order of the ``tb_top`` tests comes from the RTL copy, and the
+netlist is held to it only through the port comparison. No test of the list
+runs the patrol scrubber (0 scrub requests in each run), and no test starts
+the engine from a random state. Unknown payload inputs are driven only in
+``gate_reset_x_payload``.

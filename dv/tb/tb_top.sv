@@ -106,7 +106,13 @@ module tb_top;
   // Engine
   // ==========================================================================
 
+  // A gate-level build puts the netlist on the ports, with the RTL copy that
+  // the monitors observe beside it
+`ifdef SND_GATE
+  snd_top_gate netlist (
+`else
   snd_top dut (
+`endif
       .clk               (clk),
       .rst_n             (rst_n),
       .axi_awid          (axi_awid),
@@ -531,5 +537,9 @@ module tb_top;
     end
     $finish;
   end
+
+`ifdef SND_GATE
+  `include "tb_gate_rtl.svh"
+`endif
 
 endmodule
