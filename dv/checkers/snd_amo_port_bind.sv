@@ -2,7 +2,16 @@
 // snd_amo_port_bind.sv : binds the atomic port checker
 // ============================================================================
 
-bind snd_amo_port snd_amo_port_chk u_snd_amo_port_chk (
+bind snd_amo_port snd_amo_port_chk #(
+    .ADDR_W     (ADDR_W),
+    .LINE_W     (SUB_LINE_W),
+    .OFFSET_W   (OFFSET_W),
+    .OP_W       (OP_W),
+    .SIZE_W     (SIZE_W),
+    .TAG_W      (TAG_W),
+    .OPND_W     (OPND_W),
+    .SUB_SEL_BIT(SUB_SEL_BIT)
+) u_snd_amo_port_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .amo_req_valid(amo_req_valid),

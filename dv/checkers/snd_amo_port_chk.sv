@@ -2,50 +2,60 @@
 // snd_amo_port_chk.sv : handshake and decode checks bound into the port
 // ============================================================================
 
-module snd_amo_port_chk (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         amo_req_valid,
-    input wire         amo_req_ready,
-    input wire [  9:0] amo_req_tag,
-    input wire [  3:0] amo_req_op,
-    input wire [  2:0] amo_req_size,
-    input wire [ 39:0] amo_req_addr,
-    input wire         amo0_valid,
-    input wire         amo0_ready,
-    input wire [ 32:0] amo0_line,
-    input wire [  5:0] amo0_offset,
-    input wire [  3:0] amo0_op,
-    input wire [  2:0] amo0_size,
-    input wire [  9:0] amo0_tag,
-    input wire [127:0] amo0_operand0,
-    input wire [127:0] amo0_operand1,
-    input wire         amo1_valid,
-    input wire         amo1_ready,
-    input wire [ 32:0] amo1_line,
-    input wire [  5:0] amo1_offset,
-    input wire [  3:0] amo1_op,
-    input wire [  2:0] amo1_size,
-    input wire [  9:0] amo1_tag,
-    input wire [127:0] amo1_operand0,
-    input wire [127:0] amo1_operand1,
-    input wire         decerr_valid,
-    input wire         decerr_ready,
-    input wire [  9:0] decerr_tag
+module snd_amo_port_chk #(
+    parameter int ADDR_W      = 40,
+    parameter int LINE_W      = 33,
+    parameter int OFFSET_W    = 6,
+    parameter int OP_W        = 4,
+    parameter int SIZE_W      = 3,
+    parameter int TAG_W       = 10,
+    parameter int OPND_W      = 128,
+    parameter int SUB_SEL_BIT = 6
+) (
+    input wire                clk,
+    input wire                rst_n,
+    input wire                amo_req_valid,
+    input wire                amo_req_ready,
+    input wire [   TAG_W-1:0] amo_req_tag,
+    input wire [    OP_W-1:0] amo_req_op,
+    input wire [  SIZE_W-1:0] amo_req_size,
+    input wire [  ADDR_W-1:0] amo_req_addr,
+    input wire                amo0_valid,
+    input wire                amo0_ready,
+    input wire [  LINE_W-1:0] amo0_line,
+    input wire [OFFSET_W-1:0] amo0_offset,
+    input wire [    OP_W-1:0] amo0_op,
+    input wire [  SIZE_W-1:0] amo0_size,
+    input wire [   TAG_W-1:0] amo0_tag,
+    input wire [  OPND_W-1:0] amo0_operand0,
+    input wire [  OPND_W-1:0] amo0_operand1,
+    input wire                amo1_valid,
+    input wire                amo1_ready,
+    input wire [  LINE_W-1:0] amo1_line,
+    input wire [OFFSET_W-1:0] amo1_offset,
+    input wire [    OP_W-1:0] amo1_op,
+    input wire [  SIZE_W-1:0] amo1_size,
+    input wire [   TAG_W-1:0] amo1_tag,
+    input wire [  OPND_W-1:0] amo1_operand0,
+    input wire [  OPND_W-1:0] amo1_operand1,
+    input wire                decerr_valid,
+    input wire                decerr_ready,
+    input wire [   TAG_W-1:0] decerr_tag
 );
 
-  localparam logic [3:0] OP_FADD = 4'd10;
+  localparam logic [OP_W-1:0] OP_FADD = OP_W'(10);
 
   // Legal op, size and alignment, as the specification lists them
-  function automatic logic legal(input logic [3:0] op, input logic [2:0] size, input logic [5:0] offset);
+  function automatic logic legal(input logic [OP_W-1:0] op, input logic [SIZE_W-1:0] size,
+                                 input logic [OFFSET_W-1:0] offset);
     logic size_ok;
     size_ok = (size >= 3'd2) && (size <= 3'd4);
     return (op <= OP_FADD) && size_ok && !(op == OP_FADD && size == 3'd4) &&
-        ((offset & ((6'd1 << size) - 6'd1)) == 6'd0);
+        ((offset & ((OFFSET_W'(1) << size) - OFFSET_W'(1))) == '0);
   endfunction
 
   wire chk_accept = amo_req_valid && amo_req_ready;
-  wire chk_legal = legal(amo_req_op, amo_req_size, amo_req_addr[5:0]);
+  wire chk_legal = legal(amo_req_op, amo_req_size, amo_req_addr[OFFSET_W-1:0]);
 
   // ==========================================================================
   // Reset
@@ -108,11 +118,11 @@ module snd_amo_port_chk (
   else $error("illegal request sent to pipeline 1");
 
   a_next_cycle0 :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_accept && chk_legal && !amo_req_addr[6] |=> amo0_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) chk_accept && chk_legal && !amo_req_addr[SUB_SEL_BIT] |=> amo0_valid)
   else $error("accepted request not at pipeline 0 in the next cycle");
 
   a_next_cycle1 :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_accept && chk_legal && amo_req_addr[6] |=> amo1_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) chk_accept && chk_legal && amo_req_addr[SUB_SEL_BIT] |=> amo1_valid)
   else $error("accepted request not at pipeline 1 in the next cycle");
 
   a_next_cycle_decerr :

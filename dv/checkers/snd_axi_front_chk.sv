@@ -2,72 +2,75 @@
 // snd_axi_front_chk.sv : AXI front end handshake and slot checks
 // ============================================================================
 
-module snd_axi_front_chk (
-    input wire clk,
-    input wire rst_n,
+module snd_axi_front_chk #(
+    parameter int ROB_SLOTS = 80,
+    parameter int ROB_W     = 7
+) (
+    input wire             clk,
+    input wire             rst_n,
 
-    input wire [  7:0] axi_awid,
-    input wire [ 39:0] axi_awaddr,
-    input wire [  7:0] axi_awlen,
-    input wire [  2:0] axi_awsize,
-    input wire [  1:0] axi_awburst,
-    input wire         axi_awlock,
-    input wire         axi_awvalid,
-    input wire         axi_awready,
-    input wire [511:0] axi_wdata,
-    input wire [ 63:0] axi_wstrb,
-    input wire         axi_wlast,
-    input wire         axi_wvalid,
-    input wire         axi_wready,
-    input wire [  7:0] axi_bid,
-    input wire [  1:0] axi_bresp,
-    input wire         axi_bvalid,
-    input wire         axi_bready,
-    input wire [  7:0] axi_arid,
-    input wire [ 39:0] axi_araddr,
-    input wire [  7:0] axi_arlen,
-    input wire [  2:0] axi_arsize,
-    input wire [  1:0] axi_arburst,
-    input wire         axi_arlock,
-    input wire         axi_arvalid,
-    input wire         axi_arready,
-    input wire [  7:0] axi_rid,
-    input wire [511:0] axi_rdata,
-    input wire [  1:0] axi_rresp,
-    input wire         axi_rlast,
-    input wire         axi_ruser,
-    input wire         axi_rvalid,
-    input wire         axi_rready,
-    input wire         rd0_valid,
-    input wire         rd0_ready,
-    input wire [ 32:0] rd0_line,
-    input wire [  6:0] rd0_rob,
-    input wire         rd1_valid,
-    input wire         rd1_ready,
-    input wire [ 32:0] rd1_line,
-    input wire [  6:0] rd1_rob,
-    input wire         wr0_valid,
-    input wire         wr0_ready,
-    input wire [ 32:0] wr0_line,
-    input wire [511:0] wr0_data,
-    input wire [ 63:0] wr0_strb,
-    input wire         wr0_accept,
-    input wire         wr1_valid,
-    input wire         wr1_ready,
-    input wire [ 32:0] wr1_line,
-    input wire [511:0] wr1_data,
-    input wire [ 63:0] wr1_strb,
-    input wire         wr1_accept,
-    input wire         rob0_wr_valid,
-    input wire [  6:0] rob0_wr_slot,
-    input wire [511:0] rob0_wr_data,
-    input wire         rob0_wr_poison,
-    input wire         rob0_wr_error,
-    input wire         rob1_wr_valid,
-    input wire [  6:0] rob1_wr_slot,
-    input wire [511:0] rob1_wr_data,
-    input wire         rob1_wr_poison,
-    input wire         rob1_wr_error
+    input wire [      7:0] axi_awid,
+    input wire [     39:0] axi_awaddr,
+    input wire [      7:0] axi_awlen,
+    input wire [      2:0] axi_awsize,
+    input wire [      1:0] axi_awburst,
+    input wire             axi_awlock,
+    input wire             axi_awvalid,
+    input wire             axi_awready,
+    input wire [    511:0] axi_wdata,
+    input wire [     63:0] axi_wstrb,
+    input wire             axi_wlast,
+    input wire             axi_wvalid,
+    input wire             axi_wready,
+    input wire [      7:0] axi_bid,
+    input wire [      1:0] axi_bresp,
+    input wire             axi_bvalid,
+    input wire             axi_bready,
+    input wire [      7:0] axi_arid,
+    input wire [     39:0] axi_araddr,
+    input wire [      7:0] axi_arlen,
+    input wire [      2:0] axi_arsize,
+    input wire [      1:0] axi_arburst,
+    input wire             axi_arlock,
+    input wire             axi_arvalid,
+    input wire             axi_arready,
+    input wire [      7:0] axi_rid,
+    input wire [    511:0] axi_rdata,
+    input wire [      1:0] axi_rresp,
+    input wire             axi_rlast,
+    input wire             axi_ruser,
+    input wire             axi_rvalid,
+    input wire             axi_rready,
+    input wire             rd0_valid,
+    input wire             rd0_ready,
+    input wire [     32:0] rd0_line,
+    input wire [ROB_W-1:0] rd0_rob,
+    input wire             rd1_valid,
+    input wire             rd1_ready,
+    input wire [     32:0] rd1_line,
+    input wire [ROB_W-1:0] rd1_rob,
+    input wire             wr0_valid,
+    input wire             wr0_ready,
+    input wire [     32:0] wr0_line,
+    input wire [    511:0] wr0_data,
+    input wire [     63:0] wr0_strb,
+    input wire             wr0_accept,
+    input wire             wr1_valid,
+    input wire             wr1_ready,
+    input wire [     32:0] wr1_line,
+    input wire [    511:0] wr1_data,
+    input wire [     63:0] wr1_strb,
+    input wire             wr1_accept,
+    input wire             rob0_wr_valid,
+    input wire [ROB_W-1:0] rob0_wr_slot,
+    input wire [    511:0] rob0_wr_data,
+    input wire             rob0_wr_poison,
+    input wire             rob0_wr_error,
+    input wire             rob1_wr_valid,
+    input wire [ROB_W-1:0] rob1_wr_slot,
+    input wire [    511:0] rob1_wr_data,
+    input wire             rob1_wr_poison,
+    input wire             rob1_wr_error
 );
 
   // ==========================================================================
@@ -225,10 +228,13 @@ module snd_axi_front_chk (
   else $error("ID %h has a tail beat in both reorder banks", u_read.axr_gen_id_q);
 
   // A head is handed only to a held beat that is not a head yet
+  wire             hand_bank = u_read.axr_hand_ref[ROB_W];
+  wire [ROB_W-1:0] hand_slot = u_read.axr_hand_ref[ROB_W-1:0];
+
   a_hand_target :
   assert property (@(posedge clk) disable iff (!rst_n) u_read.axr_hand |->
-      (u_read.axr_hand_ref[7] ? u_read.u_rob1.rob_busy_q[u_read.axr_hand_ref[6:0]] && !u_read.u_rob1.rob_head_now[u_read.axr_hand_ref[6:0]] :
-                                u_read.u_rob0.rob_busy_q[u_read.axr_hand_ref[6:0]] && !u_read.u_rob0.rob_head_now[u_read.axr_hand_ref[6:0]]))
+      (hand_bank ? u_read.u_rob1.rob_busy_q[hand_slot] && !u_read.u_rob1.rob_head_now[hand_slot] :
+                   u_read.u_rob0.rob_busy_q[hand_slot] && !u_read.u_rob0.rob_head_now[hand_slot]))
   else $error("head handed to reorder slot %h that is free or already a head", u_read.axr_hand_ref);
 
   // Every ID with beats held in either bank has exactly one head and one tail
@@ -240,21 +246,21 @@ module snd_axi_front_chk (
       id_head = '0;
       id_tail = '0;
       id_held = '0;
-      for (int k = 0; k < 160; k++) begin
+      for (int k = 0; k < 2 * ROB_SLOTS; k++) begin
         logic       busy;
         logic       head;
         logic       tail;
         logic [7:0] id;
-        if (k < 80) begin
+        if (k < ROB_SLOTS) begin
           busy = u_read.u_rob0.rob_busy_q[k];
           head = u_read.u_rob0.rob_head_now[k];
           tail = u_read.u_rob0.rob_tail_q[k];
           id   = u_read.u_rob0.rob_id_q[k];
         end else begin
-          busy = u_read.u_rob1.rob_busy_q[k-80];
-          head = u_read.u_rob1.rob_head_now[k-80];
-          tail = u_read.u_rob1.rob_tail_q[k-80];
-          id   = u_read.u_rob1.rob_id_q[k-80];
+          busy = u_read.u_rob1.rob_busy_q[k-ROB_SLOTS];
+          head = u_read.u_rob1.rob_head_now[k-ROB_SLOTS];
+          tail = u_read.u_rob1.rob_tail_q[k-ROB_SLOTS];
+          id   = u_read.u_rob1.rob_id_q[k-ROB_SLOTS];
         end
         if (busy) begin
           if (head && id_head[id]) $error("ID %h has two head beats", id);
@@ -291,10 +297,10 @@ module snd_axi_front_chk (
       // A beat whose ID's youngest beat leaves on R in this cycle
       if (u_read.axr_gen_go && (u_read.rob0_tail_leaving || u_read.rob1_tail_leaving)) n_tail_leave++;
       // The head passes to the other bank
-      if (u_read.axr_hand && (u_read.axr_hand_ref[7] != u_read.axr_sel_pipe)) n_cross_hand++;
+      if (u_read.axr_hand && (hand_bank != u_read.axr_sel_pipe)) n_cross_hand++;
       // The head passes to a beat whose line is filled in this cycle
-      if (u_read.axr_hand && (u_read.axr_hand_ref[7] ? rob1_wr_valid && (rob1_wr_slot == u_read.axr_hand_ref[6:0]) :
-                                                       rob0_wr_valid && (rob0_wr_slot == u_read.axr_hand_ref[6:0])))
+      if (u_read.axr_hand && (hand_bank ? rob1_wr_valid && (rob1_wr_slot == hand_slot) :
+                                          rob0_wr_valid && (rob0_wr_slot == hand_slot)))
         n_hand_fill++;
       if (u_read.axr_gen_valid_q && !(u_read.axr_gen_pipe ? u_read.rob1_free_valid : u_read.rob0_free_valid))
         n_rob_full++;
@@ -316,36 +322,39 @@ endmodule
 // Reorder slot checks, one per bank
 // ============================================================================
 
-module snd_axi_rob_chk (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        rob_alloc,
-    input wire        rob_free_valid,
-    input wire [ 6:0] rob_free_slot,
-    input wire        rob_fill_valid,
-    input wire [ 6:0] rob_fill_slot,
-    input wire        rob_rd_en,
-    input wire [ 6:0] rob_rd_slot,
-    input wire        rob_head_set,
-    input wire [ 6:0] rob_head_slot,
-    input wire [79:0] rob_busy_q,
-    input wire [79:0] rob_filled_q,
-    input wire [79:0] rob_head_q,
-    input wire [79:0] rob_head_now,
-    input wire [79:0] rob_tail_q,
-    input wire [79:0] rob_eligible,
-    input wire [79:0] rob_grant,
-    input wire [79:0] rob_tail_match
+module snd_axi_rob_chk #(
+    parameter int ROB_SLOTS = 80,
+    parameter int ROB_W     = 7
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 rob_alloc,
+    input wire                 rob_free_valid,
+    input wire [    ROB_W-1:0] rob_free_slot,
+    input wire                 rob_fill_valid,
+    input wire [    ROB_W-1:0] rob_fill_slot,
+    input wire                 rob_rd_en,
+    input wire [    ROB_W-1:0] rob_rd_slot,
+    input wire                 rob_head_set,
+    input wire [    ROB_W-1:0] rob_head_slot,
+    input wire [ROB_SLOTS-1:0] rob_busy_q,
+    input wire [ROB_SLOTS-1:0] rob_filled_q,
+    input wire [ROB_SLOTS-1:0] rob_head_q,
+    input wire [ROB_SLOTS-1:0] rob_head_now,
+    input wire [ROB_SLOTS-1:0] rob_tail_q,
+    input wire [ROB_SLOTS-1:0] rob_eligible,
+    input wire [ROB_SLOTS-1:0] rob_grant,
+    input wire [ROB_SLOTS-1:0] rob_tail_match
 );
 
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rob_alloc |-> rob_free_valid && !rob_busy_q[rob_free_slot] && rob_free_slot < 7'd80)
+      rob_alloc |-> rob_free_valid && !rob_busy_q[rob_free_slot] && rob_free_slot < ROB_SLOTS)
   else $error("reorder slot %0d allocated twice", rob_free_slot);
 
   a_fill_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rob_fill_valid |-> rob_fill_slot < 7'd80 && rob_busy_q[rob_fill_slot] && !rob_filled_q[rob_fill_slot])
+      rob_fill_valid |-> rob_fill_slot < ROB_SLOTS && rob_busy_q[rob_fill_slot] && !rob_filled_q[rob_fill_slot])
   else $error("fill of reorder slot %0d that is free or already filled", rob_fill_slot);
 
   a_read_filled :
@@ -359,39 +368,39 @@ module snd_axi_rob_chk (
 
   a_read_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rob_rd_en |-> $onehot(rob_grant) && ((rob_grant & ~rob_eligible) == 80'd0))
+      rob_rd_en |-> $onehot(rob_grant) && ((rob_grant & ~rob_eligible) == '0))
   else $error("R grant is not one eligible reorder slot");
 
   a_head_set_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rob_head_set |-> rob_head_slot < 7'd80 && !rob_head_now[rob_head_slot] &&
+      rob_head_set |-> rob_head_slot < ROB_SLOTS && !rob_head_now[rob_head_slot] &&
       (rob_busy_q[rob_head_slot] || (rob_alloc && rob_free_slot == rob_head_slot)))
   else $error("head handed to reorder slot %0d that is not held or already a head", rob_head_slot);
 
   // Round robin: each grant is the first eligible slot after the one before,
   // counting from slot 0 after reset
-  logic [6:0] chk_last_q;
-  logic [6:0] chk_expect;
-  logic       chk_found;
+  logic [ROB_W-1:0] chk_last_q;
+  logic [ROB_W-1:0] chk_expect;
+  logic             chk_found;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) chk_last_q <= 7'd79;
+    if (!rst_n) chk_last_q <= ROB_W'(ROB_SLOTS - 1);
     else if (rob_rd_en) chk_last_q <= rob_rd_slot;
   end
 
   always_comb begin
-    chk_expect = 7'd0;
+    chk_expect = '0;
     chk_found  = 1'b0;
-    for (int k = 1; k <= 80; k++) begin
-      if (!chk_found && rob_eligible[(chk_last_q+k)%80]) begin
-        chk_expect = 7'((chk_last_q + k) % 80);
+    for (int k = 1; k <= ROB_SLOTS; k++) begin
+      if (!chk_found && rob_eligible[(chk_last_q+k)%ROB_SLOTS]) begin
+        chk_expect = ROB_W'((chk_last_q + k) % ROB_SLOTS);
         chk_found  = 1'b1;
       end
     end
   end
 
   a_round_robin :
-  assert property (@(posedge clk) disable iff (!rst_n) rob_rd_en |-> rob_grant == (80'd1 << chk_expect))
+  assert property (@(posedge clk) disable iff (!rst_n) rob_rd_en |-> rob_grant == (ROB_SLOTS'(1) << chk_expect))
   else $error("R grant %0d, the round-robin order gives %0d", $sampled(rob_rd_slot), $sampled(chk_expect));
 
   a_tail_one :
@@ -399,11 +408,17 @@ module snd_axi_rob_chk (
   else $error("two tail beats of one ID in a reorder bank");
 
   a_state_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) ((rob_filled_q | rob_head_q | rob_tail_q) & ~rob_busy_q) == 80'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) ((rob_filled_q | rob_head_q | rob_tail_q) & ~rob_busy_q) == '0)
   else $error("filled, head or tail flag on a reorder slot that is not allocated");
 
 endmodule
 
-bind snd_axi_front snd_axi_front_chk u_axi_front_chk (.*);
+bind snd_axi_front snd_axi_front_chk #(
+    .ROB_SLOTS(ROB_SLOTS),
+    .ROB_W    (ROB_W)
+) u_axi_front_chk (.*);
 
-bind snd_axi_rob snd_axi_rob_chk u_axi_rob_chk (.*);
+bind snd_axi_rob snd_axi_rob_chk #(
+    .ROB_SLOTS(ROB_SLOTS),
+    .ROB_W    (ROB_W)
+) u_axi_rob_chk (.*);

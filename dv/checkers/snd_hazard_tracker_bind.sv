@@ -2,7 +2,18 @@
 // snd_hazard_tracker_bind.sv : binds the tracker checker
 // ============================================================================
 
-bind snd_hazard_tracker snd_hazard_tracker_chk u_snd_hazard_tracker_chk (
+bind snd_hazard_tracker snd_hazard_tracker_chk #(
+    .ENTRIES   (ENTRIES),
+    .ENTRY_W   (ENTRY_W),
+    .BUFFERS   (BUFFERS),
+    .BUF_W     (BUF_W),
+    .FREE_CNT_W(FREE_CNT_W),
+    .WP_SLOTS  (WP_SLOTS),
+    .WP_W      (WP_W),
+    .SLOT_W    (SLOT_W),
+    .LINE_W    (SUB_LINE_W),
+    .CONTEXTS  (CONTEXTS)
+) u_snd_hazard_tracker_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .req_valid   (req_valid),

@@ -2,44 +2,55 @@
 // snd_hazard_tracker_chk.sv : bound checks of entries, buffers and contexts
 // ============================================================================
 
-module snd_hazard_tracker_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         req_valid,
-    input logic [127:0] hit_v,
-    input logic [  2:0] ent_state[0:127],
-    input logic [  1:0] ent_ctx  [0:127],
-    input logic [127:0] ent_has_buf,
-    input logic [  5:0] ent_buf  [0:127],
-    input logic [ 63:0] buf_free,
-    input logic [  6:0] buf_free_cnt,
-    input logic [  1:0] bank_has,
-    input logic [  5:0] pick0,
-    input logic [  5:0] pick1,
-    input logic [ 63:0] alloc_mask,
-    input logic [ 63:0] rel_mask,
-    input logic [  7:0] seq_state,
-    input logic [ 27:0] seq_entry,
-    input logic [  3:0] ld_valid,
-    input logic [  3:0] ln_valid,
-    input logic [  3:0] end_grant,
-    input logic [  3:0] enc_take,
-    input logic [ 32:0] ent_line [0:127],
-    input logic [  6:0] ent_wp   [0:127],
-    input logic [127:0] wp_busy,
-    input logic [ 32:0] wp_line  [0:127],
-    input logic         wp_a_take,
-    input logic [  6:0] wp_a_idx,
-    input logic         wp_b_take,
-    input logic [  6:0] wp_b_idx,
-    input logic         done_valid,
-    input logic [  6:0] done_id,
-    input logic         rc_ready,
-    input logic [  6:0] rc_entry,
-    input logic [ 32:0] rc_line,
-    input logic [  5:0] rc_buf,
-    input logic [  8:0] rc_head,
-    input logic [  8:0] ent_head [0:127]
+module snd_hazard_tracker_chk #(
+    parameter int ENTRIES    = 128,
+    parameter int ENTRY_W    = 7,
+    parameter int BUFFERS    = 64,
+    parameter int BUF_W      = 6,
+    parameter int FREE_CNT_W = 7,
+    parameter int WP_SLOTS   = 128,
+    parameter int WP_W       = 7,
+    parameter int SLOT_W     = 9,
+    parameter int LINE_W     = 33,
+    parameter int CONTEXTS   = 4
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        req_valid,
+    input logic [         ENTRIES-1:0] hit_v,
+    input logic [                 2:0] ent_state    [0:ENTRIES-1],
+    input logic [                 1:0] ent_ctx      [0:ENTRIES-1],
+    input logic [         ENTRIES-1:0] ent_has_buf,
+    input logic [           BUF_W-1:0] ent_buf      [0:ENTRIES-1],
+    input logic [         BUFFERS-1:0] buf_free,
+    input logic [      FREE_CNT_W-1:0] buf_free_cnt,
+    input logic [                 1:0] bank_has,
+    input logic [           BUF_W-1:0] pick0,
+    input logic [           BUF_W-1:0] pick1,
+    input logic [         BUFFERS-1:0] alloc_mask,
+    input logic [         BUFFERS-1:0] rel_mask,
+    input logic [      2*CONTEXTS-1:0] seq_state,
+    input logic [CONTEXTS*ENTRY_W-1:0] seq_entry,
+    input logic [        CONTEXTS-1:0] ld_valid,
+    input logic [        CONTEXTS-1:0] ln_valid,
+    input logic [        CONTEXTS-1:0] end_grant,
+    input logic [        CONTEXTS-1:0] enc_take,
+    input logic [          LINE_W-1:0] ent_line     [0:ENTRIES-1],
+    input logic [            WP_W-1:0] ent_wp       [0:ENTRIES-1],
+    input logic [        WP_SLOTS-1:0] wp_busy,
+    input logic [          LINE_W-1:0] wp_line      [0:WP_SLOTS-1],
+    input logic                        wp_a_take,
+    input logic [            WP_W-1:0] wp_a_idx,
+    input logic                        wp_b_take,
+    input logic [            WP_W-1:0] wp_b_idx,
+    input logic                        done_valid,
+    input logic [            WP_W-1:0] done_id,
+    input logic                        rc_ready,
+    input logic [         ENTRY_W-1:0] rc_entry,
+    input logic [          LINE_W-1:0] rc_line,
+    input logic [           BUF_W-1:0] rc_buf,
+    input logic [          SLOT_W-1:0] rc_head,
+    input logic [          SLOT_W-1:0] ent_head     [0:ENTRIES-1]
 );
 
   localparam int ENT_FREE = 0;
@@ -63,25 +74,27 @@ module snd_hazard_tracker_chk (
   else $error("snd_hazard_tracker_chk %m: buffer %h released while free", rel_mask & buf_free);
 
   // The registered pick of each bank is its lowest free buffer
-  function automatic logic [6:0] lowest_free(input logic [63:0] free, input int bank);
-    for (int b = bank; b < 64; b += 2) begin
-      if (free[b]) return {1'b1, 6'(b)};
+  function automatic logic [BUF_W:0] lowest_free(input logic [BUFFERS-1:0] free, input int bank);
+    for (int b = bank; b < BUFFERS; b += 2) begin
+      if (free[b]) return {1'b1, BUF_W'(b)};
     end
     return '0;
   endfunction
 
-  wire [6:0] low0 = lowest_free(buf_free, 0);
-  wire [6:0] low1 = lowest_free(buf_free, 1);
+  wire [BUF_W:0] low0 = lowest_free(buf_free, 0);
+  wire [BUF_W:0] low1 = lowest_free(buf_free, 1);
 
   a_pick_first : assert property (@(posedge clk) disable iff (!rst_n)
-      (bank_has == {low1[6], low0[6]}) && (!low0[6] || (pick0 == low0[5:0])) && (!low1[6] || (pick1 == low1[5:0])))
+      (bank_has == {low1[BUF_W], low0[BUF_W]}) && (!low0[BUF_W] || (pick0 == low0[BUF_W-1:0])) &&
+      (!low1[BUF_W] || (pick1 == low1[BUF_W-1:0])))
   else $error("snd_hazard_tracker_chk %m: picks %0d and %0d with free banks %b, lowest free %0d and %0d",
-              $sampled(pick0), $sampled(pick1), $sampled(bank_has), $sampled(low0[5:0]), $sampled(low1[5:0]));
+              $sampled(pick0), $sampled(pick1), $sampled(bank_has), $sampled(low0[BUF_W-1:0]),
+              $sampled(low1[BUF_W-1:0]));
 
   // The free-buffer count trails the free mask by one cycle. The mask of
   // the cycle before is kept in a register with the design's asynchronous
   // reset, because $past would see the mask from before a reset edge.
-  logic [63:0] buf_free_d;
+  logic [BUFFERS-1:0] buf_free_d;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) buf_free_d <= '1;
     else buf_free_d <= buf_free;
@@ -105,7 +118,7 @@ module snd_hazard_tracker_chk (
 
   // Context handover
   generate
-    for (genvar c = 0; c < 4; c++) begin : g_ctx
+    for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
       wire [1:0] state = seq_state[2*c+:2];
       // A context is loaded free, or in the cycle the encoder takes its line
       a_load_free : assert property (@(posedge clk) disable iff (!rst_n)
@@ -126,8 +139,8 @@ module snd_hazard_tracker_chk (
   // and a line is in the write-pending table once at most
   always @(posedge clk) begin
     if (rst_n) begin
-      bit [63:0] owned;
-      bit        wp_seen[logic [32:0]];
+      bit [BUFFERS-1:0] owned;
+      bit               wp_seen[logic [LINE_W-1:0]];
       owned = '0;
       wp_seen.delete();
 
@@ -137,7 +150,7 @@ module snd_hazard_tracker_chk (
       if (done_valid && !wp_busy[done_id]) begin
         $error("snd_hazard_tracker_chk %m: write completion %0d for a free write-pending slot", done_id);
       end
-      for (int w = 0; w < 128; w++) begin
+      for (int w = 0; w < WP_SLOTS; w++) begin
         if (wp_busy[w]) begin
           if (wp_seen.exists(wp_line[w])) begin
             $error("snd_hazard_tracker_chk %m: line %h twice in the write-pending table", wp_line[w]);
@@ -145,11 +158,11 @@ module snd_hazard_tracker_chk (
           wp_seen[wp_line[w]] = 1'b1;
         end
       end
-      for (int e = 0; e < 128; e++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
         if (ent_state[e] == ENT_RUN) begin
           int c;
           c = ent_ctx[e];
-          if (!(seq_state[2*c+:2] inside {CTX_WAIT, CTX_RUN}) || seq_entry[7*c+:7] != e[6:0]) begin
+          if (!(seq_state[2*c+:2] inside {CTX_WAIT, CTX_RUN}) || seq_entry[ENTRY_W*c+:ENTRY_W] != ENTRY_W'(e)) begin
             $error("snd_hazard_tracker_chk %m: entry %0d in RUN without its context %0d", e, c);
           end
         end

@@ -2,7 +2,22 @@
 // snd_pipe_bind.sv : binds the pipeline checker
 // ============================================================================
 
-bind snd_pipe snd_pipe_chk u_snd_pipe_chk (
+bind snd_pipe snd_pipe_chk #(
+    .ENTRY_W     (ENTRY_W),
+    .BUF_W       (BUF_W),
+    .ROB_W       (ROB_W),
+    .SCH_ID_W    (SCH_ID_W),
+    .LINE_W      (SUB_LINE_W),
+    .TAG_W       (TAG_W),
+    .OPND_W      (OPND_W),
+    .CONTEXTS    (CONTEXTS),
+    .RSPQ_DEPTH  (RSPQ_DEPTH),
+    .RSPQ_CNT_W  (RSPQ_CNT_W),
+    .WRQ_DEPTH   (WRQ_DEPTH),
+    .WSLOT_W     (WSLOT_W),
+    .SCRUB_WAIT  (SCRUB_WAIT),
+    .SCRUB_WAIT_W(SCRUB_WAIT_W)
+) u_snd_pipe_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .amo_ready        (amo_ready),
@@ -47,7 +62,7 @@ bind snd_pipe snd_pipe_chk u_snd_pipe_chk (
     .lb_save_buf      (trk_lb_save_buf),
     .fadd_in          (u_seq.sq_s1_fadd),
     .fadd_in_ctx      (u_seq.sq_s1_ctx_q),
-    .fadd_in_entry    (u_seq.ctx_entry[u_seq.sq_s1_ctx_q*7+:7]),
+    .fadd_in_entry    (u_seq.ctx_entry[u_seq.sq_s1_ctx_q*ENTRY_W+:ENTRY_W]),
     .fadd_out         (u_seq.sq_fp_out_valid),
     .fadd_out_ctx     (u_seq.sq_fp_out_meta),
     .ctx_state        (seq_state),

@@ -2,67 +2,82 @@
 // snd_pipe_chk.sv : bound checks of the line pipeline
 // ============================================================================
 
-module snd_pipe_chk (
-    input logic         clk,
-    input logic         rst_n,
+module snd_pipe_chk #(
+    parameter int ENTRY_W      = 7,
+    parameter int BUF_W        = 6,
+    parameter int ROB_W        = 7,
+    parameter int SCH_ID_W     = 7,
+    parameter int LINE_W       = 33,
+    parameter int TAG_W        = 10,
+    parameter int OPND_W       = 128,
+    parameter int CONTEXTS     = 4,
+    parameter int RSPQ_DEPTH   = 8,
+    parameter int RSPQ_CNT_W   = 4,
+    parameter int WRQ_DEPTH    = 4,
+    parameter int WSLOT_W      = 3,
+    parameter int SCRUB_WAIT   = 15,
+    parameter int SCRUB_WAIT_W = 4
+) (
+    input logic                        clk,
+    input logic                        rst_n,
 
     // Ports
-    input logic         amo_ready,
-    input logic         rd_ready,
-    input logic         wr_ready,
-    input logic         scrub_ready,
-    input logic         wr_accept,
-    input logic         rob_wr_valid,
-    input logic [  6:0] rob_wr_slot,
-    input logic         rsp_valid,
-    input logic         rsp_ready,
-    input logic [  9:0] rsp_tag,
-    input logic [127:0] rsp_data,
-    input logic [  1:0] rsp_status,
-    input logic         err_valid,
-    input logic         acc_valid,
-    input logic [  2:0] acc_kind,
-    input logic [  9:0] acc_ref,
-    input logic         sch_rd_cmd_valid,
-    input logic [ 32:0] sch_rd_cmd_addr,
-    input logic [  6:0] sch_rd_cmd_id,
-    input logic         sch_wr_cmd_valid,
-    input logic [ 32:0] sch_wr_cmd_addr,
-    input logic [  6:0] sch_wr_cmd_id,
-    input logic         sch_rd_data_valid,
-    input logic [  6:0] sch_rd_data_id,
-    input logic         sch_wr_done_valid,
-    input logic [  6:0] sch_wr_done_id,
+    input logic                        amo_ready,
+    input logic                        rd_ready,
+    input logic                        wr_ready,
+    input logic                        scrub_ready,
+    input logic                        wr_accept,
+    input logic                        rob_wr_valid,
+    input logic [           ROB_W-1:0] rob_wr_slot,
+    input logic                        rsp_valid,
+    input logic                        rsp_ready,
+    input logic [           TAG_W-1:0] rsp_tag,
+    input logic [          OPND_W-1:0] rsp_data,
+    input logic [                 1:0] rsp_status,
+    input logic                        err_valid,
+    input logic                        acc_valid,
+    input logic [                 2:0] acc_kind,
+    input logic [           TAG_W-1:0] acc_ref,
+    input logic                        sch_rd_cmd_valid,
+    input logic [          LINE_W-1:0] sch_rd_cmd_addr,
+    input logic [        SCH_ID_W-1:0] sch_rd_cmd_id,
+    input logic                        sch_wr_cmd_valid,
+    input logic [          LINE_W-1:0] sch_wr_cmd_addr,
+    input logic [        SCH_ID_W-1:0] sch_wr_cmd_id,
+    input logic                        sch_rd_data_valid,
+    input logic [        SCH_ID_W-1:0] sch_rd_data_id,
+    input logic                        sch_wr_done_valid,
+    input logic [        SCH_ID_W-1:0] sch_wr_done_id,
 
     // Internals
-    input logic         trk_rob_valid,
-    input logic         seq_rob_valid,
-    input logic         enc_out_valid,
-    input logic         sif_wr_ready,
-    input logic         fill_valid,
-    input logic [  6:0] fill_id,
-    input logic         dec_valid,
-    input logic [  6:0] dec_entry,
-    input logic         lb_fill_valid,
-    input logic [  5:0] lb_fill_buf,
-    input logic         lb_merge_valid,
-    input logic [  5:0] lb_merge_buf,
-    input logic         lb_save_valid,
-    input logic [  5:0] lb_save_buf,
-    input logic         fadd_in,
-    input logic [  1:0] fadd_in_ctx,
-    input logic [  6:0] fadd_in_entry,
-    input logic         fadd_out,
-    input logic [  1:0] fadd_out_ctx,
-    input logic [  7:0] ctx_state,
-    input logic [ 27:0] ctx_entry,
-    input logic [  3:0] rspq_count,
-    input logic [  2:0] ws_free,
+    input logic                        trk_rob_valid,
+    input logic                        seq_rob_valid,
+    input logic                        enc_out_valid,
+    input logic                        sif_wr_ready,
+    input logic                        fill_valid,
+    input logic [         ENTRY_W-1:0] fill_id,
+    input logic                        dec_valid,
+    input logic [         ENTRY_W-1:0] dec_entry,
+    input logic                        lb_fill_valid,
+    input logic [           BUF_W-1:0] lb_fill_buf,
+    input logic                        lb_merge_valid,
+    input logic [           BUF_W-1:0] lb_merge_buf,
+    input logic                        lb_save_valid,
+    input logic [           BUF_W-1:0] lb_save_buf,
+    input logic                        fadd_in,
+    input logic [                 1:0] fadd_in_ctx,
+    input logic [         ENTRY_W-1:0] fadd_in_entry,
+    input logic                        fadd_out,
+    input logic [                 1:0] fadd_out_ctx,
+    input logic [      2*CONTEXTS-1:0] ctx_state,
+    input logic [CONTEXTS*ENTRY_W-1:0] ctx_entry,
+    input logic [      RSPQ_CNT_W-1:0] rspq_count,
+    input logic [         WSLOT_W-1:0] ws_free,
 
     // Source choice
-    input logic [  3:0] src_elig,
-    input logic [  3:0] src_scrub_wait,
-    input logic [  3:0] src_grant
+    input logic [                 3:0] src_elig,
+    input logic [    SCRUB_WAIT_W-1:0] src_scrub_wait,
+    input logic [                 3:0] src_grant
 );
 
   localparam int KIND_READ = 0;
@@ -70,8 +85,6 @@ module snd_pipe_chk (
   localparam int KIND_FWRITE = 2;
   localparam int KIND_AMO = 3;
   localparam int CTX_RUN = 2;
-  localparam int RSPQ_DEPTH = 8;
-  localparam int WRQ_DEPTH = 4;
   localparam int DECODER_LATENCY = 3;
 
   // --------------------------------------------------------------------------
@@ -121,7 +134,7 @@ module snd_pipe_chk (
   // equal a round-robin choice among the sources eligible now, with the
   // scrubber held back until no other source is ready or its wait is over.
   localparam int SRC_SCRUB = 3;
-  localparam int SCRUB_TURN = 15;
+  localparam logic [SCRUB_WAIT_W-1:0] SCRUB_TURN = SCRUB_WAIT_W'(SCRUB_WAIT);
 
   wire       src_others = (src_elig[2:0] != '0);
   wire [3:0] src_req = src_elig & ~((src_others && (src_scrub_wait != SCRUB_TURN)) ? 4'b1000 : 4'b0000);
@@ -160,9 +173,9 @@ module snd_pipe_chk (
   // Decoder timing and the entry it carries
   // --------------------------------------------------------------------------
 
-  logic [6:0] dec_id_q[$];
-  int         dec_cycle_q[$];
-  int         cycle;
+  logic [ENTRY_W-1:0] dec_id_q[$];
+  int                 dec_cycle_q[$];
+  int                 cycle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,9 +236,9 @@ module snd_pipe_chk (
   // because their returns come on channels of their own.
   // --------------------------------------------------------------------------
 
-  logic [32:0] line_of_rd_id[int];
-  logic [32:0] line_of_wr_id[int];
-  bit          line_busy[logic [32:0]];
+  logic [LINE_W-1:0] line_of_rd_id[int];
+  logic [LINE_W-1:0] line_of_wr_id[int];
+  bit                line_busy[logic [LINE_W-1:0]];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,7 +283,7 @@ module snd_pipe_chk (
   // An FP result lands in the context and line that issued it
   // --------------------------------------------------------------------------
 
-  logic [8:0] fadd_q[$];
+  logic [ENTRY_W+1:0] fadd_q[$];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,12 +293,14 @@ module snd_pipe_chk (
         if (fadd_q.size() == 0) begin
           $error("snd_pipe_chk %m: FP result with no add in flight");
         end else begin
-          logic [8:0] issued;
+          logic [ENTRY_W+1:0] issued;
           issued = fadd_q.pop_front();
           if (fadd_out_ctx != issued[1:0]) $error("snd_pipe_chk %m: FP result for context %0d lands in context %0d",
                                                   issued[1:0], fadd_out_ctx);
-          if (ctx_state[2*issued[1:0]+:2] != CTX_RUN || ctx_entry[7*issued[1:0]+:7] != issued[8:2]) begin
-            $error("snd_pipe_chk %m: context %0d left entry %0d before its FP result", issued[1:0], issued[8:2]);
+          if (ctx_state[2*issued[1:0]+:2] != CTX_RUN ||
+              ctx_entry[ENTRY_W*issued[1:0]+:ENTRY_W] != issued[ENTRY_W+1:2]) begin
+            $error("snd_pipe_chk %m: context %0d left entry %0d before its FP result", issued[1:0],
+                   issued[ENTRY_W+1:2]);
           end
         end
       end

@@ -2,81 +2,87 @@
 // snd_pipe_cov.sv : cover points of the line pipeline
 // ============================================================================
 
-module snd_pipe_cov (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         cfg_ue_error,
+module snd_pipe_cov #(
+    parameter int QLEN_W       = 10,
+    parameter int FREE_CNT_W   = 7,
+    parameter int BUF_LOW_MARK = 8,
+    parameter int LINE_W       = 33,
+    parameter int CONTEXTS     = 4
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       cfg_ue_error,
 
     // Accept interface and error events
-    input logic         acc_valid,
-    input logic [  2:0] acc_kind,
-    input logic [  3:0] acc_op,
-    input logic [  2:0] acc_size,
-    input logic [127:0] acc_operand0,
-    input logic         err_valid,
-    input logic [  1:0] err_status,
-    input logic         err_patrol,
+    input logic                       acc_valid,
+    input logic [                2:0] acc_kind,
+    input logic [                3:0] acc_op,
+    input logic [                2:0] acc_size,
+    input logic [              127:0] acc_operand0,
+    input logic                       err_valid,
+    input logic [                1:0] err_status,
+    input logic                       err_patrol,
 
     // Tracker
-    input logic         req_valid,
-    input logic [  2:0] req_kind,
-    input logic         trk_accept,
-    input logic         trk_stall_entry,
-    input logic         trk_stall_buf,
-    input logic         hit,
-    input logic [  2:0] hit_state,
-    input logic [  9:0] hit_len,
-    input logic         hit_merge,
-    input logic [  3:0] source_valid,
-    input logic         write_source_valid,
-    input logic         store_valid,
-    input logic         pool_slot_valid,
-    input logic         mark_cancel,
-    input logic         dec_valid,
-    input logic [  1:0] dec_status,
-    input logic         dec_marked,
-    input logic         mark_valid,
-    input logic         fill_merged,
-    input logic         lone_scrub,
-    input logic         reread_start,
-    input logic         end_any,
-    input logic         end_more,
-    input logic         end_strict,
-    input logic         end_dirty,
-    input logic [  6:0] buf_free_count,
-    input logic         idle_due,
-    input logic         wb_now,
-    input logic         wp_accept,
-    input logic [  3:0] end_req,
-    input logic [131:0] end_req_line,
-    input logic [ 32:0] req_line,
-    input logic         fill_to_ctx,
-    input logic         ready_load,
-    input logic         lone_fill,
-    input logic [  3:0] ctx_free,
-    input logic         buf_fill,
-    input logic         buf_merge,
-    input logic         buf_save,
+    input logic                       req_valid,
+    input logic [                2:0] req_kind,
+    input logic                       trk_accept,
+    input logic                       trk_stall_entry,
+    input logic                       trk_stall_buf,
+    input logic                       hit,
+    input logic [                2:0] hit_state,
+    input logic [         QLEN_W-1:0] hit_len,
+    input logic                       hit_merge,
+    input logic [                3:0] source_valid,
+    input logic                       write_source_valid,
+    input logic                       store_valid,
+    input logic                       pool_slot_valid,
+    input logic                       mark_cancel,
+    input logic                       dec_valid,
+    input logic [                1:0] dec_status,
+    input logic                       dec_marked,
+    input logic                       mark_valid,
+    input logic                       fill_merged,
+    input logic                       lone_scrub,
+    input logic                       reread_start,
+    input logic                       end_any,
+    input logic                       end_more,
+    input logic                       end_strict,
+    input logic                       end_dirty,
+    input logic [     FREE_CNT_W-1:0] buf_free_count,
+    input logic                       idle_due,
+    input logic                       wb_now,
+    input logic                       wp_accept,
+    input logic [       CONTEXTS-1:0] end_req,
+    input logic [CONTEXTS*LINE_W-1:0] end_req_line,
+    input logic [         LINE_W-1:0] req_line,
+    input logic                       fill_to_ctx,
+    input logic                       ready_load,
+    input logic                       lone_fill,
+    input logic [       CONTEXTS-1:0] ctx_free,
+    input logic                       buf_fill,
+    input logic                       buf_merge,
+    input logic                       buf_save,
 
     // Sequencer
-    input logic         s1_pwrite,
-    input logic         s1_amo,
-    input logic         s1_int,
-    input logic [  3:0] s1_op,
-    input logic         s1_poison,
-    input logic         s1_corrected,
-    input logic         alu_write,
-    input logic         fp_forward,
-    input logic         rsp_room,
-    input logic         fp_result,
-    input logic [  1:0] fp_ctx,
-    input logic [  3:0] ctx_end_req,
+    input logic                       s1_pwrite,
+    input logic                       s1_amo,
+    input logic                       s1_int,
+    input logic [                3:0] s1_op,
+    input logic                       s1_poison,
+    input logic                       s1_corrected,
+    input logic                       alu_write,
+    input logic                       fp_forward,
+    input logic                       rsp_room,
+    input logic                       fp_result,
+    input logic [                1:0] fp_ctx,
+    input logic [       CONTEXTS-1:0] ctx_end_req,
 
     // Scheduler interface
-    input logic         sif_rd_valid,
-    input logic         sif_rd_credit_held,
-    input logic         sif_wr_valid,
-    input logic         sif_wr_credit_held
+    input logic                       sif_rd_valid,
+    input logic                       sif_rd_credit_held,
+    input logic                       sif_wr_valid,
+    input logic                       sif_wr_credit_held
 );
 
   localparam logic [2:0] KIND_PWRITE = 3'd1;
@@ -90,7 +96,6 @@ module snd_pipe_cov (
   localparam logic [1:0] DEC_POISON = 2'd3;
   localparam logic [3:0] OP_CAS = 4'd9;
   localparam logic [3:0] OP_FADD = 4'd10;
-  localparam logic [6:0] LOW_MARK = 7'd8;
 
   // --------------------------------------------------------------------------
   // Operands of FP adds
@@ -138,10 +143,10 @@ module snd_pipe_cov (
   c_pipe_op_during_wp : cover property (@(posedge clk) rst_n && wp_accept);
   // A context asks to end while a request for its line is presented, so its
   // release or write-back waits
-  logic [3:0] end_race;
+  logic [CONTEXTS-1:0] end_race;
 
-  for (genvar c = 0; c < 4; c++) begin : g_end_race
-    assign end_race[c] = end_req[c] && req_valid && (req_line == end_req_line[c*33+:33]);
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_end_race
+    assign end_race[c] = end_req[c] && req_valid && (req_line == end_req_line[c*LINE_W+:LINE_W]);
   end
 
   c_pipe_release_race : cover property (@(posedge clk) rst_n && end_race != '0);
@@ -149,8 +154,8 @@ module snd_pipe_cov (
   c_pipe_idle_merge : cover property (@(posedge clk) rst_n && accept_hit && hit_state == ENT_IDLE && hit_merge);
   // A scrub that joins a line with at least 16 ops queued ahead of it
   c_pipe_scrub_collide : cover property (@(posedge clk) rst_n && accept_hit && req_kind == KIND_SCRUB &&
-      hit_len >= 10'd16);
-  c_pipe_queue_64 : cover property (@(posedge clk) rst_n && accept_hit && req_kind == KIND_AMO && hit_len >= 10'd63);
+      hit_len >= 16);
+  c_pipe_queue_64 : cover property (@(posedge clk) rst_n && accept_hit && req_kind == KIND_AMO && hit_len >= 63);
   c_pipe_fwrite_cancel : cover property (@(posedge clk) rst_n && mark_cancel);
   c_pipe_scrub_accept : cover property (@(posedge clk) rst_n && acc_valid && acc_kind == KIND_SCRUB);
 
@@ -189,7 +194,7 @@ module snd_pipe_cov (
   c_pipe_yield : cover property (@(posedge clk) rst_n && end_any && end_more && !end_strict);
   c_pipe_strict_end : cover property (@(posedge clk) rst_n && end_any && end_strict && end_dirty);
   c_pipe_idle_expire : cover property (@(posedge clk) rst_n && idle_due && !wb_now);
-  c_pipe_low_buffers : cover property (@(posedge clk) rst_n && buf_free_count < LOW_MARK);
+  c_pipe_low_buffers : cover property (@(posedge clk) rst_n && buf_free_count < FREE_CNT_W'(BUF_LOW_MARK));
   c_pipe_reread : cover property (@(posedge clk) rst_n && reread_start);
   c_pipe_fill_to_ctx : cover property (@(posedge clk) rst_n && fill_to_ctx);
   c_pipe_ready_load : cover property (@(posedge clk) rst_n && ready_load);

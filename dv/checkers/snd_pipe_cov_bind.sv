@@ -2,7 +2,13 @@
 // snd_pipe_cov_bind.sv : binds the pipeline cover points
 // ============================================================================
 
-bind snd_pipe snd_pipe_cov u_snd_pipe_cov (
+bind snd_pipe snd_pipe_cov #(
+    .QLEN_W      (QLEN_W),
+    .FREE_CNT_W  (FREE_CNT_W),
+    .BUF_LOW_MARK(BUF_LOW_MARK),
+    .LINE_W      (SUB_LINE_W),
+    .CONTEXTS    (CONTEXTS)
+) u_snd_pipe_cov (
     .clk               (clk),
     .rst_n             (rst_n),
     .cfg_ue_error      (cfg_ue_error),
@@ -32,15 +38,15 @@ bind snd_pipe snd_pipe_cov u_snd_pipe_cov (
     .dec_status        (u_tracker.dec_status),
     .dec_marked        (u_tracker.dec_marked),
     .mark_valid        (cfg_mark_valid),
-    .fill_merged       (u_tracker.fs_has_buf_q[3] && (lb_vmask != 64'd0)),
+    .fill_merged       (u_tracker.fs_has_buf_q[3] && (lb_vmask != '0)),
     .lone_scrub        (u_tracker.ca_want),
     .reread_start      (u_tracker.a3_ok),
-    .end_any           (u_tracker.end_grant != 4'd0),
+    .end_any           (u_tracker.end_grant != '0),
     .end_more          (u_tracker.ce_more),
     .end_strict        (u_tracker.ce_strict),
     .end_dirty         (u_tracker.ce_dirty),
     .buf_free_count    (u_tracker.u_buf_ctrl.bc_free_cnt),
-    .idle_due          (u_tracker.u_buf_ctrl.bc_due_v != 64'd0),
+    .idle_due          (u_tracker.u_buf_ctrl.bc_due_v != '0),
     .wb_now            (u_tracker.tk_wb_now),
     .wp_accept         (u_tracker.tk_go && u_tracker.tk_wp),
     .end_req           (u_tracker.seq_end_req),

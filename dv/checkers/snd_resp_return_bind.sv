@@ -2,7 +2,11 @@
 // snd_resp_return_bind.sv : binds the response merge checker
 // ============================================================================
 
-bind snd_resp_return snd_resp_return_chk u_snd_resp_return_chk (
+bind snd_resp_return snd_resp_return_chk #(
+    .TAG_W   (TAG_W),
+    .OPND_W  (OPND_W),
+    .STATUS_W(STATUS_W)
+) u_snd_resp_return_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .rsp0_valid    (rsp0_valid),

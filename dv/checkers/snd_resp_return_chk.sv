@@ -2,24 +2,28 @@
 // snd_resp_return_chk.sv : channel handshake checks bound into the merge
 // ============================================================================
 
-module snd_resp_return_chk (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         rsp0_valid,
-    input wire         rsp0_ready,
-    input wire         rsp1_valid,
-    input wire         rsp1_ready,
-    input wire         decerr_valid,
-    input wire         decerr_ready,
-    input wire [  9:0] decerr_tag,
-    input wire         amo_rsp_valid,
-    input wire         amo_rsp_ready,
-    input wire [  9:0] amo_rsp_tag,
-    input wire [127:0] amo_rsp_data,
-    input wire [  1:0] amo_rsp_status
+module snd_resp_return_chk #(
+    parameter int TAG_W    = 10,
+    parameter int OPND_W   = 128,
+    parameter int STATUS_W = 2
+) (
+    input wire                clk,
+    input wire                rst_n,
+    input wire                rsp0_valid,
+    input wire                rsp0_ready,
+    input wire                rsp1_valid,
+    input wire                rsp1_ready,
+    input wire                decerr_valid,
+    input wire                decerr_ready,
+    input wire [   TAG_W-1:0] decerr_tag,
+    input wire                amo_rsp_valid,
+    input wire                amo_rsp_ready,
+    input wire [   TAG_W-1:0] amo_rsp_tag,
+    input wire [  OPND_W-1:0] amo_rsp_data,
+    input wire [STATUS_W-1:0] amo_rsp_status
 );
 
-  localparam logic [1:0] ST_DECERR = 2'd3;
+  localparam logic [STATUS_W-1:0] ST_DECERR = STATUS_W'(3);
 
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n && !decerr_valid |-> !amo_rsp_valid)

@@ -2,7 +2,12 @@
 // snd_sched_if_bind.sv : binds the scheduler interface checker
 // ============================================================================
 
-bind snd_sched_if snd_sched_if_chk u_snd_sched_if_chk (
+bind snd_sched_if snd_sched_if_chk #(
+    .LINE_W  (SUB_LINE_W),
+    .ID_W    (SCH_ID_W),
+    .DATA_W  (CW_W),
+    .CREDIT_W(CREDIT_W)
+) u_snd_sched_if_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .rd_valid        (rd_valid),

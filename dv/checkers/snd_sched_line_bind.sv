@@ -2,7 +2,10 @@
 // snd_sched_line_bind.sv : binds the line checker to both scheduler ports
 // ============================================================================
 
-bind snd_top snd_sched_line_chk u_sched0_line_chk (
+bind snd_top snd_sched_line_chk #(
+    .LINE_W(SUB_LINE_W),
+    .ID_W  (SCH_ID_W)
+) u_sched0_line_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .rd_cmd_valid (sch0_rd_cmd_valid),
@@ -17,7 +20,10 @@ bind snd_top snd_sched_line_chk u_sched0_line_chk (
     .wr_done_id   (sch0_wr_done_id)
 );
 
-bind snd_top snd_sched_line_chk u_sched1_line_chk (
+bind snd_top snd_sched_line_chk #(
+    .LINE_W(SUB_LINE_W),
+    .ID_W  (SCH_ID_W)
+) u_sched1_line_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .rd_cmd_valid (sch1_rd_cmd_valid),

@@ -2,7 +2,13 @@
 // snd_tracker_alloc_bind.sv : binds the allocation checker to the tracker
 // ============================================================================
 
-bind snd_hazard_tracker snd_tracker_alloc_chk u_snd_tracker_alloc_chk (
+bind snd_hazard_tracker snd_tracker_alloc_chk #(
+    .ENTRIES (ENTRIES),
+    .ENTRY_W (ENTRY_W),
+    .BUFFERS (BUFFERS),
+    .BUF_W   (BUF_W),
+    .CONTEXTS(CONTEXTS)
+) u_snd_tracker_alloc_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .bank_has   (bk_has),

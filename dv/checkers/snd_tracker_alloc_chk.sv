@@ -2,36 +2,42 @@
 // snd_tracker_alloc_chk.sv : bound checks of buffer allocation and event targets
 // ============================================================================
 
-module snd_tracker_alloc_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [ 1:0] bank_has,
-    input logic [ 5:0] pick0,
-    input logic [ 5:0] pick1,
-    input logic        a1_ok,
-    input logic        a1_bank,
-    input logic [ 5:0] a1_buf,
-    input logic        a2_ok,
-    input logic        a2_bank,
-    input logic [ 5:0] a2_buf,
-    input logic        a3_ok,
-    input logic        a3_bank,
-    input logic [ 5:0] a3_buf,
-    input logic        a4_ok,
-    input logic        a4_bank,
-    input logic [ 5:0] a4_buf,
-    input logic [63:0] alloc_mask,
+module snd_tracker_alloc_chk #(
+    parameter int ENTRIES  = 128,
+    parameter int ENTRY_W  = 7,
+    parameter int BUFFERS  = 64,
+    parameter int BUF_W    = 6,
+    parameter int CONTEXTS = 4
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [                 1:0] bank_has,
+    input logic [           BUF_W-1:0] pick0,
+    input logic [           BUF_W-1:0] pick1,
+    input logic                        a1_ok,
+    input logic                        a1_bank,
+    input logic [           BUF_W-1:0] a1_buf,
+    input logic                        a2_ok,
+    input logic                        a2_bank,
+    input logic [           BUF_W-1:0] a2_buf,
+    input logic                        a3_ok,
+    input logic                        a3_bank,
+    input logic [           BUF_W-1:0] a3_buf,
+    input logic                        a4_ok,
+    input logic                        a4_bank,
+    input logic [           BUF_W-1:0] a4_buf,
+    input logic [         BUFFERS-1:0] alloc_mask,
 
     // Events and the state of the entry each one names
-    input logic [ 2:0] ent_state  [0:127],
-    input logic        fill_valid,
-    input logic [ 6:0] fill_id,
-    input logic        dec_valid,
-    input logic [ 6:0] dec_entry,
-    input logic [ 3:0] seq_end_req,
-    input logic [27:0] seq_entry,
-    input logic        wb_go,
-    input logic [ 6:0] wb_entry
+    input logic [                 2:0] ent_state   [0:ENTRIES-1],
+    input logic                        fill_valid,
+    input logic [         ENTRY_W-1:0] fill_id,
+    input logic                        dec_valid,
+    input logic [         ENTRY_W-1:0] dec_entry,
+    input logic [        CONTEXTS-1:0] seq_end_req,
+    input logic [CONTEXTS*ENTRY_W-1:0] seq_entry,
+    input logic                        wb_go,
+    input logic [         ENTRY_W-1:0] wb_entry
 );
 
   localparam logic [2:0] ENT_FILL = 3'd1;
@@ -44,7 +50,7 @@ module snd_tracker_alloc_chk (
 
   wire [3:0] taken = {a4_ok, a3_ok, a2_ok, a1_ok};
   wire [3:0] banks = {a4_bank, a3_bank, a2_bank, a1_bank};
-  wire [5:0] bufs[4] = '{a1_buf, a2_buf, a3_buf, a4_buf};
+  wire [BUF_W-1:0] bufs[4] = '{a1_buf, a2_buf, a3_buf, a4_buf};
   wire [3:0] on_bank0 = taken & ~banks;
   wire [3:0] on_bank1 = taken & banks;
 
@@ -87,11 +93,11 @@ module snd_tracker_alloc_chk (
   else $error("snd_tracker_alloc_chk %m: write-back of entry %0d in state %0d", $sampled(wb_entry),
                 $sampled(ent_state[wb_entry]));
 
-  for (genvar c = 0; c < 4; c++) begin : g_end
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_end
     a_end_target : assert property (@(posedge clk) disable iff (!rst_n)
-        seq_end_req[c] |-> ent_state[seq_entry[7*c+:7]] == ENT_RUN)
-    else $error("snd_tracker_alloc_chk %m: context %0d ends entry %0d in state %0d", c, $sampled(seq_entry[7*c+:7]),
-                $sampled(ent_state[seq_entry[7*c+:7]]));
+        seq_end_req[c] |-> ent_state[seq_entry[ENTRY_W*c+:ENTRY_W]] == ENT_RUN)
+    else $error("snd_tracker_alloc_chk %m: context %0d ends entry %0d in state %0d", c,
+                $sampled(seq_entry[ENTRY_W*c+:ENTRY_W]), $sampled(ent_state[seq_entry[ENTRY_W*c+:ENTRY_W]]));
   end
 
 endmodule
