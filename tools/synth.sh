@@ -8,9 +8,12 @@
 # (FLOW-040) misses the clock or cannot be read. The estimate, the latest path
 # behind it (FLOW-046) and the spare time of a build for speed (FLOW-041) are
 # added to the summary. A build at a given clock spends its slack on area, so
-# a unit that meets shows only a few picoseconds to spare.
+# a unit that meets shows only a few picoseconds to spare. A run whose only
+# fault is an estimate that misses the clock exits 2, so that the layout can
+# still take its netlist and judge the timing itself.
 
 : "${SYN:=gatesyn}"
+missed_only=0
 : "${SYN_OUT:?SYN_OUT is not set}"
 
 log=$SYN_OUT/synth.log
@@ -34,6 +37,9 @@ if [ -f "$summary" ]; then
   elif [ -n "$missed" ]; then
     add clock_slack "-$missed"
     echo "synth: the estimate of the layout misses the clock by $missed ps" >> "$log"
+    if [ $status -eq 0 ]; then
+      missed_only=1
+    fi
     status=1
   else
     add clock_slack unknown
@@ -53,6 +59,11 @@ fi
 if grep -q '\[SDC-[0-9]*\]' "$log"; then
   echo "synth: the constraints did not apply in full" >> "$log"
   status=1
+  missed_only=0
+fi
+
+if [ $status -ne 0 ] && [ $missed_only -eq 1 ]; then
+  status=2
 fi
 
 exit $status

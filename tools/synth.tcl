@@ -69,6 +69,7 @@ set dont_use [setting SYN_DONT_USE]
 set effort [setting SYN_EFFORT medium]
 set threads [setting SYN_THREADS 1]
 set memory_bits [setting SYN_MEMORY_MAX_BITS 4096]
+set stages [setting SYN_STAGES {}]
 
 set rtl_files {}
 set rtl_incdirs [setting SYN_INCDIRS {}]
@@ -116,7 +117,14 @@ set_memory_limit $memory_bits
 read_sdc $sdc
 
 set_thread_count $threads
-synthesize -effort $effort
+
+# The inner stages guide the equivalence check and leave the netlist as it is
+set build_words [list -effort $effort]
+if {$stages ne ""} {
+  file mkdir $stages
+  lappend build_words -stages $stages
+}
+synthesize {*}$build_words
 
 # ----------------------------------------------------------------------------
 # Reports
