@@ -216,3 +216,139 @@ coverage:
 formal:
 	FORMAL_BUILD='$(FORMAL_BUILD)' FORMAL_JOBS='$(FORMAL_JOBS)' FORMAL_TIMEOUT='$(FORMAL_TIMEOUT)' \
 	    python3 scripts/run_formal.py $(FORMAL_SBY)
+
+# ============================================================================
+# Layout of the reduced engine (make pnr), outside CI
+# ============================================================================
+
+# The whole engine (520,000 cells) is laid out at reduced sizes, with every
+# unit kept. PNR_SIZES holds the reduced values, which scripts/reduce_sizes.py
+# writes into copies of the include files. SCH_ID_W goes down with ENTRY_W
+# and WP_W, because the scheduler interface carries both in one ID field.
+PNR_SIZES    ?= ENTRIES=32 ENTRY_W=5 ENT_CNT_W=6 BUFFERS=32 BUF_W=5 FREE_CNT_W=6 SLOTS=64 SLOT_W=6 QLEN_W=7 \
+                STORE_ENTRIES=16 STORE_W=4 ROB_SLOTS=16 ROB_W=4 WP_SLOTS=32 WP_W=5 SCH_ID_W=5 BUF_LOW_MARK=4
+PNR_DIR       = $(BUILD)/layout
+PNR_INCLUDE   = $(PNR_DIR)/include
+PNR_SYN_DIR   = $(PNR_DIR)/syn
+PNR_NETLIST   = $(PNR_SYN_DIR)/snd_top.v
+PNR_FLOW_DIR  = $(abspath $(PNR_DIR))/flow
+PNR_RESULTS   = $(PNR_FLOW_DIR)/results/asap7/snd_top/base
+PNR_REPORTS   = $(PNR_FLOW_DIR)/reports/asap7/snd_top/base
+PNR_FLOW_VARS = DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_FLOW_DIR) \
+                SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) VERILOG_INCLUDE_DIRS=$(abspath $(PNR_INCLUDE))
+
+# The flow takes the netlist and the constraints as the results of its own
+# synthesis, which -o keeps it from running again.
+PNR_SKIP_SYNTH = -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+.PHONY: pnr pnr-sizes pnr-synth pnr-flow pnr-report
+
+pnr-sizes:
+	python3 scripts/reduce_sizes.py $(PNR_INCLUDE) $(PNR_SIZES)
+
+pnr-synth: pnr-sizes
+	@rm -rf $(PNR_SYN_DIR)
+	@echo "pnr-synth: snd_top at reduced sizes into $(PNR_SYN_DIR)"
+	@$(SYN_ENV) SYN_INCDIRS='$(PNR_INCLUDE) rtl/include' SYN_TOP=snd_top SYN_FILELIST='$(SYN_FILELIST)' \
+	    SYN_OUT='$(PNR_SYN_DIR)' SYN_STAGES='$(PNR_SYN_DIR)/stages' $(SYN_RUN); \
+	    status=$$?; $(call syn_show,$(PNR_SYN_DIR)); \
+	    if [ $$status -eq 2 ]; then \
+	      echo "pnr-synth: the estimate of synthesis misses the clock, the layout judges timing"; status=0; \
+	    fi; \
+	    echo "pnr-synth: exit $$status"; exit $$status
+
+# Every step runs again on each call, from a clean folder
+pnr-flow:
+	@rm -rf $(PNR_FLOW_DIR)
+	@mkdir -p $(PNR_RESULTS)
+	@cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	@cp syn/snd_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "pnr-flow: layout into $(PNR_FLOW_DIR), log $(PNR_DIR)/flow.log"
+	@$(PNR_FLOW) $(PNR_FLOW_VARS) $(PNR_SKIP_SYNTH) finish > $(PNR_DIR)/flow.log 2>&1; \
+	    status=$$?; if [ $$status -ne 0 ]; then tail -n 30 $(PNR_DIR)/flow.log; fi; \
+	    echo "pnr-flow: exit $$status"; exit $$status
+
+pnr-report:
+	python3 scripts/pnr_report.py $(PNR_REPORTS)
+
+# The verdict is that of the layout. A netlist whose only fault in synthesis
+# is an estimate that misses the clock is laid out and judged by its routed
+# timing. Any other synthesis failure fails the run, and a netlist that was
+# still written is laid out so that its figures are seen.
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-synth || status=1; \
+	if [ -f $(PNR_NETLIST) ]; then $(MAKE) --no-print-directory pnr-flow || status=1; fi; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	echo "pnr: exit $$status"; exit $$status
+
+# ============================================================================
+# Equivalence of the routed netlist (make equiv), outside CI
+# ============================================================================
+
+# The netlists and the stages of their synthesis are read from the folder of
+# make pnr, EQUIV_FROM. The RTL is read with the reduced include files of that
+# run ahead of rtl/include, so that both sides have the same sizes. The routed
+# netlist is proved against the RTL and, register by register, against the
+# synthesized netlist, which is quick and still stands where the first proof
+# runs out of time.
+EQUIV_FROM     ?= $(PNR_DIR)
+EQUIV_DIR       = $(BUILD)/equiv
+EQUIV_CLOCKS    = clk
+EQUIV_SYNTH     = $(EQUIV_FROM)/syn/snd_top.v
+EQUIV_ROUTED    = $(EQUIV_FROM)/flow/results/asap7/snd_top/base/6_final.v
+EQUIV_NETLISTS  = routed_vs_synthesized=$(EQUIV_ROUTED),$(EQUIV_SYNTH) synthesized=$(EQUIV_SYNTH) \
+                  routed=$(EQUIV_ROUTED)
+
+EQUIV_ENV = EQUIV_OUT='$(EQUIV_DIR)' EQUIV_TOP=snd_top EQUIV_FILELIST='$(SYN_FILELIST)' EQUIV_LIBS='$(SYN_LIBS)' \
+            EQUIV_INCDIRS='$(EQUIV_FROM)/include rtl/include' EQUIV_STAGES='$(EQUIV_FROM)/syn/stages' \
+            EQUIV_CLOCKS='$(EQUIV_CLOCKS)'
+
+.PHONY: equiv
+
+equiv:
+	@$(EQUIV_ENV) $(EQUIV_RUN) $(EQUIV_NETLISTS); status=$$?; echo "equiv: exit $$status"; exit $$status
+
+# ============================================================================
+# Gate-level simulation of the synthesized netlist (make gate), outside CI
+# ============================================================================
+
+# The netlist of make synth in the same BUILD, its top renamed so that the RTL
+# copy of the top-level testbench can sit beside it. The tests run one at a
+# time, because one netlist run takes about 2 GB. GATE_TESTS=<names> runs
+# those lines of the list only.
+GATE_NETLIST  = $(SYN_DIR)/snd_top/snd_top.v
+GATE_SUMMARY  = $(SYN_DIR)/snd_top/summary.txt
+GATE_DIR      = $(BUILD)/gate
+GATE_RENAMED  = $(GATE_DIR)/snd_top_gate.v
+GATE_LIST    ?= dv/gate/gate.list
+GATE_CELLS    = $(sort $(wildcard $(SYN_PLATFORM)/verilog/stdcell/*RVT*.v)) $(SYN_PLATFORM)/verilog/stdcell/empty.v
+GATE_TIMEOUT ?= 3600
+
+# In "make synth gate" a synthesis run that misses timing still hands on its
+# netlist. The gate target refuses a netlist that is missing, from a run that
+# did not finish, or older than the RTL.
+ifneq ($(filter gate,$(MAKECMDGOALS)),)
+.IGNORE: synth
+endif
+
+.PHONY: gate
+
+gate: | $(filter synth,$(MAKECMDGOALS))
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make synth BUILD=$(BUILD)"; exit 1; }
+	@test -f $(GATE_SUMMARY) || { echo "gate: the synthesis run of $(GATE_NETLIST) did not finish"; exit 1; }
+	@newer=$$(find $(RTL_SRC) rtl/include -type f -newer $(GATE_NETLIST) | sort); \
+	    test -z "$$newer" || { echo "gate: $(GATE_NETLIST) is older than $$(echo "$$newer" | wc -l) RTL files," \
+	    "$$(echo "$$newer" | head -n 1) among them"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@sed '1,/^module snd_top[ (]/ s/^module snd_top\([ (]\)/module snd_top_gate\1/' $(GATE_NETLIST) > $(GATE_RENAMED)
+	@test "$$(grep -c '^module ' $(GATE_RENAMED))" = 1 && grep -q '^module snd_top_gate[ (]' $(GATE_RENAMED) || \
+	    { echo "gate: $(GATE_NETLIST) does not hold snd_top alone"; exit 1; }
+	@test -n "$(filter-out %/empty.v,$(GATE_CELLS))" || { echo "gate: no RVT cell models under $(SYN_PLATFORM)"; exit 1; }
+	@for file in $(GATE_CELLS) $(MACRO_MODELS); do \
+	  test -f $$file || { echo "gate: no cell or macro model $$file"; exit 1; }; \
+	done
+	@echo "gate: $(GATE_NETLIST), $$(awk '$$1 == "cells" { print $$2 }' $(GATE_SUMMARY)) cells"
+	SIM_CMD='$(GATE_SIM) $(GATE_SIM_FLAGS) $(call gate_libraries,$(GATE_CELLS) $(MACRO_MODELS)) $(GATE_RENAMED)' \
+	    SIM_ARGS='$(GATE_SIM_ARGS)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' JOBS=1 TEST_TIMEOUT=$(GATE_TIMEOUT) \
+	    BUILD=$(GATE_DIR)/test TESTS='$(GATE_TESTS)' python3 scripts/run_tests.py $(GATE_LIST)

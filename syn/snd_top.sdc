@@ -36,10 +36,19 @@ set output_delay_min 20.0
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk $data_outputs
-set_output_delay -min $output_delay_min -clock clk $data_outputs
+# The far side's registers sit on the same clock tree as these. Before the
+# tree is built, the layout names a register clock pin in port_reference_pin
+# and reads this file again, so that the budgets count from the clock's
+# arrival there at each corner and not from the clk port.
+set port_reference {}
+if {[info exists port_reference_pin]} {
+  set port_reference [list -reference_pin $port_reference_pin]
+}
+
+set_input_delay -max $input_delay_max -clock clk {*}$port_reference $data_inputs
+set_input_delay -min $input_delay_min -clock clk {*}$port_reference $data_inputs
+set_output_delay -max $output_delay_max -clock clk {*}$port_reference $data_outputs
+set_output_delay -min $output_delay_min -clock clk {*}$port_reference $data_outputs
 
 # ----------------------------------------------------------------------------
 # Drive and load
@@ -53,4 +62,6 @@ set_load 4.0 $data_outputs
 # ----------------------------------------------------------------------------
 
 # None. rst_n is timed as a data input, so recovery and removal at the
-# asynchronous reset pins are checked like any other path.
+# asynchronous reset pins are checked like any other path. The layout cuts
+# these reset paths for the timing repair of its floorplan alone, before
+# placement buffers rst_n (syn/pnr_unplaced.tcl).
