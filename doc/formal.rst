@@ -213,6 +213,12 @@ counterparts.
      - ``f_et_read_fill``
      - A read command is offered only for an entry in FILL
      - ``a_et_read_fill``
+   * -
+     - ``f_et_hit_fill``, ``f_et_hit_dec``
+     - The collision flags of the presented line with a fill and with a
+       decoder output, found from the hit vectors, equal the compare of the
+       entry numbers
+     - ``a_et_hit_fill``, ``a_et_hit_dec``
    * - ``snd_wr_pending``
      - ``f_wp_take_free_a``, ``f_wp_take_free_b``, ``f_wp_take_apart``
      - Each port takes a free slot, and the two ports never take one slot
@@ -226,6 +232,11 @@ counterparts.
      - ``f_wp_unique``
      - No two busy slots hold one line
      - ``a_wp_unique``, and ``a_wp_lookup`` for the lookup result
+   * -
+     - ``f_wp_hit_done``
+     - The collision flag of the presented line with a write completion
+       equals the compare of the slot numbers
+     - ``a_wp_hit_done``
    * - ``snd_op_pool``
      - ``f_pool_slot_free``, ``f_pool_store_free``
      - No slot or store entry is handed out while held
@@ -282,6 +293,11 @@ counterparts.
      - ``f_fl_conserve``
      - The indices in the list and those held add up to N, so none is lost
      - ``a_conserve``
+   * -
+     - ``f_fl_next``, ``f_fl_fresh``
+     - The next-cycle flag equals the valid output of the next cycle, and
+       the registered flag of fresh indices follows their count
+     - ``a_out_next``, ``a_out_none``, ``a_fresh_flag``
    * - ``snd_sched_if``
      - ``f_sif_rd_cmd_credit``, ``f_sif_wr_cmd_credit``
      - No command is sent without a credit granted and not yet spent
@@ -340,12 +356,12 @@ the task.
    * - ``snd_entry_table``
      - ``abc pdr``
      - unbounded
-     - 5
+     - 7
      - proved
    * - ``snd_wr_pending``
      - ``abc pdr``
      - unbounded
-     - 5
+     - 6
      - proved
    * - ``snd_op_pool``
      - ``abc pdr``
@@ -375,7 +391,7 @@ the task.
    * - ``snd_free_list``
      - ``abc pdr``
      - unbounded
-     - 3
+     - 5
      - proved
    * - ``snd_sched_if``
      - ``abc pdr``
@@ -393,9 +409,9 @@ the task.
      - 6
      - proved
 
-All 65 property instances in 15 tasks passed: 64 proved for every reachable
-state and one to its bound. The longest task (``snd_op_pool``) took 20 s. The
-run used two jobs (``FORMAL_JOBS=2``) beside a coverage run on 8 cores.
+All 70 property instances in 15 tasks passed: 69 proved for every reachable
+state and one to its bound. The run was that of the CI script on a clean
+clone, and the longest task (``snd_entry_table``) took 15 s.
 
 4 Planted Faults
 ================

@@ -51,5 +51,9 @@ bind snd_hazard_tracker snd_entry_table_fv_chk #(
     .wp_a_take    (u_wr_pending.a_take),
     .wp_a_line    (u_wr_pending.a_line),
     .done_valid   (u_wr_pending.done_valid),
-    .done_id      (u_wr_pending.done_id)
+    .done_id      (u_wr_pending.done_id),
+    .fill_id      (u_table.fill_id),
+    .dec_entry    (u_table.dec_entry),
+    .hit_fill     (u_table.hit_fill),
+    .hit_dec      (u_table.hit_dec)
 );

@@ -51,7 +51,11 @@ module snd_entry_table_fv_chk #(
     input logic                wp_a_take,
     input logic [ LINE_W-1:0]  wp_a_line,
     input logic                done_valid,
-    input logic [   WP_W-1:0]  done_id
+    input logic [   WP_W-1:0]  done_id,
+    input logic [ENTRY_W-1:0]  fill_id,
+    input logic [ENTRY_W-1:0]  dec_entry,
+    input logic                hit_fill,
+    input logic                hit_dec
 );
 
   localparam logic [2:0] ENT_FREE = 3'd0;
@@ -111,6 +115,17 @@ module snd_entry_table_fv_chk #(
   a_et_one_op : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(req_line) && hit &&
       (hit_state == ENT_FILL) |-> !wp_hit)
   else $error("snd_entry_table_fv_chk %m: read and write of line %h in flight", req_line);
+
+  // Collisions of the presented line with a fill and a decoder output
+  a_et_hit_fill : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({req_line, fill_id}) |->
+      hit_fill == (hit && (fill_id == hit_entry)))
+  else $error("snd_entry_table_fv_chk %m: fill collision %b with hit %b on entry %0d, fill entry %0d", hit_fill, hit,
+      hit_entry, fill_id);
+
+  a_et_hit_dec : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({req_line, dec_entry}) |->
+      hit_dec == (hit && dec_valid && (dec_entry == hit_entry)))
+  else $error("snd_entry_table_fv_chk %m: decoder collision %b with hit %b on entry %0d, decoder entry %0d", hit_dec,
+      hit, hit_entry, dec_entry);
 
   // Cycles that each entry has waited in READY without being the candidate
   localparam int WAIT_W = ENTRY_W + 2;

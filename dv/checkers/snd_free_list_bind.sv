@@ -9,6 +9,7 @@ bind snd_free_list snd_free_list_chk #(
     .clk           (clk),
     .rst_n         (rst_n),
     .out_valid     (out_valid),
+    .out_next      (out_next),
     .out_index     (out_index),
     .take          (take),
     .free_valid    (free_valid),

@@ -9,6 +9,7 @@ module snd_free_list_chk #(
     input logic         clk,
     input logic         rst_n,
     input logic         out_valid,
+    input logic         out_next,
     input logic [W-1:0] out_index,
     input logic         take,
     input logic         free_valid,
@@ -52,6 +53,12 @@ module snd_free_list_chk #(
 
   a_index_range : assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> int'(out_index) < N)
   else $error("snd_free_list_chk %m: index %0d out of range", out_index);
+
+  a_out_next : assert property (@(posedge clk) disable iff (!rst_n) out_next |=> out_valid)
+  else $error("snd_free_list_chk %m: next-cycle flag set, no index the cycle after");
+
+  a_out_none : assert property (@(posedge clk) disable iff (!rst_n) !out_next |=> !out_valid)
+  else $error("snd_free_list_chk %m: next-cycle flag clear, index the cycle after");
 
   a_fresh_flag : assert property (@(posedge clk) disable iff (!rst_n) fresh_avail == (int'(fresh) != N))
   else $error("snd_free_list_chk %m: fresh flag %0d with %0d of %0d handed out", fresh_avail, fresh, N);

@@ -23,5 +23,6 @@ bind snd_wr_pending snd_wr_pending_fv_chk #(
     .b_line    (b_line),
     .done_valid(done_valid),
     .done_id   (done_id),
+    .hit_done  (hit_done),
     .busy      (busy)
 );

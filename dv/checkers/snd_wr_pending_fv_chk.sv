@@ -23,6 +23,7 @@ module snd_wr_pending_fv_chk #(
     input logic [LINE_W-1:0] b_line,
     input logic              done_valid,
     input logic [SLOT_W-1:0] done_id,
+    input logic              hit_done,
     input logic [ SLOTS-1:0] busy
 );
 
@@ -88,6 +89,11 @@ module snd_wr_pending_fv_chk #(
   // The lookup is checked while a line is presented
   a_wp_unique : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(req_line) |-> $onehot0(req_match))
   else $error("snd_wr_pending_fv_chk %m: two writes in flight for one line");
+
+  a_wp_hit_done : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({req_line, done_id}) |->
+      hit_done == (hit && done_valid && (done_id == hit_index)))
+  else $error("snd_wr_pending_fv_chk %m: completion collision %b with hit %b on slot %0d, completion %0d", hit_done,
+      hit, hit_index, done_id);
 
   a_wp_lookup : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(req_line) |->
       (hit == (req_match != '0)) && (!hit || req_match[hit_index]))

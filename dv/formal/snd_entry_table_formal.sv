@@ -397,9 +397,11 @@ module snd_entry_table_formal (
   // a line
   f_et_one_op : assert property (@(posedge clk) !rst_n || (state_i != ENT_FILL) || !busy_k || (line_i != line_k));
 
-  // A READY entry is the READY candidate within ENTRIES cycles
+  // Collisions found from the hit vectors
   f_et_hit_fill : assert property (@(posedge clk) !rst_n || (hit_fill == (hit && (fill_id == hit_entry))));
   f_et_hit_dec : assert property (@(posedge clk) !rst_n || (hit_dec == (hit && dec_valid && (dec_entry == hit_entry))));
+
+  // A READY entry is the READY candidate within ENTRIES cycles
   f_et_ready_turn : assert property (@(posedge clk) !rst_n || ready_wait_q <= ENT_CNT_W'(ENTRIES));
 
   // A read command names an entry in FILL
