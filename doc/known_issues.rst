@@ -21,23 +21,24 @@ The target below is missed.
 
    * - Target
      - State
-   * - 320 MHz for the whole engine at the ASAP7 slow corner
-     - Missed by 216 ps by the estimate of synthesis on the tree as
-       landed (``make synth``, release settings, no array refused). The best
-       of the six whole-engine runs made while the timing fixes went in was
-       85 ps short. The worst path runs from the buffer free mask of buffer
-       control through the buffer grant (a fan-out of 134) and the context
-       load to a context's count of unfetched ops. The accept decision also
-       reaches the free lists, context fetch pointers, entry fields and
-       buffer owners in its own cycle, so closing the clock needs the accept
-       path of the pipeline split over two cycles. Every unit meets 320 MHz
-       on its own (``make synth-units``). Figures are in the Synthesis and
-       Timing document.
+   * - 320 MHz for the whole engine at full size, by the estimate of
+       synthesis at the ASAP7 slow corner
+     - Missed by 26 ps (``make synth`` on this revision). The best figure,
+       5 ps to spare, came from ``make synth`` on the accept-path change
+       alone, before the change to the FP adder and the scheduler interface
+       was merged. The latest path now runs from the read picker of the
+       entry table through the 128-way read of the picked line into the
+       read command register of the scheduler interface. The accept path,
+       216 ps short in the previous revision, has 11 ps to spare. The
+       reduced engine that ``make pnr`` lays out meets the clock at both
+       corners after routing. Figures and the suggested changes are in the
+       Synthesis and Timing document, sections 4.2 and 5.
 
 2 Checks Not Run or Partly Run
 ==============================
 
 The checks below have not been run, or cover less than the whole design.
+The runs named were made on 2026-12-20, on the RTL of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -45,14 +46,51 @@ The checks below have not been run, or cover less than the whole design.
 
    * - Check
      - State
-   * - Layout, equivalence of the routed netlist, gate-level simulation
-     - Not run. They wait for the whole engine to meet the clock in
-       synthesis. The settings of the open flow in ``syn/`` are written but
-       have not been run, and ``make pnr`` does not exist yet.
+   * - Layout
+     - ``make pnr`` lays out the whole engine at reduced sizes (32 tracker
+       entries, 32 buffers, 64 pool slots, 16 reorder slots, 32
+       write-pending slots), not at full size. Its last run passed: every net
+       routed, no router DRC violation, and setup and hold met at WC and BC
+       (Synthesis and Timing, section 6.4).
+   * - Equivalence of the routed netlist
+     - ``make equiv`` proved the routed and the synthesized netlists of the
+       reduced engine equal to the RTL at the same sizes, and the routed
+       netlist equal to the synthesized one register by register. The engine
+       at full size, power connections and timing are not covered
+       (Synthesis and Timing, section 7).
+   * - Gate-level simulation
+     - ``make synth gate`` passed all 5 tests of the gate list on the
+       527,423-cell netlist of this revision: reset from an unknown state
+       with idle and with unknown payload inputs, and ``rand_mixed``,
+       ``err_correctable`` and ``reset_mid`` of the top-level list. The
+       cells have zero delay and no clock tree, and the routed netlist is
+       not simulated. The netlist does not keep the accept interface of the
+       pipelines, so the reference model takes the arrival order from an RTL
+       copy beside the netlist, whose outputs are compared with the
+       netlist's in every cycle. No gate-level test runs patrol scrub or
+       starts from a random state.
+   * - Simulation of the reduced engine
+     - The top-level testbench runs on the reduced include files, outside
+       any make target. 9 of 10 random tests on their list seeds passed. The
+       tenth, ``rand_mixed_wl``, checks that 128 writes were outstanding,
+       which is the full-size table. Tests that measure full-size latencies,
+       rates and table limits were not run at reduced size.
+   * - Scheduler ID width
+     - ``snd_sched_if`` carries the scheduler ID in fields of ``ENTRY_W``
+       bits, which is right only while ``SCH_ID_W``, ``ENTRY_W`` and
+       ``WP_W`` are equal, as they are at full size and in the reduced
+       engine. The size script refuses other values.
+   * - Stimulus of ``rand_mixed_wl``
+     - With ``+TABLE_FULL`` the test fails unless 128 writes are seen
+       outstanding. On a new seed (7174) of a random sweep the stimulus
+       reached only 122 and the test failed with no data, order or protocol
+       error. The committed seed reaches 128. The goal is the stimulus's,
+       not the engine's.
    * - Protocol models
      - Run outside CI by ``make model``, which needs the Debian package
-       ``rumur``. The last run passed all six models in 462 s. The models
-       leave out what the Protocol Models document lists in sections 2 and 3.
+       ``rumur``. The last run passed all six models in 462 s, on the
+       previous revision. The models leave out what the Protocol Models
+       document lists in sections 2 and 3.
    * - Equivalence of mutant M22
      - M22 survives its test and is proved equivalent on an 8-entry build of
        the entry table, which ``make mutants`` runs. A 32-entry build was

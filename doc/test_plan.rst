@@ -382,11 +382,10 @@ case it describes, listed below with a test that reaches it.
 =========
 
 The figures below were measured by ``make coverage`` in the CI script on a
-clean clone, on an 8-core machine. The run built all 19 testbenches and ran
-313 tests, which all passed, in 622 s, and exited 0. It measured 99.8% of
-lines and 99.8% of branches, and every one of the 96 cover points of the
-plan was hit. The per-file figures below are from an earlier run of the same
-RTL with 311 tests.
+clean clone, on an 8-core machine, on the RTL of this revision. The run built
+all 19 testbenches and ran 313 tests, which all passed, in 817 s, and exited
+0. It measured 99.9% of lines and 99.8% of branches, and every one of the 96
+cover points of the plan was hit.
 
 The line and branch figures of each file are listed below. Files without a
 procedural block or a conditional operator (``snd_top``, ``snd_axi_front``)
@@ -397,7 +396,7 @@ File                               Lines        %       Branches     %
 =================================  ===========  ======  ===========  ======
 ``rtl/amo/snd_amo_alu.v``          12/12        100.0   34/34        100.0
 ``rtl/amo/snd_amo_port.v``         5/5          100.0   2/2          100.0
-``rtl/amo/snd_fp_add.v``           51/51        100.0   78/78        100.0
+``rtl/amo/snd_fp_add.v``           63/63        100.0   84/84        100.0
 ``rtl/amo/snd_resp_return.v``      12/12        100.0   6/6          100.0
 ``rtl/axi/snd_axi_burst.v``        0/0          100.0   6/6          100.0
 ``rtl/axi/snd_axi_read.v``         40/40        100.0   32/32        100.0
@@ -413,25 +412,25 @@ File                               Lines        %       Branches     %
 ``rtl/mgmt/snd_error_log.v``       47/47        100.0   42/42        100.0
 ``rtl/mgmt/snd_regs.v``            142/142      100.0   104/104      100.0
 ``rtl/mgmt/snd_scrubber.v``        36/36        100.0   28/28        100.0
-``rtl/pipe/snd_buf_ctrl.v``        92/92        100.0   32/32        100.0
+``rtl/pipe/snd_buf_ctrl.v``        102/102      100.0   36/36        100.0
 ``rtl/pipe/snd_context_load.v``    75/75        100.0   22/22        100.0
-``rtl/pipe/snd_entry_table.v``     149/151      98.7    77/79        97.5
-``rtl/pipe/snd_free_list.v``       24/24        100.0   13/13        100.0
+``rtl/pipe/snd_entry_table.v``     169/171      98.8    77/79        97.5
+``rtl/pipe/snd_free_list.v``       26/26        100.0   15/15        100.0
 ``rtl/pipe/snd_hazard_tracker.v``  92/92        100.0   99/99        100.0
 ``rtl/pipe/snd_line_buffer.v``     35/35        100.0   38/38        100.0
 ``rtl/pipe/snd_merge.v``           0/0          100.0   24/24        100.0
 ``rtl/pipe/snd_op_pool.v``         25/25        100.0   19/19        100.0
-``rtl/pipe/snd_pipe.v``            57/57        100.0   33/33        100.0
+``rtl/pipe/snd_pipe.v``            59/59        100.0   34/34        100.0
 ``rtl/pipe/snd_replay_seq.v``      54/54        100.0   32/32        100.0
-``rtl/pipe/snd_rr_pick.v``         13/13        100.0   7/7          100.0
-``rtl/pipe/snd_sched_if.v``        30/30        100.0   20/20        100.0
-``rtl/pipe/snd_seq_context.v``     66/66        100.0   48/48        100.0
-``rtl/pipe/snd_wr_pending.v``      35/35        100.0   16/16        100.0
-Total                              1322/1324    99.8    921/923      99.8
+``rtl/pipe/snd_rr_pick.v``         17/17        100.0   7/7          100.0
+``rtl/pipe/snd_sched_if.v``        29/29        100.0   20/20        100.0
+``rtl/pipe/snd_seq_context.v``     69/69        100.0   52/52        100.0
+``rtl/pipe/snd_wr_pending.v``      38/38        100.0   16/16        100.0
+Total                              1377/1379    99.9    938/940      99.8
 =================================  ===========  ======  ===========  ======
 
-Line coverage is 99.8% and branch coverage 99.8%, against the target of 90%
-for each. 95 of the 96 cover points of sections 3, 4 and 5 were hit.
+Line coverage is 99.9% and branch coverage 99.8%, against the target of 90%
+for each.
 
 7 Gaps
 ======
@@ -541,17 +540,15 @@ The tests of the list are given below.
 8.2 Results
 -----------
 
-The netlist was written by ``make synth gate BUILD=build/gate
-SYN_THREADS=3`` from the RTL of this revision. It has 519,910 cells, 103,173
-of them registers, and 130 RAM macros. Synthesis exited 1 because its estimate
-of the layout misses the 3,125 ps clock by 216 ps, and the netlist was
-written. The list then held the first three tests of the table below, which
-passed, and the run took 7 min 52 s in all.
+The netlist was written by ``make synth gate BUILD=build/lead SYN_THREADS=4``
+from the RTL of this revision. It has 527,423 cells, 103,227 of them
+registers, and 130 RAM macros. Synthesis exited non-zero because its estimate
+of the layout misses the 3,125 ps clock by 26 ps, and the netlist was
+written. The whole run took about 10 minutes and ``make gate`` exited 0.
 
-The results of a second ``make gate BUILD=build/gate`` on the same netlist are
-listed below. It took 4 min 51 s and exited 0. Each ``tb_top`` test ran the
-same number of cycles as the same line at RTL, and the netlist differed from
-the RTL copy in no compared cycle.
+The results are listed below. Each ``tb_top`` test ran the same number of
+cycles as the same line at RTL, and the netlist differed from the RTL copy in
+no compared cycle.
 
 .. list-table:: Results of make gate
    :header-rows: 1
@@ -568,33 +565,33 @@ the RTL copy in no compared cycle.
      - None (96 checks of 14 outputs)
      - 94
      - Pass
-     - 8.7 s
+     - 4.0 s
    * - ``gate_reset_x_payload``
      - 1
      - None (96 checks of 14 outputs)
      - 94
      - Pass
-     - 6.7 s
+     - 3.7 s
    * - ``gate_rand_mixed``
      - 13
      - 862 read beats, 1,034 partial writes, 44 full writes, 579 atomics
      - 2,531
      - Pass
-     - 101.3 s
+     - 91.1 s
    * - ``gate_err_correctable``
      - 21
      - 738 read beats, 777 partial writes, 63 full writes, 378 atomics,
        63 error events
      - 2,115
      - Pass
-     - 91.4 s
+     - 62.9 s
    * - ``gate_reset_mid``
      - 33
      - 1,010 read beats, 1,098 partial writes, 82 full writes, 511
        atomics, 56 error events, 2 resets
      - 2,846
      - Pass
-     - 80.8 s
+     - 50.5 s
 
 To show that the checks can fail, two deliberate test faults were applied by
 hand to copies of the netlist and run outside ``make gate``. They are listed

@@ -60,8 +60,9 @@ ASAP7. The testbenches are SystemVerilog.
 - Error log with per-device counters, a 16-entry record FIFO, a threshold
   interrupt, and an APB register file. `sw/snd_regs.h` is the register header.
 
-The specification is `doc/interface.rst`; the microarchitecture is in
-`doc/design.rst` and `doc/design_pipeline.rst`.
+The behaviour at the ports and registers is given in the Interface
+Specification, and the microarchitecture in the Design document and the line
+pipeline document, all in `doc/`.
 
 ## Measured results
 
@@ -86,18 +87,44 @@ Targets are those of the requirements.
 | AXI AR, AW, W and R transfers per cycle | none | 1.00 each | `meas_axi_ports` |
 | 256 adds on 4 hot lines, folding against strict | none | 387 and 14,026 cycles | `meas_modes` |
 
-`make coverage` measured 99.8% of the RTL's lines (1,322 of 1,324) and 99.8%
-of its branches (921 of 923) over every test list, against 90%, and hit all
+`make coverage` measured 99.9% of the RTL's lines (1,377 of 1,379) and 99.8%
+of its branches (938 of 940) over every test list, against 90%, and hit all
 96 cover points of the test plan.
-`make formal` proves 65 properties in 15 tasks at reduced sizes, 64 of them
+`make formal` proves 70 properties in 15 tasks at reduced sizes, 69 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
 `make mutants` runs 30 deliberate one-line faults, each on a copy of the
 RTL: 28 are killed by their tests and 2 are proved equivalent, none waived.
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
-(`make synth-units`). The whole engine misses by 216 ps by the estimate of
-synthesis (`make synth`). Figures and paths are in `syn/README.rst`. Layout,
-equivalence and gate-level simulation have not been run.
+(`make synth-units`). The whole engine at full size misses by 26 ps by the
+estimate of synthesis (`make synth`). Figures and paths are in
+the Synthesis and Timing document in `syn/`.
+
+## Layout
+
+The whole engine has 527,423 cells after synthesis, more than ten times the
+40,000 cells up to which a block is laid out whole, so `make pnr` lays it out
+at reduced sizes: 32 tracker entries, 32 line buffers, 64 pool slots,
+16 store entries, 16 reorder slots and 32 write-pending slots per pipeline.
+Every unit and every datapath is kept. The table gives the run of `make pnr`
+on the RTL of this revision, at 320 MHz, with slacks in picoseconds after
+routing and extraction.
+
+| Run | Cells | Core area | Utilization | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
+|---|---|---|---|---|---|---|---|---|---|
+| `make pnr` | 317,473 (108 macros) | 133,353 um2 | 42.5% | 239.1 | 14.6 | 1,296.4 | 14.8 | 0 | 0 |
+
+The run passed every criterion of `make pnr` (Synthesis and Timing
+document, section 6): every net routed with no router DRC violation, and
+setup and hold met at the slow (WC) and fast (BC) corners, with minimum and
+maximum delays on every port. It took 30 minutes on 4 cores.
+
+`make equiv` proved the routed netlist of that run, and its synthesized
+netlist, equal to the RTL at the same sizes. `make synth gate` ran five tests on the full-size
+netlist of synthesis from an unknown state: every control output was known
+through and after reset, and `rand_mixed`, `err_correctable` and `reset_mid`
+of the top-level list passed against the reference model. These three
+targets run outside CI; they were last run on 2026-12-20.
 
 ## Building and testing
 
@@ -113,18 +140,20 @@ against the RTL and runs every test listed in `dv/lists/`. `make elab` reads
 the whole design in synthesis and refuses latches, combinational loops and
 undriven or multiply driven nets. `make coverage` runs the test lists in
 Verilator and fails below 90% of lines or branches or on a cover point of
-`doc/test_plan.rst` that is not hit. `make formal` runs the SymbiYosys proofs
-of `dv/formal/`, listed in `doc/formal.rst`. `make mutants` runs the mutant
+the Test Plan that is not hit. `make formal` runs the SymbiYosys proofs
+of `dv/formal/`, listed in the Formal Proofs document. `make mutants` runs the mutant
 table of deliberate one-line faults, each applied to a copy of the RTL
-(`doc/mutants.rst`). CI (`.ci/run`) runs these six targets.
+(Mutant Table document). CI (`.ci/run`) runs these six targets.
 
 Outside CI, `make synth` synthesizes the whole engine and `make synth-units`
-each unit, and `make model` runs the protocol models of the ordering protocol
-(`doc/protocol_models.rst`), which need the Debian package `rumur`. The
-installed tools and which one runs each step are described in
-`tools/README.rst`.
+each unit, `make pnr` lays out the reduced engine, `make equiv` proves its
+netlists equal to the RTL, `make gate` runs the gate-level tests on the
+netlist of `make synth`, and `make model` runs the protocol models of the
+ordering protocol (Protocol Models document), which need the Debian package
+`rumur`. The installed tools and which one runs each step are described in
+the tools document in `tools/`.
 
-## Layout
+## Repository
 
 | Folder | Contents |
 |---|---|
@@ -136,4 +165,20 @@ installed tools and which one runs each step are described in
 | `sw/` | register header |
 | `tools/` | commands of the installed EDA tools |
 
-Known issues are listed in `doc/known_issues.rst`.
+## Known issues
+
+The Known Issues document in `doc/` holds, in short:
+
+- the whole engine at full size misses 320 MHz by 26 ps by the estimate of
+  synthesis, on the read pick of the scheduler interface;
+- layout and equivalence cover the engine at reduced sizes, and gate-level
+  simulation runs the netlist of synthesis without delays;
+- the reduced engine is simulated outside any make target, and the
+  scheduler ID must be as wide as the entry and write-pending indices;
+- the stimulus of `rand_mixed_wl` reaches its full write-pending table only
+  with a few writes to spare;
+- mutant M22 is proved equivalent at reduced size only, and the protocol
+  models were last run on the previous revision;
+- limits stated in the specification: poison against proportional errors,
+  the buffer margin above a 123-cycle read, write-backs without credits and
+  the wait with every write-pending slot busy.
