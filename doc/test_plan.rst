@@ -383,7 +383,7 @@ case it describes, listed below with a test that reaches it.
 
 The figures below were measured by ``make coverage`` in the CI script on a
 clean clone, on an 8-core machine, on the RTL of this revision. The run built
-all 19 testbenches and ran 313 tests, which all passed, in 817 s, and exited
+all 19 testbenches and ran 313 tests, which all passed, in 592 s, and exited
 0. It measured 99.9% of lines and 99.8% of branches, and every one of the 96
 cover points of the plan was hit.
 

@@ -9,6 +9,10 @@ replayed against one copy of the line instead of being nacked.
 The RTL is Verilog-2005 and runs on one clock, with a target of 320 MHz on
 ASAP7. The testbenches are SystemVerilog.
 
+Release 1.0 is tagged `v1.0`. Every feature of the Interface Specification is
+built, every CI target passes, `make pnr` passes, and no data corruption or
+hang is known. The issues that remain are listed at the end of this file.
+
 ## Block diagram
 
 ```
