@@ -58,6 +58,12 @@ localparam ROB_W         = 7;
 localparam BUF_LOW_MARK  = 8;    // write back idle lines early below this many free buffers
 localparam CTX_OP_LIMIT  = 64;   // ops before a context yields to a waiting line
 
+// Retained line cache, per pipeline
+localparam RETAIN_LINES  = 16;
+localparam RETAIN_W      = 4;
+localparam RETAIN_OPS_W  = 8;
+localparam RETAIN_CNT_W  = 32;
+
 // Configuration
 localparam WB_DELAY_W    = 16;
 localparam PATROL_IVL_W  = 24;
