@@ -29,8 +29,8 @@ asynchronous active-low reset (``rst_n``). There is no clock-domain crossing
 inside the block.
 
 This specification covers everything visible at the ports of ``snd_top``, at
-the registers, and at the two observation points inside the pipelines that
-tests use (section 6.2 and section 9.5). Features that are specified but not
+the registers, and at the observation points inside the pipelines that
+tests use (sections 6.2, 9.5 and 14.6). Features that are specified but not
 yet built are listed in the Known Issues document.
 
 2 Ports
@@ -598,8 +598,9 @@ The engine keeps a line while requests for it are active, and gives it up
 between requests. The requests of a line therefore fall, in arrival order,
 into consecutive runs called residencies:
 
-* A residency starts with a read command for the line, or with a full write
-  that finds the line absent, which issues no read.
+* A residency starts with a read of the line, sent to the scheduler as a
+  read command or served by the retained line cache (section 14), or with a
+  full write that finds the line absent, which issues no read.
 * Every request accepted between a read command and its read data return
   belongs to the residency of that read.
 * The line as decoded from that read (section 8) is the state seen by the
@@ -632,7 +633,9 @@ A write command is one cycle of ``schN_wr_cmd_valid`` with the address, ID
 and codeword. Commands have no ready. Each read command spends one read
 credit and each write command one write credit, and the engine sends a
 command only while it holds a credit of that kind. At most one read and one
-write command are sent per cycle on each interface.
+write command are sent per cycle on each interface. With the retained line
+cache enabled, a read that the cache serves sends no command and spends no
+credit (section 14.2).
 
 The scheduler returns one credit per cycle that ``schN_rd_credit`` or
 ``schN_wr_credit`` is high. A credit returned in cycle c can be spent from
@@ -1178,6 +1181,12 @@ Offset  Name            Access  Reset         Contents
 0x064   LOG_POP         WO      0x00000000    Removes the head record
 0x068   LOG_DATA0       RO      0x00000000    Head record, line bits 31:0
 0x06C   LOG_DATA1       RO      0x00000000    Head record, other fields
+0x070   RETAIN_CTRL     RW      0x00000200    Retained line cache enable and
+                                              hot threshold
+0x074   RETAIN_LOOKUP0  RO      0x00000000    Cache lookups, subchannel 0
+0x078   RETAIN_HIT0     RO      0x00000000    Cache hits, subchannel 0
+0x07C   RETAIN_LOOKUP1  RO      0x00000000    Cache lookups, subchannel 1
+0x080   RETAIN_HIT1     RO      0x00000000    Cache hits, subchannel 1
 0x100   CE_COUNT        WC      0x00000000    Corrected errors, device d of
                                               subchannel s at 0x100 +
                                               4(10s + d), up to 0x14C
@@ -1228,6 +1237,11 @@ IRQ_ENABLE      1:0     ENABLE        0       Enables of the two causes, bit
                                               for bit
 CE_THRESHOLD    15:0    THRESHOLD     0xFFFF  Corrected errors of one device
                                               that set CE_THRESHOLD
+RETAIN_CTRL     0       ENABLE        0       Retained line cache on (14.5)
+RETAIN_CTRL     15:8    MIN_OPS       2       Ops of a context turn that make
+                                              a residency hot (14.3)
+RETAIN_LOOKUPn  31:0    COUNT         0       Lookups, saturating (14.5)
+RETAIN_HITn     31:0    COUNT         0       Hits, saturating (14.5)
 LOG_STATUS      4:0     COUNT         0       Records held, 0 to 16
 LOG_STATUS      31:16   OVERFLOW      0       Records lost, saturating
 CE_COUNT        15:0    COUNT         0       Events counted, saturating
@@ -1261,6 +1275,8 @@ BASE, LIMIT     BASE at the restart in cycle c+1, LIMIT whenever a request
                 is raised, from cycle c+1 (section 9.6)
 CE_THRESHOLD    With each corrected event, for events from cycle c+1
 IRQ_ENABLE      Every cycle, for ``irq`` from cycle c+1
+RETAIN_CTRL     ENABLE at every lookup and every write into the cache,
+                from cycle c+1. MIN_OPS when a context turn ends
 ==============  =============================================================
 
 A request whose port handshake comes after cycle c and that causes a new fill
@@ -1606,3 +1622,157 @@ Port                      Cycle 0  From cycle 1
 
 A scheduler that did not reset with the engine could return read data for an
 ID that a new line has since taken. That configuration is not supported.
+
+14 Retained Line Cache
+======================
+
+14.1 Function
+-------------
+
+Each pipeline has a retained line cache of 16 lines beside its scheduler
+interface. It keeps the codewords of recently hot lines after they leave their
+tracker entries, so that the next read of such a line is served inside the
+engine in a few cycles instead of going to DRAM. The cache is write-through.
+Every codeword it holds is the codeword that DRAM holds for the line or, for a
+line released clean, a codeword that decodes to the same data, so it never
+holds the only copy of a line. A reset, a clear of the enable or a
+replacement therefore loses nothing.
+
+To the hazard tracker a read served by the cache is a DRAM read that returned
+early. The residency rules of section 6.4 hold unchanged, with a residency
+started by a read that the cache served. The cache is disabled after reset,
+and while it is disabled the engine behaves as described in the sections
+before this one.
+
+14.2 Reads
+----------
+
+Every read command of the tracker is looked up in the cycle in which it would
+be loaded into the read command register of its scheduler interface (the
+lookup cycle). A read is served by the cache when all of the following hold
+in its lookup cycle:
+
+* RETAIN_CTRL.ENABLE is 1,
+* the read is not a patrol read (section 9.6),
+* the cache holds its line, and
+* the entry holding the line is not written in the same cycle.
+
+A served read spends no read credit and sends no read command. Its codeword
+enters the decoder with the read's entry ID, exactly like a read data return,
+and goes through the same three decode cycles. Every other read, and every
+patrol read, is sent to the scheduler as in section 7. A patrol read never
+changes the cache.
+
+A lookup in the same cycle as a write of its entry (section 14.3) is a miss,
+so the read is sent to the scheduler. This is the one case where the outcome
+of a lookup depends on timing inside the engine. Either outcome returns the
+same data, because DRAM holds the codeword that the write puts in the cache,
+or one that decodes to the same data.
+
+Scheduler read data returns cannot be held, so they keep the decoder input.
+A served codeword that meets a read data return waits in the scheduler
+interface. While a served codeword waits, no read command is sent to the
+scheduler, so the number of DRAM reads outstanding can only fall. A served
+codeword therefore waits at most one cycle for each DRAM read of its pipeline
+outstanding in its lookup cycle, and at most 127 cycles.
+
+With no read data return in the way, an atomic that misses the tracker and
+whose line the cache holds responds within 16 cycles of its acceptance at the
+tracker, with ``amo_rsp_ready`` high and no earlier read commands waiting in
+the scheduler interface.
+
+14.3 Writes and allocation
+--------------------------
+
+Every codeword that leaves the encoder is looked up in the cache. If the
+cache holds its line, the entry is overwritten with the new codeword
+(write-through), whatever the line's history. If the cache does not hold the
+line, an entry is allocated for it only when its residency was hot. A
+residency is hot when one of its turns in a replay context issued at least
+RETAIN_CTRL.MIN_OPS requests other than scrub requests. A residency that never
+entered a context (a lone AXI read, and the write-back of a lone read's
+correction) is never hot. An allocation takes the invalid entry of lowest
+index, else the least recently used entry. A lookup served from an entry and
+a write of an entry each count as a use of that entry.
+
+ENABLE is tested in the cycle of every write into the cache. While ENABLE is
+0 nothing is written into the cache and no entry is valid, so a codeword that
+leaves the encoder after ENABLE is cleared leaves nothing behind.
+
+A hot residency that ends clean, with no request of the line queued and with
+the line not poisoned, normally ends with no DRAM write (section 7.4). With
+ENABLE set, the line is then also passed to the encoder as a retain write.
+Its codeword goes into the cache only (written as above, allocating an entry
+because the residency was hot), and no write-pending slot, write credit or
+write command is used. The tracker entry is freed in the same cycle as
+without the cache. A retain write is dropped when a write-back enters the
+encoder in the same cycle, so it never delays a write-back and no bound of
+section 12 changes. A clean line with requests still queued (strict mode) is
+released and read again with no retain write, and a poisoned clean line is
+never retained clean, because its poison may come from a transient error of
+one read of good DRAM data.
+
+The cache takes its writes in encoder order. A residency's write-back or
+retain write leaves the encoder before the read of any later residency of
+the same line is looked up, because that read is sent only after the write
+completes or after the line is released. A read served from the cache
+therefore always returns the line as the engine last wrote it.
+
+14.4 Errors, poison and marks
+-----------------------------
+
+A codeword served from the cache is decoded like one returned by DRAM. A
+line that DRAM would return poisoned (because it was written poisoned while
+the cache held it) decodes as POISON from the cache too. Any other served
+codeword decodes CLEAN, with or without a mark, and raises no error event.
+A served read therefore shows no DRAM error.
+
+A device fault in the DRAM copy of a retained line is seen only by a patrol
+read, which always goes to DRAM, or by a read after the line has left the
+cache. A patrol read that corrects such a line writes the corrected line back
+as in section 9.3, which also updates the cache entry. A patrol read that
+finds the line uncorrectable is logged and its line released as in section
+9.3, and the cache entry stays, so later reads served from the cache return
+the retained data. This is a limit of the cache: software that must see every
+DRAM fault of a line clears ENABLE or relies on patrol scrub.
+
+14.5 Enable, counters and reset
+-------------------------------
+
+RETAIN_CTRL.ENABLE written 0 in cycle c invalidates every entry at the end of
+cycle c, so a lookup from cycle c+1 misses and no write from cycle c+1 enters
+the cache. Served codewords whose lookup was in cycle c or earlier still
+return. ENABLE written 1 starts the cache empty. MIN_OPS is sampled when a
+context turn ends.
+
+Each pipeline counts its lookups (RETAIN_LOOKUPn), the non-patrol reads looked
+up while ENABLE was 1, and its hits (RETAIN_HITn), the reads served by the
+cache. Both are 32-bit counters that saturate at 0xFFFFFFFF, are read-only,
+and are cleared only by reset. A read counts in its lookup cycle and the
+registers show it from the next cycle.
+
+Reset clears every valid bit, and the registers return to their reset values,
+which disable the cache.
+
+14.6 Observation point
+----------------------
+
+Each pipeline shows its served reads as outputs of ``snd_pipe``, reached in a
+testbench as ``<top>.u_pipe0.ret_*`` and ``<top>.u_pipe1.ret_*``. The signals
+are listed below.
+
+===================  =====  ==================================================
+Signal               Width  Meaning
+===================  =====  ==================================================
+``ret_lookup_valid`` 1      A non-patrol read is looked up with ENABLE set in
+                            this cycle (its lookup cycle)
+``ret_hit_valid``    1      The read looked up in this cycle is served by the
+                            cache
+``ret_line``         33     Subchannel line address of the read
+``ret_id``           7      Entry ID of the read
+===================  =====  ==================================================
+
+A residency whose read is served has no read command at the scheduler. A
+testbench that predicts the status of a read from the errors injected by its
+DRAM model takes a served read as CLEAN, or as POISON when the codeword last
+written for the line was poisoned.
