@@ -14,6 +14,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pipe/snd_sched_if.v" -match "*sif_*q_cou
 // consumer inside the engine
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/snd_top.v" -match "*acc_*"
 
+// So is the line and entry of a read looked up in the retained line cache
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/snd_top.v" -match "*ret_line*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/snd_top.v" -match "*ret_id*"
+
 // Cache, protection and QoS attributes do not change what the engine does
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/snd_top.v" -match "*axi_awcache*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/snd_top.v" -match "*axi_awprot*"

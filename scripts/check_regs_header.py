@@ -88,7 +88,7 @@ def main():
         "SND_MARK_DEVICE_MASK": ((1 << math.ceil(math.log2(devices))) - 1) << regs["MARK_DEVICE_LSB"],
     }
     for field in ("MODE_STRICT", "MODE_UE_ERROR", "MODE_DEMAND_SCRUB", "MARK_VALID", "IRQ_CE_THRESHOLD", "IRQ_UE",
-                  "PATROL_CTRL_ENABLE", "LOG_DATA1_UE", "LOG_DATA1_PATROL", "LOG_DATA1_VALID"):
+                  "PATROL_CTRL_ENABLE", "RETAIN_CTRL_ENABLE", "LOG_DATA1_UE", "LOG_DATA1_PATROL", "LOG_DATA1_VALID"):
         rules[f"SND_{field}_MASK"] = 1 << regs[field]
     count_mask = (1 << params["CE_COUNT_W"]) - 1
     hi_mask = (1 << regs["PATROL_HI_W"]) - 1
@@ -102,6 +102,7 @@ def main():
         "SND_LOG_STATUS_OVERFLOW_MASK": count_mask << regs["LOG_STATUS_OVERFLOW_LSB"],
         "SND_LOG_DATA1_LINE_HI_MASK": hi_mask << regs["LOG_DATA1_LINE_HI_LSB"],
         "SND_LOG_DATA1_DEVICE_MASK": ((1 << math.ceil(math.log2(devices))) - 1) << regs["LOG_DATA1_DEVICE_LSB"],
+        "SND_RETAIN_CTRL_MIN_OPS_MASK": ((1 << params["RETAIN_OPS_W"]) - 1) << regs["RETAIN_CTRL_MIN_OPS_LSB"],
     })
     if params["CH_LINE_W"] != 32 + regs["PATROL_HI_W"]:
         raise SystemExit("header-check: PATROL_HI_W does not cover the channel line index")

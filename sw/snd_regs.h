@@ -44,6 +44,13 @@
 #define SND_REG_LOG_DATA0            0x068u
 #define SND_REG_LOG_DATA1            0x06cu
 
+/* Retained line cache */
+#define SND_REG_RETAIN_CTRL          0x070u
+#define SND_REG_RETAIN_LOOKUP0       0x074u
+#define SND_REG_RETAIN_HIT0          0x078u
+#define SND_REG_RETAIN_LOOKUP1       0x07cu
+#define SND_REG_RETAIN_HIT1          0x080u
+
 /* Counters */
 #define SND_REG_CE_COUNT             0x100u
 #define SND_REG_UE_COUNT0            0x180u
@@ -129,5 +136,13 @@
 #define SND_LOG_DATA1_UE_MASK        (1u << SND_LOG_DATA1_UE)
 #define SND_LOG_DATA1_PATROL_MASK    (1u << SND_LOG_DATA1_PATROL)
 #define SND_LOG_DATA1_VALID_MASK     (1u << SND_LOG_DATA1_VALID)
+
+/* RETAIN_CTRL. RETAIN_LOOKUPn and RETAIN_HITn are read-only 32-bit counters
+ * that saturate and are cleared by reset alone. */
+#define SND_RETAIN_CTRL_ENABLE       0u
+#define SND_RETAIN_CTRL_MIN_OPS_LSB  8u
+#define SND_RETAIN_CTRL_ENABLE_MASK  (1u << SND_RETAIN_CTRL_ENABLE)
+#define SND_RETAIN_CTRL_MIN_OPS_MASK (0xffu << SND_RETAIN_CTRL_MIN_OPS_LSB)
+#define SND_RETAIN_CTRL_RESET        0x00000200u
 
 #endif /* SND_REGS_H */

@@ -36,6 +36,13 @@ localparam [11:0] REG_LOG_POP        = 12'h064;
 localparam [11:0] REG_LOG_DATA0      = 12'h068;
 localparam [11:0] REG_LOG_DATA1      = 12'h06c;
 
+// Retained line cache
+localparam [11:0] REG_RETAIN_CTRL    = 12'h070;
+localparam [11:0] REG_RETAIN_LOOKUP0 = 12'h074;
+localparam [11:0] REG_RETAIN_HIT0    = 12'h078;
+localparam [11:0] REG_RETAIN_LOOKUP1 = 12'h07c;
+localparam [11:0] REG_RETAIN_HIT1    = 12'h080;
+
 // Counters: CE of subchannel s device d at REG_CE_COUNT + 4*(10*s+d)
 localparam [11:0] REG_CE_COUNT       = 12'h100;
 localparam [11:0] REG_UE_COUNT0      = 12'h180;
@@ -74,3 +81,8 @@ localparam LOG_DATA1_DEVICE_LSB      = 8;
 localparam LOG_DATA1_UE              = 16;
 localparam LOG_DATA1_PATROL          = 17;
 localparam LOG_DATA1_VALID           = 31;
+
+// Retained line cache
+localparam RETAIN_CTRL_ENABLE        = 0;
+localparam RETAIN_CTRL_MIN_OPS_LSB   = 8;
+localparam RETAIN_CTRL_RESET         = 32'h0000_0200;

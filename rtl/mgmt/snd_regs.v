@@ -22,6 +22,10 @@ module snd_regs (
     cfg_mark0_device,
     cfg_mark1_valid,
     cfg_mark1_device,
+    cfg_retain_enable,
+    cfg_retain_min_ops,
+    ret_lookup,
+    ret_hit,
     cfg_patrol_enable,
     cfg_patrol_interval,
     cfg_patrol_base,
@@ -79,6 +83,12 @@ module snd_regs (
   output wire cfg_mark1_valid;
   output wire [DEV_W-1:0] cfg_mark1_device;
 
+  // Retained line cache, one lookup and one hit pulse per pipeline
+  output wire cfg_retain_enable;
+  output wire [RETAIN_OPS_W-1:0] cfg_retain_min_ops;
+  input wire [SUBCHANNELS-1:0] ret_lookup;
+  input wire [SUBCHANNELS-1:0] ret_hit;
+
   // Patrol scrub
   output wire cfg_patrol_enable;
   output wire [PATROL_IVL_W-1:0] cfg_patrol_interval;
@@ -116,6 +126,7 @@ module snd_regs (
   localparam REG_BYTES = 4;
   localparam COUNT_W = CE_COUNT_W;
   localparam LO_W = 32;
+  localparam RETAIN_COUNTERS = 2 * SUBCHANNELS;
 
   // CE counters fill word slots 0 to 19 of the block at REG_CE_COUNT
   localparam CE_SLOT_W = 5;
@@ -165,6 +176,11 @@ module snd_regs (
   wire regs_hit_log_data1 = (apb_paddr == REG_LOG_DATA1);
   wire regs_hit_ue0 = (apb_paddr == REG_UE_COUNT0);
   wire regs_hit_ue1 = (apb_paddr == REG_UE_COUNT1);
+  wire regs_hit_retain_ctrl = (apb_paddr == REG_RETAIN_CTRL);
+  wire regs_hit_lookup0 = (apb_paddr == REG_RETAIN_LOOKUP0);
+  wire regs_hit_hit0 = (apb_paddr == REG_RETAIN_HIT0);
+  wire regs_hit_lookup1 = (apb_paddr == REG_RETAIN_LOOKUP1);
+  wire regs_hit_hit1 = (apb_paddr == REG_RETAIN_HIT1);
 
   wire [CE_SLOT_W-1:0] regs_ce_slot = apb_paddr[CE_BLOCK_LSB-1:2];
   wire regs_hit_ce = (apb_paddr[APB_ADDR_W-1:CE_BLOCK_LSB] == REG_CE_COUNT[APB_ADDR_W-1:CE_BLOCK_LSB]) &&
@@ -174,8 +190,9 @@ module snd_regs (
       regs_hit_lim_hi || regs_hit_pos_lo || regs_hit_pos_hi || regs_hit_passes;
   wire regs_hit_log = regs_hit_irq_status || regs_hit_irq_enable || regs_hit_threshold || regs_hit_log_status ||
       regs_hit_log_pop || regs_hit_log_data0 || regs_hit_log_data1 || regs_hit_ce || regs_hit_ue0 || regs_hit_ue1;
+  wire regs_hit_retain = regs_hit_retain_ctrl || regs_hit_lookup0 || regs_hit_hit0 || regs_hit_lookup1 || regs_hit_hit1;
   wire regs_mapped = regs_hit_id || regs_hit_mode || regs_hit_wb_delay || regs_hit_mark0 || regs_hit_mark1 ||
-      regs_hit_patrol || regs_hit_log;
+      regs_hit_patrol || regs_hit_log || regs_hit_retain;
 
   // Byte enables of a write
   wire [REG_BYTES-1:0] regs_byte_we = {REG_BYTES{regs_write}} & apb_pstrb;
@@ -328,6 +345,48 @@ module snd_regs (
   end
 
   // ==========================================================================
+  // Retained line cache
+  // ==========================================================================
+
+  reg                    regs_retain_enable_q;
+  reg [RETAIN_OPS_W-1:0] regs_min_ops_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_retain_enable_q <= RETAIN_CTRL_RESET[RETAIN_CTRL_ENABLE];
+      regs_min_ops_q       <= RETAIN_CTRL_RESET[RETAIN_CTRL_MIN_OPS_LSB+:RETAIN_OPS_W];
+    end else if (regs_hit_retain_ctrl) begin
+      if (regs_byte_we[0]) begin
+        regs_retain_enable_q <= apb_pwdata[RETAIN_CTRL_ENABLE];
+      end
+      if (regs_byte_we[1]) begin
+        regs_min_ops_q <= apb_pwdata[RETAIN_CTRL_MIN_OPS_LSB+:RETAIN_OPS_W];
+      end
+    end
+  end
+
+  // Lookup and hit counters, {HIT1, LOOKUP1, HIT0, LOOKUP0}
+  reg [RETAIN_COUNTERS*RETAIN_CNT_W-1:0] regs_retain_count_q;
+
+  wire [RETAIN_COUNTERS-1:0] regs_retain_event = {ret_hit[1], ret_lookup[1], ret_hit[0], ret_lookup[0]};
+
+  genvar k;
+  generate
+    for (k = 0; k < RETAIN_COUNTERS; k = k + 1) begin : g_retain_count
+      wire [RETAIN_CNT_W-1:0] count = regs_retain_count_q[k*RETAIN_CNT_W+:RETAIN_CNT_W];
+      wire saturated = (count == {RETAIN_CNT_W{1'b1}});
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          regs_retain_count_q[k*RETAIN_CNT_W+:RETAIN_CNT_W] <= {RETAIN_CNT_W{1'b0}};
+        end else if (regs_retain_event[k] && !saturated) begin
+          regs_retain_count_q[k*RETAIN_CNT_W+:RETAIN_CNT_W] <= count + 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
   // Register actions
   // ==========================================================================
 
@@ -447,6 +506,24 @@ module snd_regs (
     if (regs_hit_ue1) begin
       regs_rdata[COUNT_W-1:0] = log_ue_count[COUNT_W+:COUNT_W];
     end
+
+    // Retained line cache
+    if (regs_hit_retain_ctrl) begin
+      regs_rdata[RETAIN_CTRL_ENABLE]                    = regs_retain_enable_q;
+      regs_rdata[RETAIN_CTRL_MIN_OPS_LSB+:RETAIN_OPS_W] = regs_min_ops_q;
+    end
+    if (regs_hit_lookup0) begin
+      regs_rdata = regs_retain_count_q[0*RETAIN_CNT_W+:RETAIN_CNT_W];
+    end
+    if (regs_hit_hit0) begin
+      regs_rdata = regs_retain_count_q[1*RETAIN_CNT_W+:RETAIN_CNT_W];
+    end
+    if (regs_hit_lookup1) begin
+      regs_rdata = regs_retain_count_q[2*RETAIN_CNT_W+:RETAIN_CNT_W];
+    end
+    if (regs_hit_hit1) begin
+      regs_rdata = regs_retain_count_q[3*RETAIN_CNT_W+:RETAIN_CNT_W];
+    end
   end
 
   // ==========================================================================
@@ -494,5 +571,7 @@ module snd_regs (
   assign cfg_patrol_limit    = regs_limit_q;
   assign cfg_ce_threshold    = regs_threshold_q;
   assign cfg_irq_enable      = regs_irq_enable_q;
+  assign cfg_retain_enable   = regs_retain_enable_q;
+  assign cfg_retain_min_ops  = regs_min_ops_q;
 
 endmodule

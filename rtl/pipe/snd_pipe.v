@@ -16,6 +16,8 @@ module snd_pipe #(
     cfg_wb_delay,
     cfg_mark_valid,
     cfg_mark_device,
+    cfg_retain_enable,
+    cfg_retain_min_ops,
     amo_valid,
     amo_ready,
     amo_line,
@@ -64,6 +66,10 @@ module snd_pipe #(
     acc_operand1,
     acc_wdata,
     acc_wstrb,
+    ret_lookup_valid,
+    ret_hit_valid,
+    ret_line,
+    ret_id,
     sch_rd_cmd_valid,
     sch_rd_cmd_addr,
     sch_rd_cmd_id,
@@ -95,6 +101,8 @@ module snd_pipe #(
   input wire [WB_DELAY_W-1:0] cfg_wb_delay;
   input wire cfg_mark_valid;
   input wire [DEV_W-1:0] cfg_mark_device;
+  input wire cfg_retain_enable;
+  input wire [RETAIN_OPS_W-1:0] cfg_retain_min_ops;
 
   // Atomic intake
   input wire amo_valid;
@@ -159,6 +167,12 @@ module snd_pipe #(
   output wire [OPND_W-1:0] acc_operand1;
   output wire [LINE_W-1:0] acc_wdata;
   output wire [STRB_W-1:0] acc_wstrb;
+
+  // Reads looked up in the retained line cache
+  output wire ret_lookup_valid;
+  output wire ret_hit_valid;
+  output wire [SUB_LINE_W-1:0] ret_line;
+  output wire [ENTRY_W-1:0] ret_id;
 
   // Scheduler
   output wire sch_rd_cmd_valid;
@@ -950,6 +964,18 @@ module snd_pipe #(
       .out_codeword(enc_out_codeword),
       .out_meta    (enc_out_meta)
   );
+
+  // ==========================================================================
+  // Retained line cache
+  // ==========================================================================
+
+  wire retain_enable_unused = cfg_retain_enable;
+  wire [RETAIN_OPS_W-1:0] retain_min_ops_unused = cfg_retain_min_ops;
+
+  assign ret_lookup_valid = 1'b0;
+  assign ret_hit_valid    = 1'b0;
+  assign ret_line         = {SUB_LINE_W{1'b0}};
+  assign ret_id           = {ENTRY_W{1'b0}};
 
   // ==========================================================================
   // Scheduler interface

@@ -51,6 +51,8 @@ module snd_pipe_dir_tb;
   logic [ 15:0] cfg_wb_delay = 16'd3000;
   logic         cfg_mark_valid = 1'b0;
   logic [  3:0] cfg_mark_device = 4'd0;
+  logic         cfg_retain_enable = 1'b0;
+  logic [  7:0] cfg_retain_min_ops = 8'd2;
 
   logic         amo_valid = 1'b0;
   logic         amo_ready;
@@ -100,6 +102,10 @@ module snd_pipe_dir_tb;
   logic [127:0] acc_operand1;
   logic [511:0] acc_wdata;
   logic [ 63:0] acc_wstrb;
+  logic         ret_lookup_valid;
+  logic         ret_hit_valid;
+  logic [ 32:0] ret_line;
+  logic [  6:0] ret_id;
   logic         sch_rd_cmd_valid;
   logic [ 32:0] sch_rd_cmd_addr;
   logic [  6:0] sch_rd_cmd_id;
@@ -126,6 +132,8 @@ module snd_pipe_dir_tb;
       .cfg_wb_delay     (cfg_wb_delay),
       .cfg_mark_valid   (cfg_mark_valid),
       .cfg_mark_device  (cfg_mark_device),
+      .cfg_retain_enable (cfg_retain_enable),
+      .cfg_retain_min_ops(cfg_retain_min_ops),
       .amo_valid        (amo_valid),
       .amo_ready        (amo_ready),
       .amo_line         (amo_line),
@@ -174,6 +182,10 @@ module snd_pipe_dir_tb;
       .acc_operand1     (acc_operand1),
       .acc_wdata        (acc_wdata),
       .acc_wstrb        (acc_wstrb),
+      .ret_lookup_valid (ret_lookup_valid),
+      .ret_hit_valid    (ret_hit_valid),
+      .ret_line         (ret_line),
+      .ret_id           (ret_id),
       .sch_rd_cmd_valid (sch_rd_cmd_valid),
       .sch_rd_cmd_addr  (sch_rd_cmd_addr),
       .sch_rd_cmd_id    (sch_rd_cmd_id),

@@ -33,6 +33,10 @@ module snd_regs_tb;
   logic [ 3:0] cfg_mark0_device;
   logic        cfg_mark1_valid;
   logic [ 3:0] cfg_mark1_device;
+  logic        cfg_retain_enable;
+  logic [ 7:0] cfg_retain_min_ops;
+  logic [ 1:0] ret_lookup;
+  logic [ 1:0] ret_hit;
 
   logic         cfg_patrol_enable;
   logic [ 23:0] cfg_patrol_interval;
@@ -80,6 +84,10 @@ module snd_regs_tb;
       .cfg_mark0_device(cfg_mark0_device),
       .cfg_mark1_valid (cfg_mark1_valid),
       .cfg_mark1_device(cfg_mark1_device),
+      .cfg_retain_enable  (cfg_retain_enable),
+      .cfg_retain_min_ops (cfg_retain_min_ops),
+      .ret_lookup         (ret_lookup),
+      .ret_hit            (ret_hit),
       .cfg_patrol_enable  (cfg_patrol_enable),
       .cfg_patrol_interval(cfg_patrol_interval),
       .cfg_patrol_base    (cfg_patrol_base),
@@ -138,6 +146,8 @@ module snd_regs_tb;
   logic [31:0] model_irq_enable;
   logic [31:0] model_threshold;
   logic [ 1:0] model_pos_hi;
+  logic [31:0] model_retain_ctrl;
+  logic [31:0] model_retain_count[4];
 
   function automatic void model_reset();
     model_mode       = 32'h0000_0004;
@@ -151,6 +161,8 @@ module snd_regs_tb;
     model_irq_enable = 32'h0;
     model_threshold  = 32'h0000_ffff;
     model_pos_hi     = 2'h0;
+    model_retain_ctrl = 32'h0000_0200;
+    foreach (model_retain_count[i]) model_retain_count[i] = 32'h0;
   endfunction
 
   function automatic int ce_slot(logic [11:0] addr);
@@ -164,7 +176,8 @@ module snd_regs_tb;
       REG_ID, REG_MODE, REG_WB_DELAY, REG_MARK0, REG_MARK1, REG_PATROL_CTRL, REG_PATROL_IVL, REG_PATROL_BASE_LO,
       REG_PATROL_BASE_HI, REG_PATROL_LIM_LO, REG_PATROL_LIM_HI, REG_PATROL_POS_LO, REG_PATROL_POS_HI,
       REG_PATROL_PASSES, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CE_THRESHOLD, REG_LOG_STATUS, REG_LOG_POP,
-      REG_LOG_DATA0, REG_LOG_DATA1, REG_UE_COUNT0, REG_UE_COUNT1
+      REG_LOG_DATA0, REG_LOG_DATA1, REG_UE_COUNT0, REG_UE_COUNT1, REG_RETAIN_CTRL, REG_RETAIN_LOOKUP0,
+      REG_RETAIN_HIT0, REG_RETAIN_LOOKUP1, REG_RETAIN_HIT1
   };
 
   function automatic bit model_mapped(logic [11:0] addr);
@@ -199,6 +212,11 @@ module snd_regs_tb;
       end
       REG_UE_COUNT0:      return {16'h0, log_ue_count[15:0]};
       REG_UE_COUNT1:      return {16'h0, log_ue_count[31:16]};
+      REG_RETAIN_CTRL:    return model_retain_ctrl;
+      REG_RETAIN_LOOKUP0: return model_retain_count[0];
+      REG_RETAIN_HIT0:    return model_retain_count[1];
+      REG_RETAIN_LOOKUP1: return model_retain_count[2];
+      REG_RETAIN_HIT1:    return model_retain_count[3];
       default:            return 32'h0;
     endcase
   endfunction
@@ -223,6 +241,7 @@ module snd_regs_tb;
       REG_PATROL_LIM_HI:  model_limit[1] = merge(model_limit[1], data, strb, 32'h0000_0003);
       REG_IRQ_ENABLE:     model_irq_enable = merge(model_irq_enable, data, strb, 32'h0000_0003);
       REG_CE_THRESHOLD:   model_threshold = merge(model_threshold, data, strb, 32'h0000_ffff);
+      REG_RETAIN_CTRL:    model_retain_ctrl = merge(model_retain_ctrl, data, strb, 32'h0000_ff01);
       default:            ;
     endcase
   endfunction
@@ -286,6 +305,50 @@ module snd_regs_tb;
     if (cfg_irq_enable !== model_irq_enable[1:0] || cfg_ce_threshold !== model_threshold[15:0]) begin
       fail($sformatf("interrupt outputs %b %h", cfg_irq_enable, cfg_ce_threshold));
     end
+    if (cfg_retain_enable !== model_retain_ctrl[0] || cfg_retain_min_ops !== model_retain_ctrl[15:8]) begin
+      fail($sformatf("retain outputs %b %0d, register %h", cfg_retain_enable, cfg_retain_min_ops,
+                     model_retain_ctrl));
+    end
+  endtask
+
+  // ==========================================================================
+  // Retained line cache counters
+  // ==========================================================================
+
+  // Lookup and hit pulses of both pipelines, changed at falling edges. A hit
+  // comes only with a lookup, as in the pipeline. Each counter counts the
+  // pulses of every cycle out of reset and stops at all ones.
+  int retain_pulses = 0;
+  bit retain_saturated = 1'b0;
+
+  always @(negedge clk) begin
+    logic [1:0] lookup;
+    lookup     = 2'($urandom);
+    ret_lookup <= lookup;
+    ret_hit    <= lookup & 2'($urandom);
+  end
+
+  always @(posedge clk) begin
+    logic [3:0] pulse;
+    pulse = {ret_hit[1], ret_lookup[1], ret_hit[0], ret_lookup[0]};
+    if (rst_n) begin
+      for (int i = 0; i < 4; i++) begin
+        if (pulse[i] && model_retain_count[i] != 32'hffff_ffff) model_retain_count[i] += 1;
+        if (pulse[i]) retain_pulses++;
+        if (model_retain_count[i] == 32'hffff_ffff) retain_saturated = 1'b1;
+      end
+    end
+  end
+
+  // Moves every counter to a few pulses below saturation. The counters are
+  // written through the hierarchy at a falling edge, because no register
+  // access can reach 2^32 pulses in a simulation of this length.
+  task automatic retain_near_full();
+    @(negedge clk);
+    for (int i = 0; i < 4; i++) model_retain_count[i] = 32'hffff_fff0 - 32'(i);
+    u_dut.regs_retain_count_q = {
+      model_retain_count[3], model_retain_count[2], model_retain_count[1], model_retain_count[0]
+    };
   endtask
 
   // ==========================================================================
@@ -475,6 +538,13 @@ module snd_regs_tb;
       write_full(REG_MARK0, d);
     end
 
+    // Counters that saturate, read while they approach and hold all ones
+    retain_near_full();
+    for (int n = 0; n < 40; n++) begin
+      read_check(REG_RETAIN_LOOKUP0 + 12'(4 * (n % 4)));
+      write_full(REG_RETAIN_LOOKUP0 + 12'(4 * (n % 4)), 32'h0);
+    end
+
     // Random transfers, back to back and with idle gaps, and resets in between
     for (int round = 0; round < 4; round++) begin
       for (int n = 0; n < 1500; n++) begin
@@ -493,9 +563,10 @@ module snd_regs_tb;
       @(negedge clk);
     end
 
+    if (!retain_saturated) fail("no retain counter reached saturation");
     if (errors == 0 && error_responses > 1000 && action_pulses > 500) begin
-      $display("TEST PASSED: %0d transfers, %0d error responses, %0d action pulses", transfers, error_responses,
-               action_pulses);
+      $display("TEST PASSED: %0d transfers, %0d error responses, %0d action pulses, %0d counter pulses", transfers,
+               error_responses, action_pulses, retain_pulses);
     end else begin
       $display("TEST FAILED: %0d errors in %0d transfers", errors, transfers);
     end
