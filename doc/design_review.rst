@@ -393,3 +393,139 @@ the documents named and has a directed top-level test.
        Interface 7.3).
      - ``proto_r6``
      - Passes
+
+5 Code Review of Release 1.0
+============================
+
+A code review of release 1.0 found the cases below. None changes the
+behaviour at the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 7 24 25 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - CR-1
+     - The whole engine at full size misses 320 MHz by 26 ps by the estimate
+       of synthesis, on the path from the read picker through the 128-way
+       read of the picked line into the read command register.
+     - medium
+     - The next read command is picked a cycle ahead, so that its line and
+       entry ID leave the entry table from registers (Pipeline Design).
+     - ``make synth``. Assertions of the scheduler interface checker that a
+       read command is never sent twice, never lost and never sent for an
+       entry that no longer wants it. The rate tests ``rmw_fadd``,
+       ``meas_rmw_reads``, ``pipe_rmw_mixed`` and ``meas_rmw_pwrite``.
+     - TBD
+   * - CR-2
+     - The hazard tracker, entry table and context load name their signals
+       by letter and digit, so a reader must decode each before reading the
+       accept decision.
+     - low
+     - Signals and the ports between these modules named in whole words
+       with stage suffixes. The unread ``busy`` output of the write-pending
+       table removed.
+     - Equivalence of the renamed units with release 1.0, and every test,
+       proof and mutant row unchanged.
+     - TBD
+   * - CR-3
+     - The scheduler interface holds the scheduler ID in registers of
+       ``ENTRY_W`` bits, which is right only while ``SCH_ID_W``, ``ENTRY_W``
+       and ``WP_W`` are equal.
+     - low
+     - Every ID field is sized from ``SCH_ID_W``, and elaboration stops when
+       the entry or write-pending index does not fit in it.
+     - A reduced build with a scheduler ID wider than the entry index.
+     - TBD
+   * - CR-4
+     - The coverage build stamps events one cycle lower than ``make test``
+       with the same operation counts.
+     - low
+     - TBD
+     - TBD
+     - TBD
+   * - CR-5
+     - With ``+TABLE_FULL`` the stimulus of ``rand_mixed_wl`` fills the
+       write-pending table only on some seeds.
+     - low
+     - TBD
+     - TBD
+     - TBD
+
+6 Review of the Retained Line Cache
+===================================
+
+The plan of the retained line cache (Interface 14, Design) was reviewed by a
+reviewer who had only the requirements and the plan. The cases below were
+shown with a concrete failing case, and the plan was changed as the fix
+column says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 7 24 25 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - RC-1
+     - Two atomics share one fill with a transient two-device error. The
+       line is poisoned but clean and hot, so a retain write keeps the
+       poison pattern. Later reads return POISON with no error, and a
+       partial write merges into the line and writes the poison pattern
+       over good DRAM data.
+     - high
+     - A poisoned clean line is never retained (Interface 14.3).
+     - ``retain_rc1``: a transient uncorrectable error on a hot line's fill,
+       then reads, atomics and a partial write to the line with the cache
+       on.
+     - TBD
+   * - RC-2
+     - Sixteen hot lines that fit the cache are hit again after their
+       write-backs. Each new residency still waits for the last write
+       completion, so the rate is about 16 / 130 lines per cycle, not 0.5.
+     - medium
+     - The budget is no DRAM read after the first, at a rate bounded by
+       N / (W + 12) lines per cycle for N lines and a W-cycle write
+       completion (Design).
+     - ``retain_rc2`` and ``meas_retain_rate``.
+     - TBD
+   * - RC-3
+     - A lookup stage behind the read command register makes the buffer
+       hold 126 + n cycles, so 0.5 lines per cycle holds only up to two ops
+       per line.
+     - medium
+     - The tags are compared in the cycle that loads the read command
+       register, so a miss adds no cycle (Interface 14.2).
+     - ``rmw_fadd``, ``meas_rmw_reads``, ``pipe_rmw_mixed`` and
+       ``meas_rmw_pwrite`` run again with the cache enabled and no hits.
+     - TBD
+   * - RC-4
+     - A hot line's codeword is in the encoder when the enable is cleared.
+       It leaves the encoder and takes an entry. Later writes of the line
+       pass the disabled cache, and after the cache is enabled again a read
+       is served the stale codeword.
+     - high
+     - The enable is tested in the cycle of every write into the cache, and
+       no entry is valid while it is clear (Interface 14.3 and 14.5).
+     - ``retain_rc4``: the enable cleared at each cycle offset around hot
+       write-backs, then set again and the lines read.
+       ``retain_enable_toggle``.
+     - TBD
+   * - RC-5
+     - In strict mode a clean hot line with a second op queued is retained
+       and its entry freed at once. The queued op is never answered and its
+       pool slot leaks.
+     - medium
+     - A retain write is made only when the queue is empty. A clean line
+       with ops queued is released and read again (Interface 14.3).
+     - ``retain_rc5``: strict mode with failing CAS ops queued on a hot
+       line, cache on.
+     - TBD
