@@ -140,6 +140,14 @@ structure). A row whose line is gone fails the run until it leaves the
 table. It leaves as a comment line with its reason, and its id is not
 reused.
 
+A signal rename is not found by either search. When signals of the RTL are
+renamed, the old, new and context text of each row on the renamed lines is
+rewritten by the same mapping before ``make mutants-relocate`` runs, and the
+row's note gets ``old and new text follow the whole-word signal names,
+operator OP kept``. The row stays in the table with the same operator at the
+same place. Where a rename makes a statement too long for one line, the row
+follows the line that holds the faulted operand.
+
 The old text may occur more than once, because the same assignment appears in
 several branches. Such a row records its context, the nearest lines above it
 that single it out, and the runner takes the one occurrence that has those
@@ -186,8 +194,8 @@ numbers, contexts and notes.
      - killed
    * - M03
      - ``pipe/snd_context_load.v``
-     - ``ld_valid[cc_ctx] = 1'b1;``
-     - ``ld_valid[cc_ctx] = 1'b0;``
+     - ``ld_valid[cl_fill_ctx] = 1'b1;``
+     - ``ld_valid[cl_fill_ctx] = 1'b0;``
      - ``pipe_random_1``
      - killed
    * - M04
@@ -246,8 +254,8 @@ numbers, contexts and notes.
      - killed
    * - M15
      - ``pipe/snd_hazard_tracker.v``
-     - ``wire tk_go = req_valid && !tk_collide && (tk_hit || tk_free_any) && (!tk_need_buf || a4_ok) && tk_port_ok &&``
-     - ``wire tk_go = req_valid || !tk_collide && (tk_hit || tk_free_any) && (!tk_need_buf || a4_ok) && tk_port_ok &&``
+     - ``wire tk_go = req_valid && !tk_collide && (tk_hit || tk_free_any) && (!tk_need_buf || tk_alloc_req_ok) && tk_port_ok &&``
+     - ``wire tk_go = req_valid || !tk_collide && (tk_hit || tk_free_any) && (!tk_need_buf || tk_alloc_req_ok) && tk_port_ok &&``
      - ``pipe_random_1``
      - killed
    * - M16
@@ -258,8 +266,8 @@ numbers, contexts and notes.
      - killed
    * - M17
      - ``pipe/snd_hazard_tracker.v``
-     - ``wire [ BANKS-1:0] al_taken1 = a1_ok ? {a1_bank, !a1_bank} : {BANKS{1'b0}};``
-     - ``wire [ BANKS-1:0] al_taken1 = a1_ok ? {a1_bank, a1_bank} : {BANKS{1'b0}};``
+     - ``wire [BANKS-1:0] tk_banks_after_lone = tk_alloc_lone_ok ? {tk_alloc_lone_bank, !tk_alloc_lone_bank} : {BANKS{1'b0}};``
+     - ``wire [BANKS-1:0] tk_banks_after_lone = tk_alloc_lone_ok ? {tk_alloc_lone_bank, tk_alloc_lone_bank} : {BANKS{1'b0}};``
      - ``pipe_alloc_bank``
      - killed
    * - M18
@@ -282,8 +290,8 @@ numbers, contexts and notes.
      - killed
    * - M21
      - ``pipe/snd_hazard_tracker.v``
-     - ``idle_set[a2_buf] = 1'b1;``
-     - ``idle_set[a2_buf] = 1'b0;``
+     - ``idle_set[tk_alloc_save_buf] = 1'b1;``
+     - ``idle_set[tk_alloc_save_buf] = 1'b0;``
      - ``pipe_random_1``
      - killed
    * - M22
@@ -318,14 +326,14 @@ numbers, contexts and notes.
      - killed
    * - M28
      - ``pipe/snd_hazard_tracker.v``
-     - ``wire [BANKS-1:0] al_taken3 = al_taken2 | (a3_ok ? {a3_bank, !a3_bank} : {BANKS{1'b0}});``
-     - ``wire [BANKS-1:0] al_taken3 = al_taken2 | (a3_ok ? {a3_bank, a3_bank} : {BANKS{1'b0}});``
+     - ``(tk_alloc_reread_ok ? {tk_alloc_reread_bank, !tk_alloc_reread_bank} : {BANKS{1'b0}});``
+     - ``(tk_alloc_reread_ok ? {tk_alloc_reread_bank, tk_alloc_reread_bank} : {BANKS{1'b0}});``
      - ``pipe_random_1``
      - killed
    * - M29
      - ``pipe/snd_hazard_tracker.v``
-     - ``wire a1_bank = !bk_has[0];``
-     - ``wire a1_bank = bk_has[0];``
+     - ``wire tk_alloc_lone_bank = !tk_bank_has[0];``
+     - ``wire tk_alloc_lone_bank = tk_bank_has[0];``
      - ``pipe_alloc_bank``
      - killed
    * - M30
@@ -557,8 +565,8 @@ depth 4, and its cover task reaches a state in which the two flags differ.
 
 M22 changes the value that ``ent_has_buf_q`` takes when a fill frees its
 entry, in ``snd_entry_table``. The flag of an entry is read only through
-``f0_has_buf``, for the entry named by a fill. Read by hand, the tracker
-uses that output only in the cycle of a fill (``cc_ok``) and in the fill
+``has_buf_s0``, for the entry named by a fill. Read by hand, the tracker
+uses that output only in the cycle of a fill (``tk_fill_load``) and in the fill
 stages behind it, where every use is gated by the stage's valid. An entry
 leaves FREE only through the accept of a miss, which writes the flag.
 
@@ -566,7 +574,7 @@ The proof is a miter (``dv/mutants/proofs/m22_miter.sv``) of the entry table
 and its mutant copy, run like the proof of M19 (``m22.sby``). The relation
 is that every register is equal, except the buffer flag of a FREE entry. The
 miter asserts that every output is equal at every cycle, and
-``f0_has_buf`` whenever the fill names an entry that is not FREE. It assumes
+``has_buf_s0`` whenever the fill names an entry that is not FREE. It assumes
 three facts of the tracker's use of the table: an accepted hit, a fill
 loaded into a context and a fill leaving the decoder each name an entry that
 is not FREE. These are not proved. ``snd_entry_env_chk`` asserts them in
@@ -601,10 +609,10 @@ The following limits are known.
 * The seed of the first draw is not recorded, so that draw cannot be
   repeated from the repository.
 * The directed tests and ``snd_tracker_alloc_chk`` name internal signals of
-  the tracker (``bk_has``, ``a1_ok``, ``tk_alloc_buf``, ``cx_free``,
-  ``trk_entry_free``, ``u_table.ent_state_q``). A change of the tracker that
-  renames them breaks the build of those tests, and a build error is no
-  kill.
+  the tracker (``tk_bank_has``, ``tk_alloc_lone_ok``, ``tk_alloc_buf``,
+  ``tk_ctx_free``, ``trk_entry_free``, ``u_table.ent_state_q``). A change of
+  the tracker that renames them breaks the build of those tests, and a build
+  error is no kill.
 * The pipeline unit testbench does not check ``err_patrol``. Only
   ``pipe_patrol_source`` does, in directed cases.
 * A width rename that also changes a constant's value, or names a constant

@@ -32,18 +32,18 @@ module snd_entry_table_fv_chk #(
     input logic [        2:0]  dec_state,
     input logic                dec_rd_pend,
     input logic                ready_load,
-    input logic [        2:0]  rc_state,
+    input logic [        2:0]  ready_state,
     input logic                reread_go,
-    input logic [        2:0]  qc_state,
+    input logic [        2:0]  reread_state,
     input logic                wb_go,
-    input logic [        2:0]  wc_state,
+    input logic [        2:0]  wb_state,
     input logic                end_valid,
     input logic [        2:0]  end_old_state,
     input logic [        2:0]  end_state,
     input logic [ LINE_W-1:0]  end_line,
     input logic [ENTRIES-1:0]  ready_v,
-    input logic                rc_ready,
-    input logic [ENTRY_W-1:0]  rc_entry,
+    input logic                ready_valid,
+    input logic [ENTRY_W-1:0]  ready_entry,
     input logic                rd_valid,
     input logic [        2:0]  rd_state,
     input logic                wp_hit,
@@ -91,8 +91,8 @@ module snd_entry_table_fv_chk #(
   a_et_event_state : assert property (@(posedge clk) disable iff (!rst_n)
       (!fill_load || ((fill_state == ENT_FILL) && !fill_rd_pend)) &&
       (!dec_valid || (((dec_state == ENT_FILL) || (dec_state == ENT_RUN)) && !dec_rd_pend)) &&
-      (!ready_load || (rc_ready && (rc_state == ENT_READY))) && (!reread_go || (qc_state == ENT_REREAD)) &&
-      (!wb_go || (wc_state == ENT_IDLE)) && (!end_valid || (end_old_state == ENT_RUN)))
+      (!ready_load || (ready_valid && (ready_state == ENT_READY))) && (!reread_go || (reread_state == ENT_REREAD)) &&
+      (!wb_go || (wb_state == ENT_IDLE)) && (!end_valid || (end_old_state == ENT_RUN)))
   else $error("snd_entry_table_fv_chk %m: event on an entry in the wrong state");
 
   a_et_end_write : assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,7 +138,7 @@ module snd_entry_table_fv_chk #(
       for (int i = 0; i < ENTRIES; i++) ready_wait_q[i] <= '0;
     end else begin
       for (int i = 0; i < ENTRIES; i++) begin
-        if (!ready_v[i] || (rc_ready && (rc_entry == ENTRY_W'(i)))) begin
+        if (!ready_v[i] || (ready_valid && (ready_entry == ENTRY_W'(i)))) begin
           ready_wait_q[i] <= '0;
         end else if (ready_wait_q[i] != '1) begin
           ready_wait_q[i] <= ready_wait_q[i] + 1'b1;

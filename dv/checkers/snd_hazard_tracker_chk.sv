@@ -39,17 +39,17 @@ module snd_hazard_tracker_chk #(
     input logic [            WP_W-1:0] ent_wp       [0:ENTRIES-1],
     input logic [        WP_SLOTS-1:0] wp_busy,
     input logic [          LINE_W-1:0] wp_line      [0:WP_SLOTS-1],
-    input logic                        wp_a_take,
-    input logic [            WP_W-1:0] wp_a_idx,
-    input logic                        wp_b_take,
-    input logic [            WP_W-1:0] wp_b_idx,
+    input logic                        wp_end_take,
+    input logic [            WP_W-1:0] wp_end_slot,
+    input logic                        wp_idle_take,
+    input logic [            WP_W-1:0] wp_idle_slot,
     input logic                        done_valid,
     input logic [            WP_W-1:0] done_id,
-    input logic                        rc_ready,
-    input logic [         ENTRY_W-1:0] rc_entry,
-    input logic [          LINE_W-1:0] rc_line,
-    input logic [           BUF_W-1:0] rc_buf,
-    input logic [          SLOT_W-1:0] rc_head,
+    input logic                        ready_valid,
+    input logic [         ENTRY_W-1:0] ready_entry,
+    input logic [          LINE_W-1:0] ready_line,
+    input logic [           BUF_W-1:0] ready_buf,
+    input logic [          SLOT_W-1:0] ready_head,
     input logic [          SLOT_W-1:0] ent_head     [0:ENTRIES-1]
 );
 
@@ -106,15 +106,15 @@ module snd_hazard_tracker_chk #(
 
   // Write-pending slots are taken free, two at most and never the same one
   a_wp_take_free : assert property (@(posedge clk) disable iff (!rst_n)
-      (!wp_a_take || !wp_busy[wp_a_idx]) && (!wp_b_take || !wp_busy[wp_b_idx]) &&
-      !(wp_a_take && wp_b_take && (wp_a_idx == wp_b_idx)))
+      (!wp_end_take || !wp_busy[wp_end_slot]) && (!wp_idle_take || !wp_busy[wp_idle_slot]) &&
+      !(wp_end_take && wp_idle_take && (wp_end_slot == wp_idle_slot)))
   else $error("snd_hazard_tracker_chk %m: write-pending slot taken while busy, or twice");
 
   // The READY candidate taken with its pick agrees with its entry
   a_ready_cand : assert property (@(posedge clk) disable iff (!rst_n)
-      rc_ready |-> (ent_state[rc_entry] == ENT_READY) && (rc_line == ent_line[rc_entry]) &&
-      (rc_buf == ent_buf[rc_entry]) && (rc_head == ent_head[rc_entry]))
-  else $error("snd_hazard_tracker_chk %m: READY candidate %0d out of date", rc_entry);
+      ready_valid |-> (ent_state[ready_entry] == ENT_READY) && (ready_line == ent_line[ready_entry]) &&
+      (ready_buf == ent_buf[ready_entry]) && (ready_head == ent_head[ready_entry]))
+  else $error("snd_hazard_tracker_chk %m: READY candidate %0d out of date", ready_entry);
 
   // Context handover
   generate

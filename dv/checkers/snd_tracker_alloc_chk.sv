@@ -14,18 +14,18 @@ module snd_tracker_alloc_chk #(
     input logic [                 1:0] bank_has,
     input logic [           BUF_W-1:0] pick0,
     input logic [           BUF_W-1:0] pick1,
-    input logic                        a1_ok,
-    input logic                        a1_bank,
-    input logic [           BUF_W-1:0] a1_buf,
-    input logic                        a2_ok,
-    input logic                        a2_bank,
-    input logic [           BUF_W-1:0] a2_buf,
-    input logic                        a3_ok,
-    input logic                        a3_bank,
-    input logic [           BUF_W-1:0] a3_buf,
-    input logic                        a4_ok,
-    input logic                        a4_bank,
-    input logic [           BUF_W-1:0] a4_buf,
+    input logic                        lone_ok,
+    input logic                        lone_bank,
+    input logic [           BUF_W-1:0] lone_buf,
+    input logic                        save_ok,
+    input logic                        save_bank,
+    input logic [           BUF_W-1:0] save_buf,
+    input logic                        reread_ok,
+    input logic                        reread_bank,
+    input logic [           BUF_W-1:0] reread_buf,
+    input logic                        req_ok,
+    input logic                        req_bank,
+    input logic [           BUF_W-1:0] req_buf,
     input logic [         BUFFERS-1:0] alloc_mask,
 
     // Events and the state of the entry each one names
@@ -48,9 +48,9 @@ module snd_tracker_alloc_chk #(
   // Allocation
   // --------------------------------------------------------------------------
 
-  wire [3:0] taken = {a4_ok, a3_ok, a2_ok, a1_ok};
-  wire [3:0] banks = {a4_bank, a3_bank, a2_bank, a1_bank};
-  wire [BUF_W-1:0] bufs[4] = '{a1_buf, a2_buf, a3_buf, a4_buf};
+  wire [3:0] taken = {req_ok, reread_ok, save_ok, lone_ok};
+  wire [3:0] banks = {req_bank, reread_bank, save_bank, lone_bank};
+  wire [BUF_W-1:0] bufs[4] = '{lone_buf, save_buf, reread_buf, req_buf};
   wire [3:0] on_bank0 = taken & ~banks;
   wire [3:0] on_bank1 = taken & banks;
 

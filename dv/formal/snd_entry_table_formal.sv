@@ -8,10 +8,10 @@ module snd_entry_table_formal (
     req_valid,
     req_line,
     fill_id,
-    f2_entry,
+    entry_s2,
     dec_valid,
     dec_entry,
-    wc_entry,
+    wb_entry,
     acc_go,
     acc_entry,
     acc_wp,
@@ -27,13 +27,13 @@ module snd_entry_table_formal (
     acc_slot,
     fill_load,
     fill_ctx,
-    f3_to_ctx,
+    to_ctx_s3,
     lone_load,
     lone_ctx,
     lone_save,
     lone_buf,
     lone_want,
-    f3_dirty,
+    dirty_s3,
     ready_load,
     ready_ctx,
     end_valid,
@@ -63,10 +63,10 @@ module snd_entry_table_formal (
   input logic req_valid;
   input logic [SUB_LINE_W-1:0] req_line;
   input logic [ENTRY_W-1:0] fill_id;
-  input logic [ENTRY_W-1:0] f2_entry;
+  input logic [ENTRY_W-1:0] entry_s2;
   input logic dec_valid;
   input logic [ENTRY_W-1:0] dec_entry;
-  input logic [ENTRY_W-1:0] wc_entry;
+  input logic [ENTRY_W-1:0] wb_entry;
   input logic acc_go;
   input logic [ENTRY_W-1:0] acc_entry;
   input logic acc_wp;
@@ -82,13 +82,13 @@ module snd_entry_table_formal (
   input logic [SLOT_W-1:0] acc_slot;
   input logic fill_load;
   input logic [CTX_W-1:0] fill_ctx;
-  input logic f3_to_ctx;
+  input logic to_ctx_s3;
   input logic lone_load;
   input logic [CTX_W-1:0] lone_ctx;
   input logic lone_save;
   input logic [BUF_W-1:0] lone_buf;
   input logic lone_want;
-  input logic f3_dirty;
+  input logic dirty_s3;
   input logic ready_load;
   input logic [CTX_W-1:0] ready_ctx;
   input logic end_valid;
@@ -126,28 +126,28 @@ module snd_entry_table_formal (
   logic [ENTRY_W-1:0] free_entry;
   logic low_entries;
   logic ready_any;
-  logic rc_ready;
-  logic [ENTRY_W-1:0] rc_entry;
-  logic [SUB_LINE_W-1:0] rc_line;
-  logic [BUF_W-1:0] rc_buf;
-  logic [SLOT_W-1:0] rc_head;
-  logic [QLEN_W-1:0] rc_len;
-  logic qc_want;
-  logic [ENTRY_W-1:0] qc_entry;
-  logic f0_lone;
-  logic f0_has_buf;
-  logic [BUF_W-1:0] f0_buf;
-  logic [SUB_LINE_W-1:0] f0_line;
-  logic [SLOT_W-1:0] f0_head;
-  logic [QLEN_W-1:0] f0_len;
-  logic f2_lone;
-  logic f3_lone;
-  logic [BUF_W-1:0] f3_buf;
-  logic f3_empty;
-  logic [SUB_LINE_W-1:0] f3_line;
-  logic [ROB_W-1:0] f3_rob;
-  logic f3_patrol;
-  logic [SUB_LINE_W-1:0] wc_line;
+  logic ready_valid;
+  logic [ENTRY_W-1:0] ready_entry;
+  logic [SUB_LINE_W-1:0] ready_line;
+  logic [BUF_W-1:0] ready_buf;
+  logic [SLOT_W-1:0] ready_head;
+  logic [QLEN_W-1:0] ready_len;
+  logic reread_want;
+  logic [ENTRY_W-1:0] reread_id;
+  logic lone_s0;
+  logic has_buf_s0;
+  logic [BUF_W-1:0] buf_s0;
+  logic [SUB_LINE_W-1:0] line_s0;
+  logic [SLOT_W-1:0] head_s0;
+  logic [QLEN_W-1:0] len_s0;
+  logic lone_s2;
+  logic lone_s3;
+  logic [BUF_W-1:0] buf_s3;
+  logic empty_s3;
+  logic [SUB_LINE_W-1:0] line_s3;
+  logic [ROB_W-1:0] rob_s3;
+  logic patrol_s3;
+  logic [SUB_LINE_W-1:0] wb_line;
   logic rd_valid;
   logic [SUB_LINE_W-1:0] rd_line;
   logic [ENTRY_W-1:0] rd_id;
@@ -160,117 +160,117 @@ module snd_entry_table_formal (
   logic [WP_SLOTS-1:0] wp_busy;
 
   snd_entry_table u_table (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req_valid  (req_valid),
-      .req_line   (req_line),
-      .hit        (hit),
-      .hit_entry  (hit_entry),
-      .hit_state  (hit_state),
-      .hit_lone   (hit_lone),
-      .hit_buf    (hit_buf),
-      .hit_len    (hit_len),
-      .hit_ctx    (hit_ctx),
-      .hit_head   (hit_head),
-      .hit_tail   (hit_tail),
-      .hit_rob    (hit_rob),
-      .hit_done   (hit_done),
-      .hit_fill   (hit_fill),
-      .hit_dec    (hit_dec),
-      .free_any   (free_any),
-      .free_entry (free_entry),
-      .low_entries(low_entries),
-      .ready_any  (ready_any),
-      .rc_ready   (rc_ready),
-      .rc_entry   (rc_entry),
-      .rc_line    (rc_line),
-      .rc_buf     (rc_buf),
-      .rc_head    (rc_head),
-      .rc_len     (rc_len),
-      .qc_want    (qc_want),
-      .qc_entry   (qc_entry),
-      .fill_id    (fill_id),
-      .f0_lone    (f0_lone),
-      .f0_has_buf (f0_has_buf),
-      .f0_buf     (f0_buf),
-      .f0_line    (f0_line),
-      .f0_head    (f0_head),
-      .f0_len     (f0_len),
-      .f2_entry   (f2_entry),
-      .f2_lone    (f2_lone),
-      .dec_valid  (dec_valid),
-      .dec_entry  (dec_entry),
-      .f3_lone    (f3_lone),
-      .f3_buf     (f3_buf),
-      .f3_empty   (f3_empty),
-      .f3_line    (f3_line),
-      .f3_rob     (f3_rob),
-      .f3_patrol  (f3_patrol),
-      .wc_entry   (wc_entry),
-      .wc_line    (wc_line),
-      .acc_go     (acc_go),
-      .acc_entry  (acc_entry),
-      .acc_wp     (acc_wp),
-      .acc_read   (acc_read),
-      .acc_fwrite (acc_fwrite),
-      .acc_patrol (acc_patrol),
-      .acc_enq    (acc_enq),
-      .acc_pre    (acc_pre),
-      .acc_load   (acc_load),
-      .acc_ctx    (acc_ctx),
-      .acc_buf    (acc_buf),
-      .acc_rob    (acc_rob),
-      .acc_slot   (acc_slot),
-      .acc_wp_slot(wp_hit_index),
-      .fill_load  (fill_load),
-      .fill_ctx   (fill_ctx),
-      .f3_to_ctx  (f3_to_ctx),
-      .lone_load  (lone_load),
-      .lone_ctx   (lone_ctx),
-      .lone_save  (lone_save),
-      .lone_buf   (lone_buf),
-      .lone_want  (lone_want),
-      .f3_dirty   (f3_dirty),
-      .ready_load (ready_load),
-      .ready_ctx  (ready_ctx),
-      .end_valid  (end_valid),
-      .end_entry  (end_entry),
-      .end_state  (end_state),
-      .end_len    (end_len),
-      .end_head   (end_head),
-      .end_save   (end_save),
-      .end_buf    (end_buf),
-      .end_wp_slot(wp_a_index),
-      .wb_go      (wb_go),
-      .done_valid (done_valid),
-      .done_id    (done_id),
-      .reread_go  (reread_go),
-      .reread_buf (reread_buf),
-      .rd_valid   (rd_valid),
-      .rd_line    (rd_line),
-      .rd_id      (rd_id),
-      .rd_ready   (rd_ready)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_valid   (req_valid),
+      .req_line    (req_line),
+      .hit         (hit),
+      .hit_entry   (hit_entry),
+      .hit_state   (hit_state),
+      .hit_lone    (hit_lone),
+      .hit_buf     (hit_buf),
+      .hit_len     (hit_len),
+      .hit_ctx     (hit_ctx),
+      .hit_head    (hit_head),
+      .hit_tail    (hit_tail),
+      .hit_rob     (hit_rob),
+      .hit_done    (hit_done),
+      .hit_fill    (hit_fill),
+      .hit_dec     (hit_dec),
+      .free_any    (free_any),
+      .free_entry  (free_entry),
+      .low_entries (low_entries),
+      .ready_any   (ready_any),
+      .ready_valid (ready_valid),
+      .ready_entry (ready_entry),
+      .ready_line  (ready_line),
+      .ready_buf   (ready_buf),
+      .ready_head  (ready_head),
+      .ready_len   (ready_len),
+      .reread_want (reread_want),
+      .reread_id   (reread_id),
+      .fill_id     (fill_id),
+      .lone_s0     (lone_s0),
+      .has_buf_s0  (has_buf_s0),
+      .buf_s0      (buf_s0),
+      .line_s0     (line_s0),
+      .head_s0     (head_s0),
+      .len_s0      (len_s0),
+      .entry_s2    (entry_s2),
+      .lone_s2     (lone_s2),
+      .dec_valid   (dec_valid),
+      .dec_entry   (dec_entry),
+      .lone_s3     (lone_s3),
+      .buf_s3      (buf_s3),
+      .empty_s3    (empty_s3),
+      .line_s3     (line_s3),
+      .rob_s3      (rob_s3),
+      .patrol_s3   (patrol_s3),
+      .wb_entry    (wb_entry),
+      .wb_line     (wb_line),
+      .acc_go      (acc_go),
+      .acc_entry   (acc_entry),
+      .acc_wp      (acc_wp),
+      .acc_read    (acc_read),
+      .acc_fwrite  (acc_fwrite),
+      .acc_patrol  (acc_patrol),
+      .acc_enq     (acc_enq),
+      .acc_pre     (acc_pre),
+      .acc_load    (acc_load),
+      .acc_ctx     (acc_ctx),
+      .acc_buf     (acc_buf),
+      .acc_rob     (acc_rob),
+      .acc_slot    (acc_slot),
+      .acc_wp_slot (wp_hit_index),
+      .fill_load   (fill_load),
+      .fill_ctx    (fill_ctx),
+      .to_ctx_s3   (to_ctx_s3),
+      .lone_load   (lone_load),
+      .lone_ctx    (lone_ctx),
+      .lone_save   (lone_save),
+      .lone_buf    (lone_buf),
+      .lone_want   (lone_want),
+      .dirty_s3    (dirty_s3),
+      .ready_load  (ready_load),
+      .ready_ctx   (ready_ctx),
+      .end_valid   (end_valid),
+      .end_entry   (end_entry),
+      .end_state   (end_state),
+      .end_len     (end_len),
+      .end_head    (end_head),
+      .end_save    (end_save),
+      .end_buf     (end_buf),
+      .end_wp_slot (wp_a_index),
+      .wb_go       (wb_go),
+      .done_valid  (done_valid),
+      .done_id     (done_id),
+      .reread_go   (reread_go),
+      .reread_buf  (reread_buf),
+      .rd_valid    (rd_valid),
+      .rd_line     (rd_line),
+      .rd_id       (rd_id),
+      .rd_ready    (rd_ready)
   );
 
   snd_wr_pending u_wr_pending (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req_line  (req_line),
-      .hit       (wp_hit),
-      .hit_index (wp_hit_index),
-      .hit_done  (wp_hit_done),
-      .a_want    (a_want),
-      .a_ready   (wp_a_ready),
-      .a_index   (wp_a_index),
-      .a_take    (a_take),
-      .a_line    (a_line),
-      .b_ready   (wp_b_ready),
-      .b_index   (wp_b_index),
-      .b_take    (wb_go),
-      .b_line    (wc_line),
-      .done_valid(done_valid),
-      .done_id   (done_id),
-      .busy      (wp_busy)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_line   (req_line),
+      .hit        (wp_hit),
+      .hit_index  (wp_hit_index),
+      .hit_done   (wp_hit_done),
+      .a_want     (a_want),
+      .a_ready    (wp_a_ready),
+      .a_index    (wp_a_index),
+      .a_take     (a_take),
+      .a_line     (a_line),
+      .b_ready    (wp_b_ready),
+      .b_index    (wp_b_index),
+      .b_take     (wb_go),
+      .b_line     (wb_line),
+      .done_valid (done_valid),
+      .done_id    (done_id),
+      .busy       (wp_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -292,9 +292,9 @@ module snd_entry_table_formal (
   wire [ENT_ST_W-1:0] acc_state = u_table.ent_state_q[acc_entry];
   wire [ENT_ST_W-1:0] fill_state = u_table.ent_state_q[fill_id];
   wire [ENT_ST_W-1:0] dec_state = u_table.ent_state_q[dec_entry];
-  wire [ENT_ST_W-1:0] rc_state = u_table.ent_state_q[rc_entry];
-  wire [ENT_ST_W-1:0] qc_state = u_table.ent_state_q[qc_entry];
-  wire [ENT_ST_W-1:0] wc_state = u_table.ent_state_q[wc_entry];
+  wire [ENT_ST_W-1:0] ready_state = u_table.ent_state_q[ready_entry];
+  wire [ENT_ST_W-1:0] reread_state = u_table.ent_state_q[reread_id];
+  wire [ENT_ST_W-1:0] wb_state = u_table.ent_state_q[wb_entry];
   wire [ENT_ST_W-1:0] end_old_state = u_table.ent_state_q[end_entry];
 
   // --------------------------------------------------------------------------
@@ -326,9 +326,9 @@ module snd_entry_table_formal (
       assume ((dec_state == ENT_FILL) || (dec_state == ENT_RUN));
       assume (!u_table.ent_rd_pend_q[dec_entry]);
     end
-    if (rst_n && ready_load) assume (rc_ready && (rc_state == ENT_READY));
-    if (rst_n && reread_go) assume (qc_state == ENT_REREAD);
-    if (rst_n && wb_go) assume ((wc_state == ENT_IDLE) && wp_b_ready);
+    if (rst_n && ready_load) assume (ready_valid && (ready_state == ENT_READY));
+    if (rst_n && reread_go) assume (reread_state == ENT_REREAD);
+    if (rst_n && wb_go) assume ((wb_state == ENT_IDLE) && wp_b_ready);
     if (rst_n && end_valid) assume (end_old_state == ENT_RUN);
   end
 
@@ -374,7 +374,7 @@ module snd_entry_table_formal (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_wait_q <= '0;
-    end else if ((state_i != ENT_READY) || (rc_ready && (rc_entry == entry_i))) begin
+    end else if ((state_i != ENT_READY) || (ready_valid && (ready_entry == entry_i))) begin
       ready_wait_q <= '0;
     end else if (ready_wait_q != '1) begin
       ready_wait_q <= ready_wait_q + 1'b1;

@@ -24,33 +24,33 @@ module snd_entry_table (
     free_entry,
     low_entries,
     ready_any,
-    rc_ready,
-    rc_entry,
-    rc_line,
-    rc_buf,
-    rc_head,
-    rc_len,
-    qc_want,
-    qc_entry,
+    ready_valid,
+    ready_entry,
+    ready_line,
+    ready_buf,
+    ready_head,
+    ready_len,
+    reread_want,
+    reread_id,
     fill_id,
-    f0_lone,
-    f0_has_buf,
-    f0_buf,
-    f0_line,
-    f0_head,
-    f0_len,
-    f2_entry,
-    f2_lone,
+    lone_s0,
+    has_buf_s0,
+    buf_s0,
+    line_s0,
+    head_s0,
+    len_s0,
+    entry_s2,
+    lone_s2,
     dec_valid,
     dec_entry,
-    f3_lone,
-    f3_buf,
-    f3_empty,
-    f3_line,
-    f3_rob,
-    f3_patrol,
-    wc_entry,
-    wc_line,
+    lone_s3,
+    buf_s3,
+    empty_s3,
+    line_s3,
+    rob_s3,
+    patrol_s3,
+    wb_entry,
+    wb_line,
     acc_go,
     acc_entry,
     acc_wp,
@@ -67,13 +67,13 @@ module snd_entry_table (
     acc_wp_slot,
     fill_load,
     fill_ctx,
-    f3_to_ctx,
+    to_ctx_s3,
     lone_load,
     lone_ctx,
     lone_save,
     lone_buf,
     lone_want,
-    f3_dirty,
+    dirty_s3,
     ready_load,
     ready_ctx,
     end_valid,
@@ -126,43 +126,43 @@ module snd_entry_table (
 
   // READY candidate, picked last cycle
   output wire ready_any;
-  output reg rc_ready;
-  output reg [ENTRY_W-1:0] rc_entry;
-  output reg [SUB_LINE_W-1:0] rc_line;
-  output reg [BUF_W-1:0] rc_buf;
-  output reg [SLOT_W-1:0] rc_head;
-  output wire [QLEN_W-1:0] rc_len;
+  output reg ready_valid;
+  output reg [ENTRY_W-1:0] ready_entry;
+  output reg [SUB_LINE_W-1:0] ready_line;
+  output reg [BUF_W-1:0] ready_buf;
+  output reg [SLOT_W-1:0] ready_head;
+  output wire [QLEN_W-1:0] ready_len;
 
   // REREAD candidate, picked last cycle
-  output wire qc_want;
-  output reg [ENTRY_W-1:0] qc_entry;
+  output wire reread_want;
+  output reg [ENTRY_W-1:0] reread_id;
 
   // Fill entering the decoder
   input wire [ENTRY_W-1:0] fill_id;
-  output wire f0_lone;
-  output wire f0_has_buf;
-  output wire [BUF_W-1:0] f0_buf;
-  output wire [SUB_LINE_W-1:0] f0_line;
-  output wire [SLOT_W-1:0] f0_head;
-  output wire [QLEN_W-1:0] f0_len;
+  output wire lone_s0;
+  output wire has_buf_s0;
+  output wire [BUF_W-1:0] buf_s0;
+  output wire [SUB_LINE_W-1:0] line_s0;
+  output wire [SLOT_W-1:0] head_s0;
+  output wire [QLEN_W-1:0] len_s0;
 
   // Fill one cycle ahead of the decoder output
-  input wire [ENTRY_W-1:0] f2_entry;
-  output wire f2_lone;
+  input wire [ENTRY_W-1:0] entry_s2;
+  output wire lone_s2;
 
   // Fill leaving the decoder
   input wire dec_valid;
   input wire [ENTRY_W-1:0] dec_entry;
-  output wire f3_lone;
-  output wire [BUF_W-1:0] f3_buf;
-  output wire f3_empty;
-  output wire [SUB_LINE_W-1:0] f3_line;
-  output wire [ROB_W-1:0] f3_rob;
-  output wire f3_patrol;
+  output wire lone_s3;
+  output wire [BUF_W-1:0] buf_s3;
+  output wire empty_s3;
+  output wire [SUB_LINE_W-1:0] line_s3;
+  output wire [ROB_W-1:0] rob_s3;
+  output wire patrol_s3;
 
   // IDLE write-back candidate
-  input wire [ENTRY_W-1:0] wc_entry;
-  output wire [SUB_LINE_W-1:0] wc_line;
+  input wire [ENTRY_W-1:0] wb_entry;
+  output wire [SUB_LINE_W-1:0] wb_line;
 
   // Accept and the lone-read join
   input wire acc_go;
@@ -183,13 +183,13 @@ module snd_entry_table (
   // Fill events
   input wire fill_load;
   input wire [CTX_W-1:0] fill_ctx;
-  input wire f3_to_ctx;
+  input wire to_ctx_s3;
   input wire lone_load;
   input wire [CTX_W-1:0] lone_ctx;
   input wire lone_save;
   input wire [BUF_W-1:0] lone_buf;
   input wire lone_want;
-  input wire f3_dirty;
+  input wire dirty_s3;
 
   // READY load
   input wire ready_load;
@@ -325,18 +325,18 @@ module snd_entry_table (
 
   assign hit = (tk_hit_v != {ENTRIES{1'b0}});
 
-  wire h_empty = (hit_len == {QLEN_W{1'b0}});
-  wire h_run = (hit_state == ENT_RUN);
+  wire et_hit_empty = (hit_len == {QLEN_W{1'b0}});
+  wire et_hit_run = (hit_state == ENT_RUN);
 
   // Entries in WB_WAIT on the write that completes this cycle
-  reg [ENTRIES-1:0] dn_hit_v;
+  reg [ENTRIES-1:0] et_done_hit_v;
   always @(*) begin
     for (v = 0; v < ENTRIES; v = v + 1) begin
-      dn_hit_v[v] = done_valid && (ent_state_q[v] == ENT_WB_WAIT) && (ent_wp_q[v] == done_id);
+      et_done_hit_v[v] = done_valid && (ent_state_q[v] == ENT_WB_WAIT) && (ent_wp_q[v] == done_id);
     end
   end
 
-  assign hit_done = ((tk_hit_v & dn_hit_v) != {ENTRIES{1'b0}});
+  assign hit_done = ((tk_hit_v & et_done_hit_v) != {ENTRIES{1'b0}});
 
   // Hit on the entry of the fill entering or leaving the decoder, from the
   // hit vector as well
@@ -356,23 +356,23 @@ module snd_entry_table (
   // Lookups by index
   // ==========================================================================
 
-  assign f0_lone    = ent_lone_q[fill_id];
-  assign f0_has_buf = ent_has_buf_q[fill_id];
-  assign f0_buf     = ent_buf_q[fill_id];
-  assign f0_line    = ent_line_q[fill_id];
-  assign f0_head    = ent_head_q[fill_id];
-  assign f0_len     = ent_len_q[fill_id];
+  assign lone_s0    = ent_lone_q[fill_id];
+  assign has_buf_s0 = ent_has_buf_q[fill_id];
+  assign buf_s0     = ent_buf_q[fill_id];
+  assign line_s0    = ent_line_q[fill_id];
+  assign head_s0    = ent_head_q[fill_id];
+  assign len_s0     = ent_len_q[fill_id];
 
-  assign f2_lone    = ent_lone_q[f2_entry];
+  assign lone_s2    = ent_lone_q[entry_s2];
 
-  assign f3_lone    = ent_lone_q[dec_entry];
-  assign f3_buf     = ent_buf_q[dec_entry];
-  assign f3_empty   = (ent_len_q[dec_entry] == {QLEN_W{1'b0}});
-  assign f3_line    = ent_line_q[dec_entry];
-  assign f3_rob     = ent_rob_q[dec_entry];
-  assign f3_patrol  = ent_patrol_q[dec_entry];
+  assign lone_s3    = ent_lone_q[dec_entry];
+  assign buf_s3     = ent_buf_q[dec_entry];
+  assign empty_s3   = (ent_len_q[dec_entry] == {QLEN_W{1'b0}});
+  assign line_s3    = ent_line_q[dec_entry];
+  assign rob_s3     = ent_rob_q[dec_entry];
+  assign patrol_s3  = ent_patrol_q[dec_entry];
 
-  assign wc_line    = ent_line_q[wc_entry];
+  assign wb_line    = ent_line_q[wb_entry];
 
   // ==========================================================================
   // READY and REREAD pickers
@@ -380,11 +380,11 @@ module snd_entry_table (
 
   // Same-line checks for these internal requests compare line addresses,
   // so they do not wait for the CAM.
-  wire               rp_valid;
-  wire [ENTRY_W-1:0] rp_index;
-  wire               qp_valid;
-  wire [ENTRY_W-1:0] qp_index;
-  reg                qc_valid_q;
+  wire               et_ready_pick_valid;
+  wire [ENTRY_W-1:0] et_ready_pick_entry;
+  wire               et_reread_pick_valid;
+  wire [ENTRY_W-1:0] et_reread_pick_entry;
+  reg                et_reread_valid_q;
 
   snd_rr_pick #(
       .N(ENTRIES),
@@ -394,8 +394,8 @@ module snd_entry_table (
       .rst_n  (rst_n),
       .req    (ent_ready_v),
       .advance(1'b1),
-      .valid  (rp_valid),
-      .index  (rp_index)
+      .valid  (et_ready_pick_valid),
+      .index  (et_ready_pick_entry)
   );
 
   snd_rr_pick #(
@@ -406,8 +406,8 @@ module snd_entry_table (
       .rst_n  (rst_n),
       .req    (ent_reread_v),
       .advance(1'b1),
-      .valid  (qp_valid),
-      .index  (qp_index)
+      .valid  (et_reread_pick_valid),
+      .index  (et_reread_pick_entry)
   );
 
   // The READY candidate's line, buffer and queue head are taken with the
@@ -415,29 +415,30 @@ module snd_entry_table (
   // while the entry stays READY, and a READY entry leaves READY only by a
   // load, so the candidate is still READY unless a load took it in the cycle
   // of the pick. Its queue length can grow and is read live.
-  wire rc_taken = (ready_load && (rp_index == rc_entry)) || (acc_load && (rp_index == hit_entry));
+  wire et_ready_taken = (ready_load && (et_ready_pick_entry == ready_entry)) ||
+      (acc_load && (et_ready_pick_entry == hit_entry));
 
-  assign rc_len = ent_len_q[rc_entry];
+  assign ready_len = ent_len_q[ready_entry];
 
-  wire qc_blocked = req_valid && (req_line == ent_line_q[qc_entry]);
-  assign qc_want = qc_valid_q && ent_reread_v[qc_entry] && !qc_blocked;
+  wire et_reread_blocked = req_valid && (req_line == ent_line_q[reread_id]);
+  assign reread_want = et_reread_valid_q && ent_reread_v[reread_id] && !et_reread_blocked;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rc_ready   <= 1'b0;
-      qc_valid_q <= 1'b0;
+      ready_valid       <= 1'b0;
+      et_reread_valid_q <= 1'b0;
     end else begin
-      rc_ready   <= rp_valid && !rc_taken;
-      qc_valid_q <= qp_valid;
+      ready_valid       <= et_ready_pick_valid && !et_ready_taken;
+      et_reread_valid_q <= et_reread_pick_valid;
     end
   end
 
   always @(posedge clk) begin
-    rc_entry <= rp_index;
-    rc_line  <= ent_line_q[rp_index];
-    rc_buf   <= ent_buf_q[rp_index];
-    rc_head  <= ent_head_q[rp_index];
-    qc_entry <= qp_index;
+    ready_entry <= et_ready_pick_entry;
+    ready_line  <= ent_line_q[et_ready_pick_entry];
+    ready_buf   <= ent_buf_q[et_ready_pick_entry];
+    ready_head  <= ent_head_q[et_ready_pick_entry];
+    reread_id   <= et_reread_pick_entry;
   end
 
   // ==========================================================================
@@ -499,7 +500,7 @@ module snd_entry_table (
             end else if (hit_state == ENT_IDLE) begin
               ent_state_q[e] <= ENT_READY;
             end
-            if (!h_run) begin
+            if (!et_hit_run) begin
               ent_len_q[e] <= hit_len + 1'b1;
             end
           end
@@ -513,9 +514,9 @@ module snd_entry_table (
         // Fill leaving the decoder
         if (dec_valid && (dec_entry == e[ENTRY_W-1:0])) begin
           ent_patrol_q[e] <= 1'b0;
-          if (f3_to_ctx) begin
+          if (to_ctx_s3) begin
             ent_has_buf_q[e] <= 1'b0;
-          end else if (f3_lone) begin
+          end else if (lone_s3) begin
             ent_lone_q[e] <= 1'b0;
             if (lone_load) begin
               ent_state_q[e] <= ENT_RUN;
@@ -527,9 +528,9 @@ module snd_entry_table (
             end else begin
               ent_state_q[e] <= ENT_FREE;
             end
-          end else if (!f3_empty) begin
+          end else if (!empty_s3) begin
             ent_state_q[e] <= ENT_READY;
-          end else if (f3_dirty) begin
+          end else if (dirty_s3) begin
             ent_state_q[e] <= ENT_IDLE;
           end else begin
             ent_state_q[e]   <= ENT_FREE;
@@ -538,7 +539,7 @@ module snd_entry_table (
         end
 
         // READY line loaded by the picker
-        if (ready_load && (rc_entry == e[ENTRY_W-1:0])) begin
+        if (ready_load && (ready_entry == e[ENTRY_W-1:0])) begin
           ent_state_q[e]   <= ENT_RUN;
           ent_has_buf_q[e] <= 1'b0;
         end
@@ -551,18 +552,18 @@ module snd_entry_table (
         end
 
         // IDLE write-back decided, the line moves to the write-pending table
-        if (wb_go && (wc_entry == e[ENTRY_W-1:0])) begin
+        if (wb_go && (wb_entry == e[ENTRY_W-1:0])) begin
           ent_state_q[e]   <= ENT_FREE;
           ent_has_buf_q[e] <= 1'b0;
         end
 
         // Write completion
-        if (dn_hit_v[e]) begin
+        if (et_done_hit_v[e]) begin
           ent_state_q[e] <= (ent_len_q[e] == {QLEN_W{1'b0}}) ? ENT_FREE : ENT_REREAD;
         end
 
         // Re-read with a fresh buffer
-        if (reread_go && (qc_entry == e[ENTRY_W-1:0])) begin
+        if (reread_go && (reread_id == e[ENTRY_W-1:0])) begin
           ent_state_q[e]   <= ENT_FILL;
           ent_has_buf_q[e] <= 1'b1;
           ent_rd_pend_q[e] <= 1'b1;
@@ -593,7 +594,7 @@ module snd_entry_table (
           end
           if (acc_enq) begin
             ent_tail_q[e] <= acc_slot;
-            if (!h_run && h_empty) begin
+            if (!et_hit_run && et_hit_empty) begin
               ent_head_q[e] <= acc_slot;
             end
             if (acc_load) begin
@@ -605,14 +606,14 @@ module snd_entry_table (
       if (fill_load && (fill_id == e[ENTRY_W-1:0])) begin
         ent_ctx_q[e] <= fill_ctx;
       end
-      if (dec_valid && (dec_entry == e[ENTRY_W-1:0]) && f3_lone) begin
+      if (dec_valid && (dec_entry == e[ENTRY_W-1:0]) && lone_s3) begin
         if (lone_load) begin
           ent_ctx_q[e] <= lone_ctx;
         end else if (lone_save) begin
           ent_buf_q[e] <= lone_buf;
         end
       end
-      if (ready_load && (rc_entry == e[ENTRY_W-1:0])) begin
+      if (ready_load && (ready_entry == e[ENTRY_W-1:0])) begin
         ent_ctx_q[e] <= ready_ctx;
       end
       if (end_valid && (end_entry == e[ENTRY_W-1:0])) begin
@@ -622,7 +623,7 @@ module snd_entry_table (
           ent_buf_q[e] <= end_buf;
         end
       end
-      if (reread_go && (qc_entry == e[ENTRY_W-1:0])) begin
+      if (reread_go && (reread_id == e[ENTRY_W-1:0])) begin
         ent_buf_q[e] <= reread_buf;
       end
     end

@@ -8,10 +8,10 @@ module m22_miter (
     req_valid,
     req_line,
     fill_id,
-    f2_entry,
+    entry_s2,
     dec_valid,
     dec_entry,
-    wc_entry,
+    wb_entry,
     acc_go,
     acc_entry,
     acc_wp,
@@ -28,13 +28,13 @@ module m22_miter (
     acc_wp_slot,
     fill_load,
     fill_ctx,
-    f3_to_ctx,
+    to_ctx_s3,
     lone_load,
     lone_ctx,
     lone_save,
     lone_buf,
     lone_want,
-    f3_dirty,
+    dirty_s3,
     ready_load,
     ready_ctx,
     end_valid,
@@ -62,10 +62,10 @@ module m22_miter (
   input logic                  req_valid;
   input logic [SUB_LINE_W-1:0] req_line;
   input logic [ENTRY_W-1:0]    fill_id;
-  input logic [ENTRY_W-1:0]    f2_entry;
+  input logic [ENTRY_W-1:0]    entry_s2;
   input logic                  dec_valid;
   input logic [ENTRY_W-1:0]    dec_entry;
-  input logic [ENTRY_W-1:0]    wc_entry;
+  input logic [ENTRY_W-1:0]    wb_entry;
   input logic                  acc_go;
   input logic [ENTRY_W-1:0]    acc_entry;
   input logic                  acc_wp;
@@ -82,13 +82,13 @@ module m22_miter (
   input logic [WP_W-1:0]       acc_wp_slot;
   input logic                  fill_load;
   input logic [CTX_W-1:0]      fill_ctx;
-  input logic                  f3_to_ctx;
+  input logic                  to_ctx_s3;
   input logic                  lone_load;
   input logic [CTX_W-1:0]      lone_ctx;
   input logic                  lone_save;
   input logic [BUF_W-1:0]      lone_buf;
   input logic                  lone_want;
-  input logic                  f3_dirty;
+  input logic                  dirty_s3;
   input logic                  ready_load;
   input logic [CTX_W-1:0]      ready_ctx;
   input logic                  end_valid;
@@ -125,212 +125,212 @@ module m22_miter (
   logic [ENTRY_W-1:0]    free_entry[2];
   logic                  low_entries[2];
   logic                  ready_any[2];
-  logic                  rc_ready[2];
-  logic [ENTRY_W-1:0]    rc_entry[2];
-  logic [SUB_LINE_W-1:0] rc_line[2];
-  logic [BUF_W-1:0]      rc_buf[2];
-  logic [SLOT_W-1:0]     rc_head[2];
-  logic [QLEN_W-1:0]     rc_len[2];
-  logic                  qc_want[2];
-  logic [ENTRY_W-1:0]    qc_entry[2];
-  logic                  f0_lone[2];
-  logic                  f0_has_buf[2];
-  logic [BUF_W-1:0]      f0_buf[2];
-  logic [SUB_LINE_W-1:0] f0_line[2];
-  logic [SLOT_W-1:0]     f0_head[2];
-  logic [QLEN_W-1:0]     f0_len[2];
-  logic                  f2_lone[2];
-  logic                  f3_lone[2];
-  logic [BUF_W-1:0]      f3_buf[2];
-  logic                  f3_empty[2];
-  logic [SUB_LINE_W-1:0] f3_line[2];
-  logic [ROB_W-1:0]      f3_rob[2];
-  logic                  f3_patrol[2];
-  logic [SUB_LINE_W-1:0] wc_line[2];
+  logic                  ready_valid[2];
+  logic [ENTRY_W-1:0]    ready_entry[2];
+  logic [SUB_LINE_W-1:0] ready_line[2];
+  logic [BUF_W-1:0]      ready_buf[2];
+  logic [SLOT_W-1:0]     ready_head[2];
+  logic [QLEN_W-1:0]     ready_len[2];
+  logic                  reread_want[2];
+  logic [ENTRY_W-1:0]    reread_id[2];
+  logic                  lone_s0[2];
+  logic                  has_buf_s0[2];
+  logic [BUF_W-1:0]      buf_s0[2];
+  logic [SUB_LINE_W-1:0] line_s0[2];
+  logic [SLOT_W-1:0]     head_s0[2];
+  logic [QLEN_W-1:0]     len_s0[2];
+  logic                  lone_s2[2];
+  logic                  lone_s3[2];
+  logic [BUF_W-1:0]      buf_s3[2];
+  logic                  empty_s3[2];
+  logic [SUB_LINE_W-1:0] line_s3[2];
+  logic [ROB_W-1:0]      rob_s3[2];
+  logic                  patrol_s3[2];
+  logic [SUB_LINE_W-1:0] wb_line[2];
   logic                  rd_valid[2];
   logic [SUB_LINE_W-1:0] rd_line[2];
   logic [ENTRY_W-1:0]    rd_id[2];
 
   snd_entry_table u_gold (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req_valid  (req_valid),
-      .req_line   (req_line),
-      .fill_id    (fill_id),
-      .f2_entry   (f2_entry),
-      .dec_valid  (dec_valid),
-      .dec_entry  (dec_entry),
-      .wc_entry   (wc_entry),
-      .acc_go     (acc_go),
-      .acc_entry  (acc_entry),
-      .acc_wp     (acc_wp),
-      .acc_read   (acc_read),
-      .acc_fwrite (acc_fwrite),
-      .acc_patrol (acc_patrol),
-      .acc_enq    (acc_enq),
-      .acc_pre    (acc_pre),
-      .acc_load   (acc_load),
-      .acc_ctx    (acc_ctx),
-      .acc_buf    (acc_buf),
-      .acc_rob    (acc_rob),
-      .acc_slot   (acc_slot),
-      .acc_wp_slot(acc_wp_slot),
-      .fill_load  (fill_load),
-      .fill_ctx   (fill_ctx),
-      .f3_to_ctx  (f3_to_ctx),
-      .lone_load  (lone_load),
-      .lone_ctx   (lone_ctx),
-      .lone_save  (lone_save),
-      .lone_buf   (lone_buf),
-      .lone_want  (lone_want),
-      .f3_dirty   (f3_dirty),
-      .ready_load (ready_load),
-      .ready_ctx  (ready_ctx),
-      .end_valid  (end_valid),
-      .end_entry  (end_entry),
-      .end_state  (end_state),
-      .end_len    (end_len),
-      .end_head   (end_head),
-      .end_save   (end_save),
-      .end_buf    (end_buf),
-      .end_wp_slot(end_wp_slot),
-      .wb_go      (wb_go),
-      .done_valid (done_valid),
-      .done_id    (done_id),
-      .reread_go  (reread_go),
-      .reread_buf (reread_buf),
-      .rd_ready   (rd_ready),
-      .hit        (hit[0]),
-      .hit_entry  (hit_entry[0]),
-      .hit_state  (hit_state[0]),
-      .hit_lone   (hit_lone[0]),
-      .hit_buf    (hit_buf[0]),
-      .hit_len    (hit_len[0]),
-      .hit_ctx    (hit_ctx[0]),
-      .hit_head   (hit_head[0]),
-      .hit_tail   (hit_tail[0]),
-      .hit_rob    (hit_rob[0]),
-      .hit_done   (hit_done[0]),
-      .free_any   (free_any[0]),
-      .free_entry (free_entry[0]),
-      .low_entries(low_entries[0]),
-      .ready_any  (ready_any[0]),
-      .rc_ready   (rc_ready[0]),
-      .rc_entry   (rc_entry[0]),
-      .rc_line    (rc_line[0]),
-      .rc_buf     (rc_buf[0]),
-      .rc_head    (rc_head[0]),
-      .rc_len     (rc_len[0]),
-      .qc_want    (qc_want[0]),
-      .qc_entry   (qc_entry[0]),
-      .f0_lone    (f0_lone[0]),
-      .f0_has_buf (f0_has_buf[0]),
-      .f0_buf     (f0_buf[0]),
-      .f0_line    (f0_line[0]),
-      .f0_head    (f0_head[0]),
-      .f0_len     (f0_len[0]),
-      .f2_lone    (f2_lone[0]),
-      .f3_lone    (f3_lone[0]),
-      .f3_buf     (f3_buf[0]),
-      .f3_empty   (f3_empty[0]),
-      .f3_line    (f3_line[0]),
-      .f3_rob     (f3_rob[0]),
-      .f3_patrol  (f3_patrol[0]),
-      .wc_line    (wc_line[0]),
-      .rd_valid   (rd_valid[0]),
-      .rd_line    (rd_line[0]),
-      .rd_id      (rd_id[0])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_valid   (req_valid),
+      .req_line    (req_line),
+      .fill_id     (fill_id),
+      .entry_s2    (entry_s2),
+      .dec_valid   (dec_valid),
+      .dec_entry   (dec_entry),
+      .wb_entry    (wb_entry),
+      .acc_go      (acc_go),
+      .acc_entry   (acc_entry),
+      .acc_wp      (acc_wp),
+      .acc_read    (acc_read),
+      .acc_fwrite  (acc_fwrite),
+      .acc_patrol  (acc_patrol),
+      .acc_enq     (acc_enq),
+      .acc_pre     (acc_pre),
+      .acc_load    (acc_load),
+      .acc_ctx     (acc_ctx),
+      .acc_buf     (acc_buf),
+      .acc_rob     (acc_rob),
+      .acc_slot    (acc_slot),
+      .acc_wp_slot (acc_wp_slot),
+      .fill_load   (fill_load),
+      .fill_ctx    (fill_ctx),
+      .to_ctx_s3   (to_ctx_s3),
+      .lone_load   (lone_load),
+      .lone_ctx    (lone_ctx),
+      .lone_save   (lone_save),
+      .lone_buf    (lone_buf),
+      .lone_want   (lone_want),
+      .dirty_s3    (dirty_s3),
+      .ready_load  (ready_load),
+      .ready_ctx   (ready_ctx),
+      .end_valid   (end_valid),
+      .end_entry   (end_entry),
+      .end_state   (end_state),
+      .end_len     (end_len),
+      .end_head    (end_head),
+      .end_save    (end_save),
+      .end_buf     (end_buf),
+      .end_wp_slot (end_wp_slot),
+      .wb_go       (wb_go),
+      .done_valid  (done_valid),
+      .done_id     (done_id),
+      .reread_go   (reread_go),
+      .reread_buf  (reread_buf),
+      .rd_ready    (rd_ready),
+      .hit         (hit[0]),
+      .hit_entry   (hit_entry[0]),
+      .hit_state   (hit_state[0]),
+      .hit_lone    (hit_lone[0]),
+      .hit_buf     (hit_buf[0]),
+      .hit_len     (hit_len[0]),
+      .hit_ctx     (hit_ctx[0]),
+      .hit_head    (hit_head[0]),
+      .hit_tail    (hit_tail[0]),
+      .hit_rob     (hit_rob[0]),
+      .hit_done    (hit_done[0]),
+      .free_any    (free_any[0]),
+      .free_entry  (free_entry[0]),
+      .low_entries (low_entries[0]),
+      .ready_any   (ready_any[0]),
+      .ready_valid (ready_valid[0]),
+      .ready_entry (ready_entry[0]),
+      .ready_line  (ready_line[0]),
+      .ready_buf   (ready_buf[0]),
+      .ready_head  (ready_head[0]),
+      .ready_len   (ready_len[0]),
+      .reread_want (reread_want[0]),
+      .reread_id   (reread_id[0]),
+      .lone_s0     (lone_s0[0]),
+      .has_buf_s0  (has_buf_s0[0]),
+      .buf_s0      (buf_s0[0]),
+      .line_s0     (line_s0[0]),
+      .head_s0     (head_s0[0]),
+      .len_s0      (len_s0[0]),
+      .lone_s2     (lone_s2[0]),
+      .lone_s3     (lone_s3[0]),
+      .buf_s3      (buf_s3[0]),
+      .empty_s3    (empty_s3[0]),
+      .line_s3     (line_s3[0]),
+      .rob_s3      (rob_s3[0]),
+      .patrol_s3   (patrol_s3[0]),
+      .wb_line     (wb_line[0]),
+      .rd_valid    (rd_valid[0]),
+      .rd_line     (rd_line[0]),
+      .rd_id       (rd_id[0])
   );
 
   snd_entry_table_mut u_mut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req_valid  (req_valid),
-      .req_line   (req_line),
-      .fill_id    (fill_id),
-      .f2_entry   (f2_entry),
-      .dec_valid  (dec_valid),
-      .dec_entry  (dec_entry),
-      .wc_entry   (wc_entry),
-      .acc_go     (acc_go),
-      .acc_entry  (acc_entry),
-      .acc_wp     (acc_wp),
-      .acc_read   (acc_read),
-      .acc_fwrite (acc_fwrite),
-      .acc_patrol (acc_patrol),
-      .acc_enq    (acc_enq),
-      .acc_pre    (acc_pre),
-      .acc_load   (acc_load),
-      .acc_ctx    (acc_ctx),
-      .acc_buf    (acc_buf),
-      .acc_rob    (acc_rob),
-      .acc_slot   (acc_slot),
-      .acc_wp_slot(acc_wp_slot),
-      .fill_load  (fill_load),
-      .fill_ctx   (fill_ctx),
-      .f3_to_ctx  (f3_to_ctx),
-      .lone_load  (lone_load),
-      .lone_ctx   (lone_ctx),
-      .lone_save  (lone_save),
-      .lone_buf   (lone_buf),
-      .lone_want  (lone_want),
-      .f3_dirty   (f3_dirty),
-      .ready_load (ready_load),
-      .ready_ctx  (ready_ctx),
-      .end_valid  (end_valid),
-      .end_entry  (end_entry),
-      .end_state  (end_state),
-      .end_len    (end_len),
-      .end_head   (end_head),
-      .end_save   (end_save),
-      .end_buf    (end_buf),
-      .end_wp_slot(end_wp_slot),
-      .wb_go      (wb_go),
-      .done_valid (done_valid),
-      .done_id    (done_id),
-      .reread_go  (reread_go),
-      .reread_buf (reread_buf),
-      .rd_ready   (rd_ready),
-      .hit        (hit[1]),
-      .hit_entry  (hit_entry[1]),
-      .hit_state  (hit_state[1]),
-      .hit_lone   (hit_lone[1]),
-      .hit_buf    (hit_buf[1]),
-      .hit_len    (hit_len[1]),
-      .hit_ctx    (hit_ctx[1]),
-      .hit_head   (hit_head[1]),
-      .hit_tail   (hit_tail[1]),
-      .hit_rob    (hit_rob[1]),
-      .hit_done   (hit_done[1]),
-      .free_any   (free_any[1]),
-      .free_entry (free_entry[1]),
-      .low_entries(low_entries[1]),
-      .ready_any  (ready_any[1]),
-      .rc_ready   (rc_ready[1]),
-      .rc_entry   (rc_entry[1]),
-      .rc_line    (rc_line[1]),
-      .rc_buf     (rc_buf[1]),
-      .rc_head    (rc_head[1]),
-      .rc_len     (rc_len[1]),
-      .qc_want    (qc_want[1]),
-      .qc_entry   (qc_entry[1]),
-      .f0_lone    (f0_lone[1]),
-      .f0_has_buf (f0_has_buf[1]),
-      .f0_buf     (f0_buf[1]),
-      .f0_line    (f0_line[1]),
-      .f0_head    (f0_head[1]),
-      .f0_len     (f0_len[1]),
-      .f2_lone    (f2_lone[1]),
-      .f3_lone    (f3_lone[1]),
-      .f3_buf     (f3_buf[1]),
-      .f3_empty   (f3_empty[1]),
-      .f3_line    (f3_line[1]),
-      .f3_rob     (f3_rob[1]),
-      .f3_patrol  (f3_patrol[1]),
-      .wc_line    (wc_line[1]),
-      .rd_valid   (rd_valid[1]),
-      .rd_line    (rd_line[1]),
-      .rd_id      (rd_id[1])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_valid   (req_valid),
+      .req_line    (req_line),
+      .fill_id     (fill_id),
+      .entry_s2    (entry_s2),
+      .dec_valid   (dec_valid),
+      .dec_entry   (dec_entry),
+      .wb_entry    (wb_entry),
+      .acc_go      (acc_go),
+      .acc_entry   (acc_entry),
+      .acc_wp      (acc_wp),
+      .acc_read    (acc_read),
+      .acc_fwrite  (acc_fwrite),
+      .acc_patrol  (acc_patrol),
+      .acc_enq     (acc_enq),
+      .acc_pre     (acc_pre),
+      .acc_load    (acc_load),
+      .acc_ctx     (acc_ctx),
+      .acc_buf     (acc_buf),
+      .acc_rob     (acc_rob),
+      .acc_slot    (acc_slot),
+      .acc_wp_slot (acc_wp_slot),
+      .fill_load   (fill_load),
+      .fill_ctx    (fill_ctx),
+      .to_ctx_s3   (to_ctx_s3),
+      .lone_load   (lone_load),
+      .lone_ctx    (lone_ctx),
+      .lone_save   (lone_save),
+      .lone_buf    (lone_buf),
+      .lone_want   (lone_want),
+      .dirty_s3    (dirty_s3),
+      .ready_load  (ready_load),
+      .ready_ctx   (ready_ctx),
+      .end_valid   (end_valid),
+      .end_entry   (end_entry),
+      .end_state   (end_state),
+      .end_len     (end_len),
+      .end_head    (end_head),
+      .end_save    (end_save),
+      .end_buf     (end_buf),
+      .end_wp_slot (end_wp_slot),
+      .wb_go       (wb_go),
+      .done_valid  (done_valid),
+      .done_id     (done_id),
+      .reread_go   (reread_go),
+      .reread_buf  (reread_buf),
+      .rd_ready    (rd_ready),
+      .hit         (hit[1]),
+      .hit_entry   (hit_entry[1]),
+      .hit_state   (hit_state[1]),
+      .hit_lone    (hit_lone[1]),
+      .hit_buf     (hit_buf[1]),
+      .hit_len     (hit_len[1]),
+      .hit_ctx     (hit_ctx[1]),
+      .hit_head    (hit_head[1]),
+      .hit_tail    (hit_tail[1]),
+      .hit_rob     (hit_rob[1]),
+      .hit_done    (hit_done[1]),
+      .free_any    (free_any[1]),
+      .free_entry  (free_entry[1]),
+      .low_entries (low_entries[1]),
+      .ready_any   (ready_any[1]),
+      .ready_valid (ready_valid[1]),
+      .ready_entry (ready_entry[1]),
+      .ready_line  (ready_line[1]),
+      .ready_buf   (ready_buf[1]),
+      .ready_head  (ready_head[1]),
+      .ready_len   (ready_len[1]),
+      .reread_want (reread_want[1]),
+      .reread_id   (reread_id[1]),
+      .lone_s0     (lone_s0[1]),
+      .has_buf_s0  (has_buf_s0[1]),
+      .buf_s0      (buf_s0[1]),
+      .line_s0     (line_s0[1]),
+      .head_s0     (head_s0[1]),
+      .len_s0      (len_s0[1]),
+      .lone_s2     (lone_s2[1]),
+      .lone_s3     (lone_s3[1]),
+      .buf_s3      (buf_s3[1]),
+      .empty_s3    (empty_s3[1]),
+      .line_s3     (line_s3[1]),
+      .rob_s3      (rob_s3[1]),
+      .patrol_s3   (patrol_s3[1]),
+      .wb_line     (wb_line[1]),
+      .rd_valid    (rd_valid[1]),
+      .rd_line     (rd_line[1]),
+      .rd_id       (rd_id[1])
   );
 
   wire same_outputs = (hit[0] == hit[1]) && (hit_entry[0] == hit_entry[1]) && (hit_state[0] == hit_state[1]) &&
@@ -338,13 +338,13 @@ module m22_miter (
       (hit_ctx[0] == hit_ctx[1]) && (hit_head[0] == hit_head[1]) && (hit_tail[0] == hit_tail[1]) &&
       (hit_rob[0] == hit_rob[1]) && (hit_done[0] == hit_done[1]) && (free_any[0] == free_any[1]) &&
       (free_entry[0] == free_entry[1]) && (low_entries[0] == low_entries[1]) && (ready_any[0] == ready_any[1]) &&
-      (rc_ready[0] == rc_ready[1]) && (rc_entry[0] == rc_entry[1]) && (rc_line[0] == rc_line[1]) &&
-      (rc_buf[0] == rc_buf[1]) && (rc_head[0] == rc_head[1]) && (rc_len[0] == rc_len[1]) &&
-      (qc_want[0] == qc_want[1]) && (qc_entry[0] == qc_entry[1]) && (f0_lone[0] == f0_lone[1]) &&
-      (f0_buf[0] == f0_buf[1]) && (f0_line[0] == f0_line[1]) && (f0_head[0] == f0_head[1]) &&
-      (f0_len[0] == f0_len[1]) && (f2_lone[0] == f2_lone[1]) && (f3_lone[0] == f3_lone[1]) &&
-      (f3_buf[0] == f3_buf[1]) && (f3_empty[0] == f3_empty[1]) && (f3_line[0] == f3_line[1]) &&
-      (f3_rob[0] == f3_rob[1]) && (f3_patrol[0] == f3_patrol[1]) && (wc_line[0] == wc_line[1]) &&
+      (ready_valid[0] == ready_valid[1]) && (ready_entry[0] == ready_entry[1]) && (ready_line[0] == ready_line[1]) &&
+      (ready_buf[0] == ready_buf[1]) && (ready_head[0] == ready_head[1]) && (ready_len[0] == ready_len[1]) &&
+      (reread_want[0] == reread_want[1]) && (reread_id[0] == reread_id[1]) && (lone_s0[0] == lone_s0[1]) &&
+      (buf_s0[0] == buf_s0[1]) && (line_s0[0] == line_s0[1]) && (head_s0[0] == head_s0[1]) &&
+      (len_s0[0] == len_s0[1]) && (lone_s2[0] == lone_s2[1]) && (lone_s3[0] == lone_s3[1]) &&
+      (buf_s3[0] == buf_s3[1]) && (empty_s3[0] == empty_s3[1]) && (line_s3[0] == line_s3[1]) &&
+      (rob_s3[0] == rob_s3[1]) && (patrol_s3[0] == patrol_s3[1]) && (wb_line[0] == wb_line[1]) &&
       (rd_valid[0] == rd_valid[1]) && (rd_line[0] == rd_line[1]) && (rd_id[0] == rd_id[1]);
 
   // --------------------------------------------------------------------------
@@ -370,7 +370,8 @@ module m22_miter (
   // Registers that drive an output directly are covered by the outputs
   wire same_pickers = (u_gold.u_ready_pick.rp_ptr_q == u_mut.u_ready_pick.rp_ptr_q) &&
       (u_gold.u_reread_pick.rp_ptr_q == u_mut.u_reread_pick.rp_ptr_q) &&
-      (u_gold.u_read_pick.rp_ptr_q == u_mut.u_read_pick.rp_ptr_q) && (u_gold.qc_valid_q == u_mut.qc_valid_q);
+      (u_gold.u_read_pick.rp_ptr_q == u_mut.u_read_pick.rp_ptr_q) &&
+      (u_gold.et_reread_valid_q == u_mut.et_reread_valid_q);
 
   wire same_registers = (&same_entry) && (&same_data) && same_pickers;
 
@@ -384,8 +385,8 @@ module m22_miter (
   always_comb begin
     if (init) begin
       assume (!rst_n);
-      assume ((&same_data) && (rc_entry[0] == rc_entry[1]) && (rc_line[0] == rc_line[1]) &&
-              (rc_buf[0] == rc_buf[1]) && (rc_head[0] == rc_head[1]) && (qc_entry[0] == qc_entry[1]));
+      assume ((&same_data) && (ready_entry[0] == ready_entry[1]) && (ready_line[0] == ready_line[1]) &&
+              (ready_buf[0] == ready_buf[1]) && (ready_head[0] == ready_head[1]) && (reread_id[0] == reread_id[1]));
     end
   end
 
@@ -413,7 +414,7 @@ module m22_miter (
   always_comb begin
     if (!init) begin
       assert (same_outputs);
-      assert (!fill_read || (f0_has_buf[0] == f0_has_buf[1]));
+      assert (!fill_read || (has_buf_s0[0] == has_buf_s0[1]));
       assert (same_registers);
     end
   end

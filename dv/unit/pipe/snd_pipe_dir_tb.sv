@@ -644,9 +644,10 @@ module snd_pipe_dir_tb;
   int alloc_meet = 0;
   int alloc_one_bank = 0;
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_tracker.a1_ok) begin
-      if (u_dut.u_tracker.tk_alloc_buf || u_dut.u_tracker.a2_ok || u_dut.u_tracker.a3_ok) alloc_meet++;
-      if (u_dut.u_tracker.bk_has == 2'b10) alloc_one_bank++;
+    if (rst_n && u_dut.u_tracker.tk_alloc_lone_ok) begin
+      if (u_dut.u_tracker.tk_alloc_buf || u_dut.u_tracker.tk_alloc_save_ok || u_dut.u_tracker.tk_alloc_reread_ok)
+        alloc_meet++;
+      if (u_dut.u_tracker.tk_bank_has == 2'b10) alloc_one_bank++;
     end
   end
 
@@ -665,9 +666,9 @@ module snd_pipe_dir_tb;
       for (int k = 0; k < 12; k++) send_amo(hot_base + h, 8 * (k % 8), OP_ADD, k + 1, tag);
     end
     start = cyc;
-    while (u_dut.u_tracker.cx_free != 4'b0000 && cyc - start < 2000) @(posedge clk);
+    while (u_dut.u_tracker.tk_ctx_free != 4'b0000 && cyc - start < 2000) @(posedge clk);
     repeat (20) @(posedge clk);
-    if (u_dut.u_tracker.cx_free != 4'b0000) fail("contexts not all busy as the test intends");
+    if (u_dut.u_tracker.tk_ctx_free != 4'b0000) fail("contexts not all busy as the test intends");
 
     // Lone corrected fills meet a stream of write misses
     u_dram.ce_pct = 100;
@@ -682,8 +683,8 @@ module snd_pipe_dir_tb;
     if (alloc_meet == 0) fail("no lone-fill allocation met another one as the test intends");
 
     // Bank 0 is now full, and corrected lone fills take bank 1
-    if (u_dut.u_tracker.bk_has != 2'b10) begin
-      fail($sformatf("free banks %b, the test intends bank 0 full", u_dut.u_tracker.bk_has));
+    if (u_dut.u_tracker.tk_bank_has != 2'b10) begin
+      fail($sformatf("free banks %b, the test intends bank 0 full", u_dut.u_tracker.tk_bank_has));
     end
     for (int i = 8; i < 16; i++) send_read(lone_base + i);
     wait_accepted();

@@ -776,7 +776,7 @@ module snd_pipe_tb;
           hold_n++;
           if (h > hold_max) hold_max = h;
         end
-        if (u_dut.u_tracker.al_mask[b]) hold_from[b] = cyc;
+        if (u_dut.u_tracker.tk_alloc_mask[b]) hold_from[b] = cyc;
       end
     end
   end
@@ -864,7 +864,7 @@ module snd_pipe_tb;
   int wp_done_races = 0;
   always @(posedge clk) begin
     if (rst_n && u_dut.u_tracker.req_valid && u_dut.u_tracker.tk_wp && u_dut.u_tracker.done_valid &&
-        (u_dut.u_tracker.done_id == u_dut.u_tracker.wp_idx)) begin
+        (u_dut.u_tracker.done_id == u_dut.u_tracker.wp_hit_slot)) begin
       wp_done_races++;
     end
   end
