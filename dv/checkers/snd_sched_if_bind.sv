@@ -14,6 +14,7 @@ bind snd_sched_if snd_sched_if_chk #(
     .rd_ready        (rd_ready),
     .rd_line         (rd_line),
     .rd_id           (rd_id),
+    .rd_patrol       (rd_patrol),
     .wr_valid        (wr_valid),
     .wr_ready        (wr_ready),
     .wr_line         (wr_line),
@@ -31,5 +32,7 @@ bind snd_sched_if snd_sched_if_chk #(
     .rd_credit_count (sif_rd_credit_q),
     .wr_credit_count (sif_wr_credit_q),
     .rd_issue        (sif_rd_issue),
-    .wr_issue        (sif_wr_issue)
+    .wr_issue        (sif_wr_issue),
+    .rd_load         (sif_rd_load),
+    .rd_load_patrol  (sif_rd_load_patrol)
 );

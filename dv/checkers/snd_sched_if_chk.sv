@@ -14,6 +14,7 @@ module snd_sched_if_chk #(
     input logic                rd_ready,
     input logic [  LINE_W-1:0] rd_line,
     input logic [    ID_W-1:0] rd_id,
+    input logic                rd_patrol,
     input logic                wr_valid,
     input logic                wr_ready,
     input logic [  LINE_W-1:0] wr_line,
@@ -31,7 +32,9 @@ module snd_sched_if_chk #(
     input logic [CREDIT_W-1:0] rd_credit_count,
     input logic [CREDIT_W-1:0] wr_credit_count,
     input logic                rd_issue,
-    input logic                wr_issue
+    input logic                wr_issue,
+    input logic                rd_load,
+    input logic                rd_load_patrol
 );
 
   localparam int SHADOW_W = CREDIT_W + 2;
@@ -122,11 +125,13 @@ module snd_sched_if_chk #(
 
   logic [LINE_W+ID_W-1:0] rd_expect_q[$];
   logic [LINE_W+ID_W+DATA_W-1:0] wr_expect_q[$];
+  logic rd_patrol_expect_q[$];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_expect_q.delete();
       wr_expect_q.delete();
+      rd_patrol_expect_q.delete();
     end else begin
       if (sch_rd_cmd_valid) begin
         if (rd_expect_q.size() == 0) begin
@@ -152,9 +157,25 @@ module snd_sched_if_chk #(
       end
       if (rd_valid && rd_ready) begin
         rd_expect_q.push_back({rd_line, rd_id});
+        rd_patrol_expect_q.push_back(rd_patrol);
       end
       if (wr_valid && wr_ready) begin
         wr_expect_q.push_back({wr_line, wr_id, wr_codeword});
+      end
+
+      // The patrol flag of a read goes as far as the load of the read
+      // command register, in the order of the reads taken. A read taken
+      // straight into the register is loaded in the cycle it is taken.
+      if (rd_load) begin
+        if (rd_patrol_expect_q.size() == 0) begin
+          $error("snd_sched_if_chk %m: read command register loaded with no read taken");
+        end else begin
+          if (rd_load_patrol !== rd_patrol_expect_q[0]) begin
+            $error("snd_sched_if_chk %m: read loaded with patrol flag %b, taken with %b", rd_load_patrol,
+                   rd_patrol_expect_q[0]);
+          end
+          void'(rd_patrol_expect_q.pop_front());
+        end
       end
     end
   end

@@ -151,6 +151,7 @@ module snd_entry_table_formal (
   logic rd_valid;
   logic [SUB_LINE_W-1:0] rd_line;
   logic [ENTRY_W-1:0] rd_id;
+  logic rd_patrol;
   logic wp_hit;
   logic [WP_W-1:0] wp_hit_index;
   logic wp_a_ready;
@@ -249,6 +250,7 @@ module snd_entry_table_formal (
       .rd_valid   (rd_valid),
       .rd_line    (rd_line),
       .rd_id      (rd_id),
+      .rd_patrol  (rd_patrol),
       .rd_ready   (rd_ready)
   );
 
@@ -366,6 +368,10 @@ module snd_entry_table_formal (
   wire busy_k = wp_busy[slot_k];
   wire [WP_W-1:0] wait_slot_i = u_table.ent_wp_q[entry_i];
   wire [ENT_ST_W-1:0] rd_state = u_table.ent_state_q[rd_id];
+  wire [SUB_LINE_W-1:0] rd_entry_line = u_table.ent_line_q[rd_id];
+  wire rd_entry_patrol = u_table.ent_patrol_q[rd_id];
+  wire rd_entry_pending = u_table.ent_rd_pend_q[rd_id];
+  wire rd_any_pending = (u_table.ent_rd_pend_q != {ENTRIES{1'b0}});
 
   // Cycles that entry i has waited in READY without being the READY
   // candidate
@@ -406,5 +412,12 @@ module snd_entry_table_formal (
 
   // A read command names an entry in FILL
   f_et_read_fill : assert property (@(posedge clk) !rst_n || !rd_valid || (rd_state == ENT_FILL));
+
+  // The read command, registered a cycle ahead, still names a pending read
+  // with its entry's line and patrol flag, and is offered whenever a read is
+  // pending
+  f_et_read_wanted : assert property (@(posedge clk) !rst_n || !rd_valid || (rd_entry_pending &&
+      (rd_line == rd_entry_line) && (rd_patrol == rd_entry_patrol)));
+  f_et_read_offered : assert property (@(posedge clk) !rst_n || (rd_valid == rd_any_pending));
 
 endmodule

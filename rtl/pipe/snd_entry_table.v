@@ -92,6 +92,7 @@ module snd_entry_table (
     rd_valid,
     rd_line,
     rd_id,
+    rd_patrol,
     rd_ready
 );
 
@@ -212,10 +213,11 @@ module snd_entry_table (
   input wire reread_go;
   input wire [BUF_W-1:0] reread_buf;
 
-  // Read commands
-  output wire rd_valid;
-  output wire [SUB_LINE_W-1:0] rd_line;
-  output wire [ENTRY_W-1:0] rd_id;
+  // Read command, picked last cycle
+  output reg rd_valid;
+  output reg [SUB_LINE_W-1:0] rd_line;
+  output reg [ENTRY_W-1:0] rd_id;
+  output reg rd_patrol;
   input wire rd_ready;
 
   localparam [ENT_CNT_W-1:0] LOW_ENTRIES = BUF_LOW_MARK;
@@ -444,20 +446,105 @@ module snd_entry_table (
   // Read commands
   // ==========================================================================
 
-  snd_rr_pick #(
-      .N(ENTRIES),
-      .W(ENTRY_W)
-  ) u_read_pick (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (ent_rd_pend_q),
-      .advance(rd_ready),
-      .valid  (rd_valid),
-      .index  (rd_id)
-  );
-
-  assign rd_line = ent_line_q[rd_id];
+  // The next command is picked a cycle ahead, from the pending flags and the
+  // round-robin start of the next cycle, so that its entry, line and patrol
+  // flag leave the table from registers and read issue keeps its cycle. A
+  // read accepted or re-read in this cycle joins last and wins where it lies
+  // nearer the start than the pick, so the accept decision only selects the
+  // registers' inputs.
   wire rd_take = rd_valid && rd_ready;
+  wire rd_new = acc_go && !hit && !acc_wp && !acc_fwrite;
+
+  reg [ENTRIES-1:0] rd_taken_v;
+  always @(*) begin
+    for (v = 0; v < ENTRIES; v = v + 1) begin
+      rd_taken_v[v] = rd_take && (rd_id == v[ENTRY_W-1:0]);
+    end
+  end
+
+  wire [ENTRIES-1:0] rd_held_v = ent_rd_pend_q & ~rd_taken_v;
+
+  // Round-robin start, just past the last command taken
+  reg  [ENTRY_W-1:0] rd_start_q;
+  wire [ENTRY_W-1:0] rd_start = rd_take ? rd_id + 1'b1 : rd_start_q;
+
+  // Pick over the held reads, lowest from the start
+  reg  [ENTRIES-1:0] rd_from_start;
+  reg  [ENTRIES-1:0] rd_prefix;
+
+  always @(*) begin
+    for (v = 0; v < ENTRIES; v = v + 1) begin
+      rd_from_start[v] = (v[ENTRY_W-1:0] >= rd_start);
+    end
+  end
+
+  wire [ENTRIES-1:0] rd_upper = rd_held_v & rd_from_start;
+  wire [ENTRIES-1:0] rd_pool = (rd_upper != {ENTRIES{1'b0}}) ? rd_upper : rd_held_v;
+
+  integer d;
+  always @(*) begin
+    rd_prefix = rd_pool;
+    for (d = 1; d < ENTRIES; d = d * 2) begin
+      rd_prefix = rd_prefix | (rd_prefix << d);
+    end
+  end
+
+  wire [ENTRIES-1:0] rd_hot = rd_pool & ~(rd_prefix << 1);
+  wire rd_pick_valid = (rd_held_v != {ENTRIES{1'b0}});
+
+  // Fields of the pick, read through its one-hot vector
+  reg [ENTRY_W-1:0] rd_pick_entry;
+  reg [SUB_LINE_W-1:0] rd_pick_line;
+  reg rd_pick_patrol;
+
+  always @(*) begin
+    rd_pick_entry  = {ENTRY_W{1'b0}};
+    rd_pick_line   = {SUB_LINE_W{1'b0}};
+    rd_pick_patrol = 1'b0;
+    for (v = 0; v < ENTRIES; v = v + 1) begin
+      if (rd_hot[v]) begin
+        rd_pick_entry  = rd_pick_entry | v[ENTRY_W-1:0];
+        rd_pick_line   = rd_pick_line | ent_line_q[v];
+        rd_pick_patrol = rd_pick_patrol | ent_patrol_q[v];
+      end
+    end
+  end
+
+  // Late joins, ordered by their distance from the start
+  wire [ENTRY_W-1:0] rd_pick_distance = rd_pick_entry - rd_start;
+  wire [ENTRY_W-1:0] rd_new_distance = acc_entry - rd_start;
+  wire [ENTRY_W-1:0] rd_reread_distance = qc_entry - rd_start;
+
+  wire rd_new_first = rd_new && (!rd_pick_valid || (rd_new_distance < rd_pick_distance)) &&
+      (!reread_go || (rd_new_distance < rd_reread_distance));
+  wire rd_reread_first = reread_go && (!rd_pick_valid || (rd_reread_distance < rd_pick_distance)) &&
+      (!rd_new || (rd_reread_distance < rd_new_distance));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid   <= 1'b0;
+      rd_start_q <= {ENTRY_W{1'b0}};
+    end else begin
+      rd_valid   <= rd_pick_valid || rd_new || reread_go;
+      rd_start_q <= rd_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_new_first) begin
+      rd_id     <= acc_entry;
+      rd_line   <= req_line;
+      rd_patrol <= acc_patrol;
+    end else if (rd_reread_first) begin
+      rd_id     <= qc_entry;
+      rd_line   <= ent_line_q[qc_entry];
+      rd_patrol <= ent_patrol_q[qc_entry];
+    end else begin
+      rd_id     <= rd_pick_entry;
+      rd_line   <= rd_pick_line;
+      rd_patrol <= rd_pick_patrol;
+    end
+  end
 
   // ==========================================================================
   // Entry state

@@ -119,6 +119,7 @@ module snd_hazard_tracker (
     rd_valid,
     rd_line,
     rd_id,
+    rd_patrol,
     rd_ready
 );
 
@@ -259,6 +260,7 @@ module snd_hazard_tracker (
   output wire rd_valid;
   output wire [SUB_LINE_W-1:0] rd_line;
   output wire [ENTRY_W-1:0] rd_id;
+  output wire rd_patrol;
   input wire rd_ready;
 
   function [CTX_W-1:0] first_ctx;
@@ -783,6 +785,7 @@ module snd_hazard_tracker (
       .rd_valid   (rd_valid),
       .rd_line    (rd_line),
       .rd_id      (rd_id),
+      .rd_patrol  (rd_patrol),
       .rd_ready   (rd_ready)
   );
 

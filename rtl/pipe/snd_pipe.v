@@ -532,6 +532,7 @@ module snd_pipe #(
   wire trk_rd_valid;
   wire [SUB_LINE_W-1:0] trk_rd_line;
   wire [ENTRY_W-1:0] trk_rd_id;
+  wire trk_rd_patrol;
 
   // Line buffer
   wire [STRB_W-1:0] lb_vmask;
@@ -729,6 +730,7 @@ module snd_pipe #(
       .rd_valid         (trk_rd_valid),
       .rd_line          (trk_rd_line),
       .rd_id            (trk_rd_id),
+      .rd_patrol        (trk_rd_patrol),
       .rd_ready         (sif_rd_ready)
   );
 
@@ -962,6 +964,7 @@ module snd_pipe #(
       .rd_ready         (sif_rd_ready),
       .rd_line          (trk_rd_line),
       .rd_id            (trk_rd_id),
+      .rd_patrol        (trk_rd_patrol),
       .wr_valid         (enc_out_valid),
       .wr_ready         (sif_wr_ready_unused),
       .wr_line          (enc_out_meta[ENTRY_W+:SUB_LINE_W]),

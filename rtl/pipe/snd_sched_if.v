@@ -9,6 +9,7 @@ module snd_sched_if (
     rd_ready,
     rd_line,
     rd_id,
+    rd_patrol,
     wr_valid,
     wr_ready,
     wr_line,
@@ -45,6 +46,7 @@ module snd_sched_if (
   output wire rd_ready;
   input wire [SUB_LINE_W-1:0] rd_line;
   input wire [SCH_ID_W-1:0] rd_id;
+  input wire rd_patrol;
 
   // Write commands from the encoder
   input wire wr_valid;
@@ -77,7 +79,7 @@ module snd_sched_if (
   input wire [SCH_ID_W-1:0] sch_wr_done_id;
 
   localparam RDQ_DEPTH = 4;
-  localparam RDQ_W = SUB_LINE_W + ENTRY_W;
+  localparam RDQ_W = SUB_LINE_W + ENTRY_W + 1;
   localparam WRQ_W = SUB_LINE_W + ENTRY_W + CW_W;
   localparam RDQ_CNT_W = $clog2(RDQ_DEPTH + 1);
   localparam WRQ_CNT_W = $clog2(WRQ_DEPTH + 1);
@@ -116,7 +118,7 @@ module snd_sched_if (
       .rst_n    (rst_n),
       .in_valid (sif_rd_push),
       .in_ready (rd_ready),
-      .in_data  ({rd_line, rd_id}),
+      .in_data  ({rd_line, rd_id, rd_patrol}),
       .out_valid(sif_rdq_valid),
       .out_ready(sif_rd_pop),
       .out_data (sif_rdq_data),
@@ -134,22 +136,35 @@ module snd_sched_if (
     end
   end
 
-  // Read command register
+  // ==========================================================================
+  // Read command register load
+  // ==========================================================================
+
+  // The register is loaded in the issue cycle, from the queue head or, with
+  // the queue empty, from the tracker's pick register. The read's patrol
+  // flag is held with it through the queue up to this cycle, for a lookup
+  // here that must pass patrol reads to the scheduler.
+  wire                  sif_rd_load = sif_rd_issue;
+  wire [SUB_LINE_W-1:0] sif_rd_load_line;
+  wire [   ENTRY_W-1:0] sif_rd_load_id;
+  wire                  sif_rd_load_patrol;
+
+  assign {sif_rd_load_line, sif_rd_load_id, sif_rd_load_patrol} = sif_rd_bypass ? {rd_line, rd_id, rd_patrol} :
+      sif_rdq_data;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sif_rd_cmd_valid_q <= 1'b0;
     end else begin
-      sif_rd_cmd_valid_q <= sif_rd_issue;
+      sif_rd_cmd_valid_q <= sif_rd_load;
     end
   end
 
-  // The tracker's line arrives late, behind the read pick and the entry
-  // read-out, so it passes a single select into the register. The queue
-  // head or the held command is chosen from registers alone.
-  wire [RDQ_W-1:0] sif_rd_cmd_kept = sif_rd_pop ? sif_rdq_data : {sif_rd_cmd_addr_q, sif_rd_cmd_id_q};
-
   always @(posedge clk) begin
-    {sif_rd_cmd_addr_q, sif_rd_cmd_id_q} <= sif_rd_bypass ? {rd_line, rd_id} : sif_rd_cmd_kept;
+    if (sif_rd_load) begin
+      sif_rd_cmd_addr_q <= sif_rd_load_line;
+      sif_rd_cmd_id_q   <= sif_rd_load_id;
+    end
   end
 
   assign sch_rd_cmd_valid = sif_rd_cmd_valid_q;

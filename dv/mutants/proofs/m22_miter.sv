@@ -150,6 +150,7 @@ module m22_miter (
   logic                  rd_valid[2];
   logic [SUB_LINE_W-1:0] rd_line[2];
   logic [ENTRY_W-1:0]    rd_id[2];
+  logic                  rd_patrol[2];
 
   snd_entry_table u_gold (
       .clk        (clk),
@@ -239,7 +240,8 @@ module m22_miter (
       .wc_line    (wc_line[0]),
       .rd_valid   (rd_valid[0]),
       .rd_line    (rd_line[0]),
-      .rd_id      (rd_id[0])
+      .rd_id      (rd_id[0]),
+      .rd_patrol  (rd_patrol[0])
   );
 
   snd_entry_table_mut u_mut (
@@ -330,7 +332,8 @@ module m22_miter (
       .wc_line    (wc_line[1]),
       .rd_valid   (rd_valid[1]),
       .rd_line    (rd_line[1]),
-      .rd_id      (rd_id[1])
+      .rd_id      (rd_id[1]),
+      .rd_patrol  (rd_patrol[1])
   );
 
   wire same_outputs = (hit[0] == hit[1]) && (hit_entry[0] == hit_entry[1]) && (hit_state[0] == hit_state[1]) &&
@@ -345,7 +348,8 @@ module m22_miter (
       (f0_len[0] == f0_len[1]) && (f2_lone[0] == f2_lone[1]) && (f3_lone[0] == f3_lone[1]) &&
       (f3_buf[0] == f3_buf[1]) && (f3_empty[0] == f3_empty[1]) && (f3_line[0] == f3_line[1]) &&
       (f3_rob[0] == f3_rob[1]) && (f3_patrol[0] == f3_patrol[1]) && (wc_line[0] == wc_line[1]) &&
-      (rd_valid[0] == rd_valid[1]) && (rd_line[0] == rd_line[1]) && (rd_id[0] == rd_id[1]);
+      (rd_valid[0] == rd_valid[1]) && (rd_line[0] == rd_line[1]) && (rd_id[0] == rd_id[1]) &&
+      (rd_patrol[0] == rd_patrol[1]);
 
   // --------------------------------------------------------------------------
   // Register relation: every register equal, except the buffer flag of a
@@ -370,7 +374,7 @@ module m22_miter (
   // Registers that drive an output directly are covered by the outputs
   wire same_pickers = (u_gold.u_ready_pick.rp_ptr_q == u_mut.u_ready_pick.rp_ptr_q) &&
       (u_gold.u_reread_pick.rp_ptr_q == u_mut.u_reread_pick.rp_ptr_q) &&
-      (u_gold.u_read_pick.rp_ptr_q == u_mut.u_read_pick.rp_ptr_q) && (u_gold.qc_valid_q == u_mut.qc_valid_q);
+      (u_gold.rd_start_q == u_mut.rd_start_q) && (u_gold.qc_valid_q == u_mut.qc_valid_q);
 
   wire same_registers = (&same_entry) && (&same_data) && same_pickers;
 
@@ -385,7 +389,8 @@ module m22_miter (
     if (init) begin
       assume (!rst_n);
       assume ((&same_data) && (rc_entry[0] == rc_entry[1]) && (rc_line[0] == rc_line[1]) &&
-              (rc_buf[0] == rc_buf[1]) && (rc_head[0] == rc_head[1]) && (qc_entry[0] == qc_entry[1]));
+              (rc_buf[0] == rc_buf[1]) && (rc_head[0] == rc_head[1]) && (qc_entry[0] == qc_entry[1]) &&
+              (rd_line[0] == rd_line[1]) && (rd_id[0] == rd_id[1]) && (rd_patrol[0] == rd_patrol[1]));
     end
   end
 

@@ -20,6 +20,7 @@ module snd_sched_if_tb;
   logic              rd_ready;
   logic [LINE_W-1:0] rd_line;
   logic [  ID_W-1:0] rd_id;
+  logic              rd_patrol;
   logic              wr_valid;
   logic              wr_ready;
   logic [LINE_W-1:0] wr_line;
@@ -52,6 +53,7 @@ module snd_sched_if_tb;
       .rd_ready         (rd_ready),
       .rd_line          (rd_line),
       .rd_id            (rd_id),
+      .rd_patrol        (rd_patrol),
       .wr_valid         (wr_valid),
       .wr_ready         (wr_ready),
       .wr_line          (wr_line),
@@ -127,9 +129,10 @@ module snd_sched_if_tb;
       if (!rd_valid || rd_took || (rd_replace && ($urandom % 4) == 0)) begin
         if (rd_forced != rd_forced_sent || ($urandom % 100) < rd_odds) begin
           rd_forced_sent = rd_forced;
-          rd_valid <= 1'b1;
-          rd_line  <= {$urandom, $urandom};
-          rd_id    <= ID_W'($urandom);
+          rd_valid  <= 1'b1;
+          rd_line   <= {$urandom, $urandom};
+          rd_id     <= ID_W'($urandom);
+          rd_patrol <= ($urandom % 4) == 0;
         end else begin
           rd_valid <= 1'b0;
         end

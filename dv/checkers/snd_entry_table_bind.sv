@@ -1,0 +1,23 @@
+// ============================================================================
+// snd_entry_table_bind.sv : binds the read command pick checker
+// ============================================================================
+
+bind snd_entry_table snd_entry_table_chk #(
+    .ENTRIES(ENTRIES),
+    .ENTRY_W(ENTRY_W),
+    .LINE_W (SUB_LINE_W)
+) u_snd_entry_table_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ent_state  (ent_state_q),
+    .ent_line   (ent_line_q),
+    .ent_patrol (ent_patrol_q),
+    .ent_rd_pend(ent_rd_pend_q),
+    .rd_valid   (rd_valid),
+    .rd_ready   (rd_ready),
+    .rd_id      (rd_id),
+    .rd_line    (rd_line),
+    .rd_patrol  (rd_patrol),
+    .dec_valid  (dec_valid),
+    .dec_entry  (dec_entry)
+);

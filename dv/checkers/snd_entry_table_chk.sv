@@ -1,0 +1,86 @@
+// ============================================================================
+// snd_entry_table_chk.sv : bound checks of the read command pick
+// ============================================================================
+
+module snd_entry_table_chk #(
+    parameter int ENTRIES = 128,
+    parameter int ENTRY_W = 7,
+    parameter int LINE_W  = 33
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [        2:0] ent_state  [0:ENTRIES-1],
+    input logic [ LINE_W-1:0] ent_line   [0:ENTRIES-1],
+    input logic [ENTRIES-1:0] ent_patrol,
+    input logic [ENTRIES-1:0] ent_rd_pend,
+    input logic               rd_valid,
+    input logic               rd_ready,
+    input logic [ENTRY_W-1:0] rd_id,
+    input logic [ LINE_W-1:0] rd_line,
+    input logic               rd_patrol,
+    input logic               dec_valid,
+    input logic [ENTRY_W-1:0] dec_entry
+);
+
+  localparam logic [2:0] ENT_FILL = 3'd1;
+
+  wire                rd_take = rd_valid && rd_ready;
+  wire  [ENTRIES-1:0] rd_taken_v = rd_take ? (ENTRIES'(1) << rd_id) : '0;
+
+  // --------------------------------------------------------------------------
+  // Command offered
+  // --------------------------------------------------------------------------
+
+  // The command names an entry that still wants its read, with the entry's
+  // own line and patrol flag, although all three were registered a cycle
+  // earlier
+  a_rd_wanted : assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid |-> ent_rd_pend[rd_id] && (ent_state[rd_id] == ENT_FILL) && (rd_line == ent_line[rd_id]) &&
+      (rd_patrol == ent_patrol[rd_id]))
+  else $error("snd_entry_table_chk %m: read command for entry %0d, pending %b, state %0d, line or patrol flag stale",
+              $sampled(rd_id), $sampled(ent_rd_pend[rd_id]), $sampled(ent_state[rd_id]));
+
+  // A command is offered in every cycle with a read pending, so the pick a
+  // cycle ahead costs no cycle of read issue
+  a_rd_offered : assert property (@(posedge clk) disable iff (!rst_n) rd_valid == (ent_rd_pend != '0))
+  else $error("snd_entry_table_chk %m: read command valid %b with pending reads %h", $sampled(rd_valid),
+              $sampled(ent_rd_pend));
+
+  // --------------------------------------------------------------------------
+  // Nothing lost, nothing sent twice
+  // --------------------------------------------------------------------------
+
+  // Pending flags and takes of the cycle before, kept with the design's
+  // asynchronous reset because $past would see them from before a reset edge
+  logic [ENTRIES-1:0] rd_pend_d;
+  logic [ENTRIES-1:0] rd_taken_d;
+  logic [ENTRIES-1:0] rd_out_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_pend_d  <= '0;
+      rd_taken_d <= '0;
+    end else begin
+      rd_pend_d  <= ent_rd_pend;
+      rd_taken_d <= rd_taken_v;
+    end
+  end
+
+  // A pending read leaves only by its command being taken
+  a_rd_kept : assert property (@(posedge clk) disable iff (!rst_n) (rd_pend_d & ~rd_taken_d & ~ent_rd_pend) == '0)
+  else $error("snd_entry_table_chk %m: pending read of entries %h dropped without its command",
+              $sampled(rd_pend_d & ~rd_taken_d & ~ent_rd_pend));
+
+  // Reads taken whose fill has not yet left the decoder
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_out_q <= '0;
+    end else begin
+      rd_out_q <= (rd_out_q & ~(dec_valid ? (ENTRIES'(1) << dec_entry) : '0)) | rd_taken_v;
+    end
+  end
+
+  a_rd_once : assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> !rd_out_q[rd_id])
+  else $error("snd_entry_table_chk %m: second read command for entry %0d before its fill", $sampled(rd_id));
+
+endmodule
