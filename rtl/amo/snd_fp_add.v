@@ -39,6 +39,8 @@ module snd_fp_add (
   localparam GRS_W = 3;  // guard, round and sticky
   localparam EXT_W = SIG_W + GRS_W;
   localparam SUM_W = EXT_W + 1;  // carry out
+  localparam SUM_LOW_W = 29;  // lower half of the carry-select add
+  localparam SUM_HIGH_W = SUM_W - SUM_LOW_W;
   localparam SHIFT_W = 6;
   localparam SP_W = 32;
   localparam SP_EXP_W = 8;
@@ -161,7 +163,16 @@ module snd_fp_add (
   wire [SUM_W-1:0] fpa_big_ext = {1'b0, fpa_big_s1, {GRS_W{1'b0}}};
   wire [SUM_W-1:0] fpa_small_sum = {1'b0, fpa_small_s1};
   wire [SUM_W-1:0] fpa_addend = fpa_small_sum ^ {SUM_W{fpa_sub_s1}};
-  wire [SUM_W-1:0] fpa_sum = fpa_big_ext + fpa_addend + {{(SUM_W - 1) {1'b0}}, fpa_sub_s1};
+
+  // The add is split in halves, and the upper half is summed for either
+  // carry out of the lower one. The carry selects in stage 3, because a
+  // single 57-bit add was built as a ripple carry that missed the clock in
+  // the whole engine.
+  wire [SUM_LOW_W:0] fpa_low_sum = {1'b0, fpa_big_ext[SUM_LOW_W-1:0]} + {1'b0, fpa_addend[SUM_LOW_W-1:0]} +
+      {{SUM_LOW_W{1'b0}}, fpa_sub_s1};
+  wire [SUM_HIGH_W-1:0] fpa_high_sum = fpa_big_ext[SUM_W-1:SUM_LOW_W] + fpa_addend[SUM_W-1:SUM_LOW_W];
+  wire [SUM_HIGH_W-1:0] fpa_high_sum_up = fpa_big_ext[SUM_W-1:SUM_LOW_W] + fpa_addend[SUM_W-1:SUM_LOW_W] +
+      {{(SUM_HIGH_W - 1) {1'b0}}, 1'b1};
 
   // Leading-one anticipation from the operands, in parallel with the add.
   // A difference has its leading one where the run of equal digits, one
@@ -240,19 +251,22 @@ module snd_fp_add (
     end
   end
 
-  reg               fpa_valid_s2;
-  reg               fpa_double_s2;
-  reg [ META_W-1:0] fpa_meta_s2;
-  reg [  SUM_W-1:0] fpa_sum_s2;
-  reg [SHIFT_W-1:0] fpa_lzc_s2;
-  reg [  EXP_W-1:0] fpa_exp_s2;
-  reg               fpa_sign_s2;
-  reg               fpa_sub_s2;
-  reg               fpa_nan_s2;
-  reg               fpa_inf_s2;
-  reg [SHORT_W-1:0] fpa_fixed_s2;
-  reg [SHORT_W-1:0] fpa_open_s2;
-  reg [SHORT_W-1:0] fpa_sticky_s2;
+  reg                  fpa_valid_s2;
+  reg                  fpa_double_s2;
+  reg [    META_W-1:0] fpa_meta_s2;
+  reg [ SUM_LOW_W-1:0] fpa_low_s2;
+  reg                  fpa_carry_s2;
+  reg [SUM_HIGH_W-1:0] fpa_high_s2;
+  reg [SUM_HIGH_W-1:0] fpa_high_up_s2;
+  reg [   SHIFT_W-1:0] fpa_lzc_s2;
+  reg [     EXP_W-1:0] fpa_exp_s2;
+  reg                  fpa_sign_s2;
+  reg                  fpa_sub_s2;
+  reg                  fpa_nan_s2;
+  reg                  fpa_inf_s2;
+  reg [   SHORT_W-1:0] fpa_fixed_s2;
+  reg [   SHORT_W-1:0] fpa_open_s2;
+  reg [   SHORT_W-1:0] fpa_sticky_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,18 +278,21 @@ module snd_fp_add (
 
   always @(posedge clk) begin
     if (fpa_valid_s1) begin
-      fpa_double_s2 <= fpa_double_s1;
-      fpa_meta_s2   <= fpa_meta_s1;
-      fpa_sum_s2    <= fpa_sum;
-      fpa_lzc_s2    <= fpa_lzc;
-      fpa_exp_s2    <= fpa_exp_s1;
-      fpa_sign_s2   <= fpa_sign_s1;
-      fpa_sub_s2    <= fpa_sub_s1;
-      fpa_nan_s2    <= fpa_nan_s1;
-      fpa_inf_s2    <= fpa_inf_s1;
-      fpa_fixed_s2  <= fpa_count_fixed;
-      fpa_open_s2   <= fpa_count_open;
-      fpa_sticky_s2 <= fpa_sticky;
+      fpa_double_s2  <= fpa_double_s1;
+      fpa_meta_s2    <= fpa_meta_s1;
+      fpa_low_s2     <= fpa_low_sum[SUM_LOW_W-1:0];
+      fpa_carry_s2   <= fpa_low_sum[SUM_LOW_W];
+      fpa_high_s2    <= fpa_high_sum;
+      fpa_high_up_s2 <= fpa_high_sum_up;
+      fpa_lzc_s2     <= fpa_lzc;
+      fpa_exp_s2     <= fpa_exp_s1;
+      fpa_sign_s2    <= fpa_sign_s1;
+      fpa_sub_s2     <= fpa_sub_s1;
+      fpa_nan_s2     <= fpa_nan_s1;
+      fpa_inf_s2     <= fpa_inf_s1;
+      fpa_fixed_s2   <= fpa_count_fixed;
+      fpa_open_s2    <= fpa_count_open;
+      fpa_sticky_s2  <= fpa_sticky;
     end
   end
 
@@ -289,16 +306,19 @@ module snd_fp_add (
   // zero. The short path selects one of three fixed shifts from the setup of
   // stage 2 and rounds. The long path runs the full shift and does not round.
 
+  // Carry select of the upper half
+  wire [  SUM_W-1:0] fpa_total = {fpa_carry_s2 ? fpa_high_up_s2 : fpa_high_s2, fpa_low_s2};
+
   // Short path: shift
   wire [SHORT_W-1:0] fpa_short;
-  assign fpa_short[0] = fpa_fixed_s2[0] | (fpa_open_s2[0] & fpa_sum_s2[SUM_W-1]);
-  assign fpa_short[1] = fpa_fixed_s2[1] | (fpa_open_s2[1] & fpa_sum_s2[SUM_W-2]) | (fpa_open_s2[0] & ~fpa_sum_s2[SUM_W-1]);
-  assign fpa_short[2] = fpa_fixed_s2[2] | (fpa_open_s2[2] & fpa_sum_s2[SUM_W-3]) | (fpa_open_s2[1] & ~fpa_sum_s2[SUM_W-2]);
+  assign fpa_short[0] = fpa_fixed_s2[0] | (fpa_open_s2[0] & fpa_total[SUM_W-1]);
+  assign fpa_short[1] = fpa_fixed_s2[1] | (fpa_open_s2[1] & fpa_total[SUM_W-2]) | (fpa_open_s2[0] & ~fpa_total[SUM_W-1]);
+  assign fpa_short[2] = fpa_fixed_s2[2] | (fpa_open_s2[2] & fpa_total[SUM_W-3]) | (fpa_open_s2[1] & ~fpa_total[SUM_W-2]);
   wire fpa_long = ~|fpa_short;
 
-  wire [SUM_W-1:0] fpa_short_norm = ({SUM_W{fpa_short[0]}} & fpa_sum_s2) |
-                                    ({SUM_W{fpa_short[1]}} & {fpa_sum_s2[SUM_W-2:0], 1'b0}) |
-                                    ({SUM_W{fpa_short[2]}} & {fpa_sum_s2[SUM_W-3:0], 2'b00});
+  wire [SUM_W-1:0] fpa_short_norm = ({SUM_W{fpa_short[0]}} & fpa_total) |
+                                    ({SUM_W{fpa_short[1]}} & {fpa_total[SUM_W-2:0], 1'b0}) |
+                                    ({SUM_W{fpa_short[2]}} & {fpa_total[SUM_W-3:0], 2'b00});
   wire [EXP_W-1:0] fpa_exp_up = fpa_exp_s2 + {{(EXP_W - 1) {1'b0}}, 1'b1};
   wire [EXP_W-1:0] fpa_exp_down = fpa_exp_s2 - {{(EXP_W - 1) {1'b0}}, 1'b1};
   wire [EXP_W-1:0] fpa_short_exp = ({EXP_W{fpa_short[0]}} & fpa_exp_up) | ({EXP_W{fpa_short[1]}} & fpa_exp_s2) |
@@ -345,7 +365,7 @@ module snd_fp_add (
   // a zero in the carry position after the shift, and one more place is
   // shifted, except where the stop bit set the count and the result is
   // subnormal.
-  wire [SUM_W-1:0] fpa_coarse = fpa_sum_s2 << fpa_lzc_s2;
+  wire [SUM_W-1:0] fpa_coarse = fpa_total << fpa_lzc_s2;
   wire fpa_stopped = (fpa_exp_s2 == {{(EXP_W - SHIFT_W) {1'b0}}, fpa_lzc_s2});
   wire fpa_fine = ~fpa_coarse[SUM_W-1] & ~fpa_stopped;
   wire [SUM_W-1:0] fpa_long_norm = fpa_fine ? {fpa_coarse[SUM_W-2:0], 1'b0} : fpa_coarse;
@@ -356,7 +376,7 @@ module snd_fp_add (
       {{(FP_W - SP_W) {1'b0}}, fpa_long_field[SP_EXP_W-1:0], fpa_long_norm[SUM_W-2:SP_LSB]};
 
   wire [PACK_W-1:0] fpa_magnitude = fpa_long ? fpa_long_packed : fpa_rounded;
-  wire fpa_zero = (fpa_sum_s2 == {SUM_W{1'b0}});
+  wire fpa_zero = (fpa_total == {SUM_W{1'b0}});
 
   // An exact zero from opposite signs is +0 under round to nearest
   wire fpa_sign = fpa_sign_s2 & ~(fpa_zero & fpa_sub_s2);
