@@ -47,11 +47,11 @@ def width_errors(value):
         if value[width] != math.ceil(math.log2(value[count] + 1)):
             errors.append(f"{width} = {value[width]} does not count to {count} = {value[count]}")
 
-    # The scheduler interface carries tracker entries (reads) and
-    # write-pending slots (writes) in fields of ENTRY_W bits, and truncates
-    # the SCH_ID_W-bit ID silently where the two differ.
-    if not value["SCH_ID_W"] == value["ENTRY_W"] == value["WP_W"]:
-        errors.append("SCH_ID_W, ENTRY_W and WP_W must be equal")
+    # Read IDs are tracker entries and write IDs write-pending slots. The
+    # pipeline stops elaboration on the same rule.
+    for count in ("ENTRIES", "WP_SLOTS"):
+        if value[count] > 2 ** value["SCH_ID_W"]:
+            errors.append(f"SCH_ID_W = {value['SCH_ID_W']} does not hold {count} = {value[count]}")
 
     if value["BUFFERS"] % value["BANKS"]:
         errors.append("BUFFERS must divide into BANKS")

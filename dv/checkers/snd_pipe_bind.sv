@@ -51,7 +51,7 @@ bind snd_pipe snd_pipe_chk #(
     .enc_out_valid    (enc_out_valid),
     .sif_wr_ready     (sif_wr_ready_unused),
     .fill_valid       (sif_fill_valid),
-    .fill_id          (sif_fill_id),
+    .fill_id          (sif_fill_entry),
     .dec_valid        (dec_valid),
     .dec_entry        (dec_meta),
     .lb_fill_valid    (trk_lb_fill_valid),

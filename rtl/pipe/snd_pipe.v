@@ -182,7 +182,7 @@ module snd_pipe #(
   localparam AMO_REQ_W = SUB_LINE_W + OFFSET_W + OP_W + SIZE_W + TAG_W + 2 * OPND_W;
   localparam RD_REQ_W = SUB_LINE_W + ROB_W;
   localparam WR_REQ_W = SUB_LINE_W + LINE_W + STRB_W;
-  localparam ENC_META_W = SUB_LINE_W + ENTRY_W;
+  localparam ENC_META_W = SUB_LINE_W + WP_W;
   localparam [DEV_W-1:0] LAST_DEVICE = DEVICES - 1;
   localparam [SCRUB_WAIT_W-1:0] SCRUB_TURN = SCRUB_WAIT;
 
@@ -458,10 +458,12 @@ module snd_pipe #(
 
   // Decoder and encoder
   wire sif_fill_valid;
-  wire [ENTRY_W-1:0] sif_fill_id;
+  wire [SCH_ID_W-1:0] sif_fill_id;
+  wire [ENTRY_W-1:0] sif_fill_entry;
   wire [CW_W-1:0] sif_fill_codeword;
   wire sif_done_valid;
-  wire [ENTRY_W-1:0] sif_done_id;
+  wire [SCH_ID_W-1:0] sif_done_id;
+  wire [WP_W-1:0] sif_done_slot;
   wire dec_valid;
   wire [LINE_W-1:0] dec_line;
   wire [DEC_W-1:0] dec_status;
@@ -527,7 +529,7 @@ module snd_pipe #(
   wire trk_wb_cap_bank;
   wire [CTX_W-1:0] trk_enc_ctx;
   wire trk_enc_poison;
-  wire [ENTRY_W-1:0] trk_enc_id;
+  wire [WP_W-1:0] trk_enc_id;
   wire [SUB_LINE_W-1:0] trk_enc_line;
   wire trk_rd_valid;
   wire [SUB_LINE_W-1:0] trk_rd_line;
@@ -644,14 +646,14 @@ module snd_pipe #(
       .pool_mark_cancel (pool_mark_cancel),
       .pool_mark_close  (pool_mark_close),
       .fill_valid       (sif_fill_valid),
-      .fill_id          (sif_fill_id),
+      .fill_id          (sif_fill_entry),
       .dec_valid        (dec_valid),
       .dec_entry        (dec_meta),
       .dec_status       (dec_status),
       .dec_device       (dec_device),
       .dec_marked       (dec_marked),
       .done_valid       (sif_done_valid),
-      .done_id          (sif_done_id),
+      .done_id          (sif_done_slot),
       .fm_mask          (trk_fm_mask),
       .fm_bank          (trk_fm_bank),
       .rob_valid        (trk_rob_valid),
@@ -800,7 +802,7 @@ module snd_pipe #(
       .rst_n      (rst_n),
       .in_valid   (sif_fill_valid),
       .in_codeword(sif_fill_codeword),
-      .in_meta    (sif_fill_id),
+      .in_meta    (sif_fill_entry),
       .mark_valid (dec_mark_valid),
       .mark_device(cfg_mark_device),
       .out_valid  (dec_valid),
@@ -957,18 +959,48 @@ module snd_pipe #(
   // Scheduler interface
   // ==========================================================================
 
+  // Read IDs are tracker entries and write IDs write-pending slots, each
+  // zero-extended to the scheduler ID. Elaboration stops on a module that
+  // does not exist where either count does not fit in the ID.
+  wire [SCH_ID_W-1:0] sif_rd_id;
+  wire [SCH_ID_W-1:0] sif_wr_id;
+  wire [WP_W-1:0] enc_out_slot = enc_out_meta[WP_W-1:0];
+
+  generate
+    if (ENTRIES > (1 << SCH_ID_W)) begin : g_read_id_too_narrow
+      snd_error_entries_exceed_scheduler_id u_size_error ();
+    end
+    if (WP_SLOTS > (1 << SCH_ID_W)) begin : g_write_id_too_narrow
+      snd_error_write_slots_exceed_scheduler_id u_size_error ();
+    end
+
+    if (SCH_ID_W > ENTRY_W) begin : g_read_id_wide
+      assign sif_rd_id = {{(SCH_ID_W - ENTRY_W) {1'b0}}, trk_rd_id};
+    end else begin : g_read_id_equal
+      assign sif_rd_id = trk_rd_id;
+    end
+    if (SCH_ID_W > WP_W) begin : g_write_id_wide
+      assign sif_wr_id = {{(SCH_ID_W - WP_W) {1'b0}}, enc_out_slot};
+    end else begin : g_write_id_equal
+      assign sif_wr_id = enc_out_slot;
+    end
+  endgenerate
+
+  assign sif_fill_entry = sif_fill_id[ENTRY_W-1:0];
+  assign sif_done_slot  = sif_done_id[WP_W-1:0];
+
   snd_sched_if u_sched_if (
       .clk              (clk),
       .rst_n            (rst_n),
       .rd_valid         (trk_rd_valid),
       .rd_ready         (sif_rd_ready),
       .rd_line          (trk_rd_line),
-      .rd_id            (trk_rd_id),
+      .rd_id            (sif_rd_id),
       .rd_patrol        (trk_rd_patrol),
       .wr_valid         (enc_out_valid),
       .wr_ready         (sif_wr_ready_unused),
-      .wr_line          (enc_out_meta[ENTRY_W+:SUB_LINE_W]),
-      .wr_id            (enc_out_meta[ENTRY_W-1:0]),
+      .wr_line          (enc_out_meta[WP_W+:SUB_LINE_W]),
+      .wr_id            (sif_wr_id),
       .wr_codeword      (enc_out_codeword),
       .fill_valid       (sif_fill_valid),
       .fill_id          (sif_fill_id),

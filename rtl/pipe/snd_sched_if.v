@@ -79,8 +79,8 @@ module snd_sched_if (
   input wire [SCH_ID_W-1:0] sch_wr_done_id;
 
   localparam RDQ_DEPTH = 4;
-  localparam RDQ_W = SUB_LINE_W + ENTRY_W + 1;
-  localparam WRQ_W = SUB_LINE_W + ENTRY_W + CW_W;
+  localparam RDQ_W = SUB_LINE_W + SCH_ID_W + 1;
+  localparam WRQ_W = SUB_LINE_W + SCH_ID_W + CW_W;
   localparam RDQ_CNT_W = $clog2(RDQ_DEPTH + 1);
   localparam WRQ_CNT_W = $clog2(WRQ_DEPTH + 1);
 
@@ -100,7 +100,7 @@ module snd_sched_if (
   reg  [  CREDIT_W-1:0] sif_rd_credit_q;
   reg                   sif_rd_cmd_valid_q;
   reg  [SUB_LINE_W-1:0] sif_rd_cmd_addr_q;
-  reg  [   ENTRY_W-1:0] sif_rd_cmd_id_q;
+  reg  [  SCH_ID_W-1:0] sif_rd_cmd_id_q;
 
   // A command goes straight from the tracker to the output register when the
   // queue is empty, to keep read issue at one cycle.
@@ -146,7 +146,7 @@ module snd_sched_if (
   // here that must pass patrol reads to the scheduler.
   wire                  sif_rd_load = sif_rd_issue;
   wire [SUB_LINE_W-1:0] sif_rd_load_line;
-  wire [   ENTRY_W-1:0] sif_rd_load_id;
+  wire [  SCH_ID_W-1:0] sif_rd_load_id;
   wire                  sif_rd_load_patrol;
 
   assign {sif_rd_load_line, sif_rd_load_id, sif_rd_load_patrol} = sif_rd_bypass ? {rd_line, rd_id, rd_patrol} :
@@ -187,7 +187,7 @@ module snd_sched_if (
   reg  [  CREDIT_W-1:0] sif_wr_credit_q;
   reg                   sif_wr_cmd_valid_q;
   reg  [SUB_LINE_W-1:0] sif_wr_cmd_addr_q;
-  reg  [   ENTRY_W-1:0] sif_wr_cmd_id_q;
+  reg  [  SCH_ID_W-1:0] sif_wr_cmd_id_q;
   reg  [      CW_W-1:0] sif_wr_cmd_data_q;
 
   assign sif_wr_credit_held = (sif_wr_credit_q != {CREDIT_W{1'b0}});
