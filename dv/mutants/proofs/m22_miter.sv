@@ -150,6 +150,7 @@ module m22_miter (
   logic                  rd_valid[2];
   logic [SUB_LINE_W-1:0] rd_line[2];
   logic [ENTRY_W-1:0]    rd_id[2];
+  logic                  rd_patrol[2];
 
   snd_entry_table u_gold (
       .clk         (clk),
@@ -239,7 +240,8 @@ module m22_miter (
       .wb_line     (wb_line[0]),
       .rd_valid    (rd_valid[0]),
       .rd_line     (rd_line[0]),
-      .rd_id       (rd_id[0])
+      .rd_id       (rd_id[0]),
+      .rd_patrol   (rd_patrol[0])
   );
 
   snd_entry_table_mut u_mut (
@@ -330,7 +332,8 @@ module m22_miter (
       .wb_line     (wb_line[1]),
       .rd_valid    (rd_valid[1]),
       .rd_line     (rd_line[1]),
-      .rd_id       (rd_id[1])
+      .rd_id       (rd_id[1]),
+      .rd_patrol   (rd_patrol[1])
   );
 
   wire same_outputs = (hit[0] == hit[1]) && (hit_entry[0] == hit_entry[1]) && (hit_state[0] == hit_state[1]) &&
@@ -345,7 +348,8 @@ module m22_miter (
       (len_s0[0] == len_s0[1]) && (lone_s2[0] == lone_s2[1]) && (lone_s3[0] == lone_s3[1]) &&
       (buf_s3[0] == buf_s3[1]) && (empty_s3[0] == empty_s3[1]) && (line_s3[0] == line_s3[1]) &&
       (rob_s3[0] == rob_s3[1]) && (patrol_s3[0] == patrol_s3[1]) && (wb_line[0] == wb_line[1]) &&
-      (rd_valid[0] == rd_valid[1]) && (rd_line[0] == rd_line[1]) && (rd_id[0] == rd_id[1]);
+      (rd_valid[0] == rd_valid[1]) && (rd_line[0] == rd_line[1]) && (rd_id[0] == rd_id[1]) &&
+      (rd_patrol[0] == rd_patrol[1]);
 
   // --------------------------------------------------------------------------
   // Register relation: every register equal, except the buffer flag of a
@@ -370,8 +374,7 @@ module m22_miter (
   // Registers that drive an output directly are covered by the outputs
   wire same_pickers = (u_gold.u_ready_pick.rp_ptr_q == u_mut.u_ready_pick.rp_ptr_q) &&
       (u_gold.u_reread_pick.rp_ptr_q == u_mut.u_reread_pick.rp_ptr_q) &&
-      (u_gold.u_read_pick.rp_ptr_q == u_mut.u_read_pick.rp_ptr_q) &&
-      (u_gold.et_reread_valid_q == u_mut.et_reread_valid_q);
+      (u_gold.rd_start_q == u_mut.rd_start_q) && (u_gold.et_reread_valid_q == u_mut.et_reread_valid_q);
 
   wire same_registers = (&same_entry) && (&same_data) && same_pickers;
 
@@ -386,7 +389,8 @@ module m22_miter (
     if (init) begin
       assume (!rst_n);
       assume ((&same_data) && (ready_entry[0] == ready_entry[1]) && (ready_line[0] == ready_line[1]) &&
-              (ready_buf[0] == ready_buf[1]) && (ready_head[0] == ready_head[1]) && (reread_id[0] == reread_id[1]));
+              (ready_buf[0] == ready_buf[1]) && (ready_head[0] == ready_head[1]) && (reread_id[0] == reread_id[1]) &&
+              (rd_line[0] == rd_line[1]) && (rd_id[0] == rd_id[1]) && (rd_patrol[0] == rd_patrol[1]));
     end
   end
 
