@@ -10,9 +10,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
 // The scheduler queues need the FIFO flags only, not the count
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pipe/snd_sched_if.v" -match "*sif_*q_count*"
 
-// A read's patrol flag reaches the load of the read command register, where
-// nothing reads it yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pipe/snd_sched_if.v" -match "*sif_rd_load_patrol*"
+// The served codeword queue never refuses, because a read is served only
+// while the queue is empty, and its checker holds it to that
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pipe/snd_sched_if.v" -match "*sif_srvq_ready*"
 
 // The tracker accept interface is observed by the testbench and has no
 // consumer inside the engine

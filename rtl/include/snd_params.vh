@@ -40,6 +40,8 @@ localparam DEVICES       = 10;
 localparam CREDIT_W      = 8;
 localparam SCH_ID_W      = 7;    // read IDs are tracker entries, write IDs write-pending slots
 localparam WRQ_DEPTH     = 4;
+localparam SRVQ_DEPTH    = 2;    // codewords served by the retained line cache, waiting for the decoder
+localparam SRVQ_CNT_W    = 2;
 
 // Per-pipeline resources
 localparam ENTRIES       = 128;

@@ -34,15 +34,18 @@ module snd_buf_ctrl (
     seq_state,
     seq_line,
     seq_poison,
+    seq_hot,
     end_wb,
     end_wb_id,
     lb_poison,
+    lb_hot,
     wb_cap_valid,
     wb_cap_bank,
     enc_valid,
     enc_from_bank,
     enc_ctx,
     enc_poison,
+    enc_hot,
     enc_id,
     enc_line,
     enc_take,
@@ -90,15 +93,18 @@ module snd_buf_ctrl (
   input wire [CONTEXTS*CTX_ST_W-1:0] seq_state;
   input wire [CONTEXTS*SUB_LINE_W-1:0] seq_line;
   input wire [CONTEXTS-1:0] seq_poison;
+  input wire [CONTEXTS-1:0] seq_hot;
   input wire [CONTEXTS-1:0] end_wb;
   input wire [WP_W-1:0] end_wb_id;
   input wire [BUFFERS-1:0] lb_poison;
+  input wire [BUFFERS-1:0] lb_hot;
   output wire wb_cap_valid;
   output wire wb_cap_bank;
   output wire enc_valid;
   output wire enc_from_bank;
   output wire [CTX_W-1:0] enc_ctx;
   output wire enc_poison;
+  output wire enc_hot;
   output wire [WP_W-1:0] enc_id;
   output wire [SUB_LINE_W-1:0] enc_line;
   output reg [CONTEXTS-1:0] enc_take;
@@ -251,10 +257,12 @@ module snd_buf_ctrl (
   reg                      bc_wbr_valid_q;
   reg                      bc_wbr_bank_q;
   reg                      bc_wbr_poison_q;
+  reg                      bc_wbr_hot_q;
   reg     [   ENTRY_W-1:0] bc_wbr_id_q;
   reg     [SUB_LINE_W-1:0] bc_wbr_line_q;
   reg                      bc_wbe_valid_q;
   reg                      bc_wbe_poison_q;
+  reg                      bc_wbe_hot_q;
   reg     [   ENTRY_W-1:0] bc_wbe_id_q;
   reg     [   ENTRY_W-1:0] bc_ctx_id_q     [0:CONTEXTS-1];
   reg     [SUB_LINE_W-1:0] bc_wbe_line_q;
@@ -290,6 +298,7 @@ module snd_buf_ctrl (
   assign enc_from_bank = bc_wbe_valid_q;
   assign enc_ctx       = bc_ctx;
   assign enc_poison    = bc_wbe_valid_q ? bc_wbe_poison_q : seq_poison[bc_ctx];
+  assign enc_hot       = bc_wbe_valid_q ? bc_wbe_hot_q : seq_hot[bc_ctx];
   assign enc_id        = bc_wbe_valid_q ? bc_wbe_id_q : bc_ctx_id_q[bc_ctx];
   assign enc_line      = bc_wbe_valid_q ? bc_wbe_line_q : seq_line[bc_ctx*SUB_LINE_W+:SUB_LINE_W];
 
@@ -379,11 +388,13 @@ module snd_buf_ctrl (
     if (wb_rd_go) begin
       bc_wbr_bank_q   <= bc_wbp_buf_q[0];
       bc_wbr_poison_q <= lb_poison[bc_wbp_buf_q];
+      bc_wbr_hot_q    <= lb_hot[bc_wbp_buf_q];
       bc_wbr_id_q     <= bc_wbp_id_q;
       bc_wbr_line_q   <= bc_wbp_line_q;
     end
     if (bc_wbr_valid_q) begin
       bc_wbe_poison_q <= bc_wbr_poison_q;
+      bc_wbe_hot_q    <= bc_wbr_hot_q;
       bc_wbe_id_q     <= bc_wbr_id_q;
       bc_wbe_line_q   <= bc_wbr_line_q;
     end

@@ -47,6 +47,7 @@ module snd_context_load (
     lb_poison,
     lb_dirty,
     lb_corrected,
+    lb_hot,
     ld_valid,
     ld_entry,
     ld_line,
@@ -57,7 +58,8 @@ module snd_context_load (
     ln_src,
     ln_poison,
     ln_dirty,
-    ln_corrected
+    ln_corrected,
+    ln_hot
 );
 
   `include "snd_params.vh"
@@ -124,6 +126,7 @@ module snd_context_load (
   input wire [BUFFERS-1:0] lb_poison;
   input wire [BUFFERS-1:0] lb_dirty;
   input wire [BUFFERS-1:0] lb_corrected;
+  input wire [BUFFERS-1:0] lb_hot;
 
   // Sequencer commands
   output reg [CONTEXTS-1:0] ld_valid;
@@ -137,6 +140,7 @@ module snd_context_load (
   output reg [CONTEXTS-1:0] ln_poison;
   output reg [CONTEXTS-1:0] ln_dirty;
   output reg [CONTEXTS-1:0] ln_corrected;
+  output reg [CONTEXTS-1:0] ln_hot;
 
   function [CTX_W-1:0] first_ctx;
     input [CONTEXTS-1:0] vec;
@@ -208,6 +212,7 @@ module snd_context_load (
   reg [CONTEXTS-1:0] cl_buffered_poison_q;
   reg [CONTEXTS-1:0] cl_buffered_dirty_q;
   reg [CONTEXTS-1:0] cl_buffered_corrected_q;
+  reg [CONTEXTS-1:0] cl_buffered_hot_q;
 
   // A hit load is decided last in the cycle, so the queue of the hit line is
   // the default of every context and the hit does not select it.
@@ -223,6 +228,7 @@ module snd_context_load (
     ln_poison    = {CONTEXTS{1'b0}};
     ln_dirty     = {CONTEXTS{1'b0}};
     ln_corrected = {CONTEXTS{1'b0}};
+    ln_hot       = {CONTEXTS{1'b0}};
 
     // Lines read from a buffer last cycle
     for (c = 0; c < CONTEXTS; c = c + 1) begin
@@ -232,6 +238,7 @@ module snd_context_load (
         ln_poison[c]                 = cl_buffered_poison_q[c];
         ln_dirty[c]                  = cl_buffered_dirty_q[c];
         ln_corrected[c]              = cl_buffered_corrected_q[c];
+        ln_hot[c]                    = cl_buffered_hot_q[c];
       end
     end
 
@@ -299,12 +306,14 @@ module snd_context_load (
       cl_buffered_poison_q[cl_ready_ctx]    <= lb_poison[ready_buf];
       cl_buffered_dirty_q[cl_ready_ctx]     <= lb_dirty[ready_buf];
       cl_buffered_corrected_q[cl_ready_ctx] <= lb_corrected[ready_buf];
+      cl_buffered_hot_q[cl_ready_ctx]       <= lb_hot[ready_buf];
     end
     if (cl_hit_load) begin
       cl_buffered_bank_q[cl_hit_ctx]      <= hit_buf[0];
       cl_buffered_poison_q[cl_hit_ctx]    <= lb_poison[hit_buf];
       cl_buffered_dirty_q[cl_hit_ctx]     <= lb_dirty[hit_buf];
       cl_buffered_corrected_q[cl_hit_ctx] <= lb_corrected[hit_buf];
+      cl_buffered_hot_q[cl_hit_ctx]       <= lb_hot[hit_buf];
     end
   end
 

@@ -57,6 +57,7 @@ module snd_hazard_tracker (
     lb_poison,
     lb_dirty,
     lb_corrected,
+    lb_hot,
     lb_full,
     lb_alloc_mask,
     lb_fill_valid,
@@ -86,6 +87,7 @@ module snd_hazard_tracker (
     seq_dirty,
     seq_land,
     seq_poison,
+    seq_hot,
     seq_head,
     seq_len,
     ld_valid,
@@ -100,6 +102,7 @@ module snd_hazard_tracker (
     ln_poison,
     ln_dirty,
     ln_corrected,
+    ln_hot,
     enq_valid,
     enq_ctx,
     enq_fwd,
@@ -113,6 +116,7 @@ module snd_hazard_tracker (
     enc_from_bank,
     enc_ctx,
     enc_poison,
+    enc_hot,
     enc_id,
     enc_line,
     wr_sent,
@@ -192,6 +196,7 @@ module snd_hazard_tracker (
   input wire [BUFFERS-1:0] lb_poison;
   input wire [BUFFERS-1:0] lb_dirty;
   input wire [BUFFERS-1:0] lb_corrected;
+  input wire [BUFFERS-1:0] lb_hot;
   input wire [BUFFERS-1:0] lb_full;
   output wire [BUFFERS-1:0] lb_alloc_mask;
   output wire lb_fill_valid;
@@ -223,6 +228,7 @@ module snd_hazard_tracker (
   input wire [CONTEXTS-1:0] seq_dirty;
   input wire [CONTEXTS-1:0] seq_land;
   input wire [CONTEXTS-1:0] seq_poison;
+  input wire [CONTEXTS-1:0] seq_hot;
   input wire [CONTEXTS*SLOT_W-1:0] seq_head;
   input wire [CONTEXTS*QLEN_W-1:0] seq_len;
   output wire [CONTEXTS-1:0] ld_valid;
@@ -237,6 +243,7 @@ module snd_hazard_tracker (
   output wire [CONTEXTS-1:0] ln_poison;
   output wire [CONTEXTS-1:0] ln_dirty;
   output wire [CONTEXTS-1:0] ln_corrected;
+  output wire [CONTEXTS-1:0] ln_hot;
   output wire enq_valid;
   output wire [CTX_W-1:0] enq_ctx;
   output wire enq_fwd;
@@ -252,6 +259,7 @@ module snd_hazard_tracker (
   output wire enc_from_bank;
   output wire [CTX_W-1:0] enc_ctx;
   output wire enc_poison;
+  output wire enc_hot;
   output wire [WP_W-1:0] enc_id;
   output wire [SUB_LINE_W-1:0] enc_line;
   input wire wr_sent;
@@ -844,6 +852,7 @@ module snd_hazard_tracker (
       .lb_poison   (lb_poison),
       .lb_dirty    (lb_dirty),
       .lb_corrected(lb_corrected),
+      .lb_hot      (lb_hot),
       .ld_valid    (ld_valid),
       .ld_entry    (ld_entry),
       .ld_line     (ld_line),
@@ -854,7 +863,8 @@ module snd_hazard_tracker (
       .ln_src      (ln_src),
       .ln_poison   (ln_poison),
       .ln_dirty    (ln_dirty),
-      .ln_corrected(ln_corrected)
+      .ln_corrected(ln_corrected),
+      .ln_hot      (ln_hot)
   );
 
   assign ld_fetch_head = tk_ready_head;
@@ -912,15 +922,18 @@ module snd_hazard_tracker (
       .seq_state    (seq_state),
       .seq_line     (seq_line),
       .seq_poison   (seq_poison),
+      .seq_hot      (seq_hot),
       .end_wb       ({CONTEXTS{wp_end_take}} & end_grant),
       .end_wb_id    (wp_end_slot),
       .lb_poison    (lb_poison),
+      .lb_hot       (lb_hot),
       .wb_cap_valid (wb_cap_valid),
       .wb_cap_bank  (wb_cap_bank),
       .enc_valid    (enc_valid),
       .enc_from_bank(enc_from_bank),
       .enc_ctx      (enc_ctx),
       .enc_poison   (enc_poison),
+      .enc_hot      (enc_hot),
       .enc_id       (enc_id),
       .enc_line     (enc_line),
       .enc_take     (enc_take),

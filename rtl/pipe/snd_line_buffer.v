@@ -24,6 +24,7 @@ module snd_line_buffer (
     save_poison,
     save_dirty,
     save_corrected,
+    save_hot,
     rd0_valid,
     rd0_row,
     rd0_data,
@@ -35,7 +36,8 @@ module snd_line_buffer (
     poison,
     dirty,
     corrected,
-    full_write
+    full_write,
+    hot
 );
 
   `include "snd_params.vh"
@@ -71,6 +73,7 @@ module snd_line_buffer (
   input wire save_poison;
   input wire save_dirty;
   input wire save_corrected;
+  input wire save_hot;
 
   // One read per bank, data in the next cycle
   input wire rd0_valid;
@@ -87,6 +90,7 @@ module snd_line_buffer (
   output wire [BUFFERS-1:0] dirty;
   output wire [BUFFERS-1:0] corrected;
   output wire [BUFFERS-1:0] full_write;
+  output wire [BUFFERS-1:0] hot;
 
 
   // ==========================================================================
@@ -98,6 +102,7 @@ module snd_line_buffer (
   reg [BUFFERS-1:0] lb_dirty_q;
   reg [BUFFERS-1:0] lb_corrected_q;
   reg [BUFFERS-1:0] lb_full_q;
+  reg [BUFFERS-1:0] lb_hot_q;
 
   // A buffer allocated this cycle starts from nothing, whatever its last
   // owner left in these flops.
@@ -174,6 +179,7 @@ module snd_line_buffer (
       lb_dirty_q     <= {BUFFERS{1'b0}};
       lb_corrected_q <= {BUFFERS{1'b0}};
       lb_full_q      <= {BUFFERS{1'b0}};
+      lb_hot_q       <= {BUFFERS{1'b0}};
     end else begin
       for (j = 0; j < BUFFERS; j = j + 1) begin
         if (alloc_mask[j]) begin
@@ -181,11 +187,13 @@ module snd_line_buffer (
           lb_dirty_q[j]     <= 1'b0;
           lb_corrected_q[j] <= 1'b0;
           lb_full_q[j]      <= 1'b0;
+          lb_hot_q[j]       <= 1'b0;
         end
         if (fill_valid && (fill_buf == j[BUF_W-1:0])) begin
           lb_poison_q[j]    <= fill_poison && !lb_full_base[j];
           lb_dirty_q[j]     <= lb_dirty_base[j] || fill_dirty;
           lb_corrected_q[j] <= fill_corrected;
+          lb_hot_q[j]       <= 1'b0;
         end
         if (merge_valid && (merge_buf == j[BUF_W-1:0])) begin
           lb_dirty_q[j] <= lb_dirty_base[j] || merge_full || (merge_strb != {STRB_W{1'b0}});
@@ -199,6 +207,7 @@ module snd_line_buffer (
           lb_dirty_q[j]     <= save_dirty;
           lb_corrected_q[j] <= save_corrected;
           lb_full_q[j]      <= 1'b0;
+          lb_hot_q[j]       <= save_hot;
         end
       end
     end
@@ -209,5 +218,6 @@ module snd_line_buffer (
   assign dirty      = lb_dirty_q;
   assign corrected  = lb_corrected_q;
   assign full_write = lb_full_q;
+  assign hot        = lb_hot_q;
 
 endmodule

@@ -196,7 +196,13 @@ module snd_pipe #(
   localparam AMO_REQ_W = SUB_LINE_W + OFFSET_W + OP_W + SIZE_W + TAG_W + 2 * OPND_W;
   localparam RD_REQ_W = SUB_LINE_W + ROB_W;
   localparam WR_REQ_W = SUB_LINE_W + LINE_W + STRB_W;
-  localparam ENC_META_W = SUB_LINE_W + WP_W;
+
+  // Encoder side data: write-pending slot, line, hot residency, retain write
+  localparam ENC_ID_LSB = 0;
+  localparam ENC_LINE_LSB = ENC_ID_LSB + WP_W;
+  localparam ENC_HOT = ENC_LINE_LSB + SUB_LINE_W;
+  localparam ENC_RETAIN = ENC_HOT + 1;
+  localparam ENC_META_W = ENC_RETAIN + 1;
   localparam [DEV_W-1:0] LAST_DEVICE = DEVICES - 1;
   localparam [SCRUB_WAIT_W-1:0] SCRUB_TURN = SCRUB_WAIT;
 
@@ -530,6 +536,7 @@ module snd_pipe #(
   wire [CONTEXTS-1:0] trk_ln_poison;
   wire [CONTEXTS-1:0] trk_ln_dirty;
   wire [CONTEXTS-1:0] trk_ln_corrected;
+  wire [CONTEXTS-1:0] trk_ln_hot;
   wire trk_enq_valid;
   wire [CTX_W-1:0] trk_enq_ctx;
   wire trk_enq_fwd;
@@ -543,6 +550,7 @@ module snd_pipe #(
   wire trk_wb_cap_bank;
   wire [CTX_W-1:0] trk_enc_ctx;
   wire trk_enc_poison;
+  wire trk_enc_hot;
   wire [WP_W-1:0] trk_enc_id;
   wire [SUB_LINE_W-1:0] trk_enc_line;
   wire trk_rd_valid;
@@ -556,6 +564,7 @@ module snd_pipe #(
   wire [BUFFERS-1:0] lb_dirty;
   wire [BUFFERS-1:0] lb_corrected;
   wire [BUFFERS-1:0] lb_full;
+  wire [BUFFERS-1:0] lb_hot;
   wire [LINE_W-1:0] lb_rd0_data;
   wire [LINE_W-1:0] lb_rd1_data;
 
@@ -571,6 +580,7 @@ module snd_pipe #(
   wire [CONTEXTS-1:0] seq_land;
   wire [CONTEXTS-1:0] seq_poison;
   wire [CONTEXTS-1:0] seq_corrected;
+  wire [CONTEXTS-1:0] seq_hot;
   wire [CONTEXTS*SLOT_W-1:0] seq_head;
   wire [CONTEXTS*QLEN_W-1:0] seq_len;
   wire [CONTEXTS*LINE_W-1:0] seq_data;
@@ -685,6 +695,7 @@ module snd_pipe #(
       .lb_dirty         (lb_dirty),
       .lb_corrected     (lb_corrected),
       .lb_full          (lb_full),
+      .lb_hot           (lb_hot),
       .lb_alloc_mask    (trk_lb_alloc_mask),
       .lb_fill_valid    (trk_lb_fill_valid),
       .lb_fill_buf      (trk_lb_fill_buf),
@@ -713,6 +724,7 @@ module snd_pipe #(
       .seq_dirty        (seq_dirty),
       .seq_land         (seq_land),
       .seq_poison       (seq_poison),
+      .seq_hot          (seq_hot),
       .seq_head         (seq_head),
       .seq_len          (seq_len),
       .ld_valid         (trk_ld_valid),
@@ -727,6 +739,7 @@ module snd_pipe #(
       .ln_poison        (trk_ln_poison),
       .ln_dirty         (trk_ln_dirty),
       .ln_corrected     (trk_ln_corrected),
+      .ln_hot           (trk_ln_hot),
       .enq_valid        (trk_enq_valid),
       .enq_ctx          (trk_enq_ctx),
       .enq_fwd          (trk_enq_fwd),
@@ -740,6 +753,7 @@ module snd_pipe #(
       .enc_from_bank    (trk_enc_from_bank),
       .enc_ctx          (trk_enc_ctx),
       .enc_poison       (trk_enc_poison),
+      .enc_hot          (trk_enc_hot),
       .enc_id           (trk_enc_id),
       .enc_line         (trk_enc_line),
       .wr_sent          (sch_wr_cmd_valid),
@@ -778,6 +792,7 @@ module snd_pipe #(
       .save_poison   (seq_poison[trk_lb_save_ctx]),
       .save_dirty    (seq_dirty[trk_lb_save_ctx]),
       .save_corrected(seq_corrected[trk_lb_save_ctx]),
+      .save_hot      (seq_hot[trk_lb_save_ctx]),
       .rd0_valid     (trk_lb_rd0_valid),
       .rd0_row       (trk_lb_rd0_row),
       .rd0_data      (lb_rd0_data),
@@ -789,7 +804,8 @@ module snd_pipe #(
       .poison        (lb_poison),
       .dirty         (lb_dirty),
       .corrected     (lb_corrected),
-      .full_write    (lb_full)
+      .full_write    (lb_full),
+      .hot           (lb_hot)
   );
 
   // ==========================================================================
@@ -836,6 +852,7 @@ module snd_pipe #(
       .rst_n           (rst_n),
       .cfg_strict      (cfg_strict),
       .cfg_ue_error    (cfg_ue_error),
+      .cfg_min_ops     (cfg_retain_min_ops),
       .ready_any       (trk_ready_any),
       .rob_busy        (trk_rob_busy),
       .ld_valid        (trk_ld_valid),
@@ -850,6 +867,7 @@ module snd_pipe #(
       .ln_poison       (trk_ln_poison),
       .ln_dirty        (trk_ln_dirty),
       .ln_corrected    (trk_ln_corrected),
+      .ln_hot          (trk_ln_hot),
       .fill_line       (fill_line),
       .bank0_data      (lb_rd0_data),
       .bank1_data      (lb_rd1_data),
@@ -872,6 +890,7 @@ module snd_pipe #(
       .ctx_land        (seq_land),
       .ctx_poison      (seq_poison),
       .ctx_corrected   (seq_corrected),
+      .ctx_hot         (seq_hot),
       .ctx_head        (seq_head),
       .ctx_len         (seq_len),
       .ctx_data        (seq_data),
@@ -953,33 +972,105 @@ module snd_pipe #(
     end
   end
 
-  wire [LINE_W-1:0] enc_in_line = trk_enc_from_bank ? wb_line_q : seq_data[trk_enc_ctx*LINE_W+:LINE_W];
+  // A hot line whose turn ends clean, with its queue empty and no poison, is
+  // released as before and also encoded for the retained line cache. The
+  // retain write enters the encoder in the cycle after the end, from a
+  // registered context index, to keep the end decision off the encoder
+  // input. The context holds its line and address until a new line arrives
+  // at the end of that cycle. A write-back entering the encoder in that
+  // cycle goes first and the retain write is dropped.
+  reg [CONTEXTS-1:0] rt_end;
+  reg [   CTX_W-1:0] rt_end_ctx;
+  integer c;
+  always @(*) begin
+    rt_end_ctx = {CTX_W{1'b0}};
+    for (c = 0; c < CONTEXTS; c = c + 1) begin
+      rt_end[c] = trk_end_grant[c] && (trk_end_action[c*END_W+:END_W] == END_RELEASE) && !seq_more[c] &&
+          !seq_poison[c] && seq_hot[c];
+      if (rt_end[c]) begin
+        rt_end_ctx = c[CTX_W-1:0];
+      end
+    end
+  end
+
+  reg             rt_valid_q;
+  reg [CTX_W-1:0] rt_ctx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rt_valid_q <= 1'b0;
+    end else begin
+      rt_valid_q <= cfg_retain_enable && (rt_end != {CONTEXTS{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    rt_ctx_q <= rt_end_ctx;
+  end
+
+  wire rt_go = rt_valid_q && !trk_enc_valid;
+  wire [CTX_W-1:0] enc_ctx = rt_go ? rt_ctx_q : trk_enc_ctx;
+  wire [SUB_LINE_W-1:0] rt_line = seq_line[rt_ctx_q*SUB_LINE_W+:SUB_LINE_W];
+
+  wire enc_in_valid = trk_enc_valid || rt_go;
+  wire [LINE_W-1:0] enc_in_line = trk_enc_from_bank ? wb_line_q : seq_data[enc_ctx*LINE_W+:LINE_W];
+  wire enc_in_poison = trk_enc_poison && !rt_go;
+  wire [ENC_META_W-1:0] enc_in_meta = rt_go ? {1'b1, 1'b1, rt_line, {WP_W{1'b0}}} :
+      {1'b0, trk_enc_hot, trk_enc_line, trk_enc_id};
 
   snd_ecc_encoder #(
       .META_W(ENC_META_W)
   ) u_encoder (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (trk_enc_valid),
+      .in_valid    (enc_in_valid),
       .in_line     (enc_in_line),
-      .in_poison   (trk_enc_poison),
-      .in_meta     ({trk_enc_line, trk_enc_id}),
+      .in_poison   (enc_in_poison),
+      .in_meta     (enc_in_meta),
       .out_valid   (enc_out_valid),
       .out_codeword(enc_out_codeword),
       .out_meta    (enc_out_meta)
   );
 
+  // Retain writes go to the cache alone
+  wire                  enc_out_retain = enc_out_meta[ENC_RETAIN];
+  wire                  sif_wr_valid = enc_out_valid && !enc_out_retain;
+
   // ==========================================================================
   // Retained line cache
   // ==========================================================================
 
-  wire retain_enable_unused = cfg_retain_enable;
-  wire [RETAIN_OPS_W-1:0] retain_min_ops_unused = cfg_retain_min_ops;
+  wire                  sif_lk_valid;
+  wire [SUB_LINE_W-1:0] sif_lk_line;
+  wire [  SCH_ID_W-1:0] sif_lk_id;
+  wire                  sif_lk_lookup;
+  wire                  sif_lk_take;
+  wire                  retain_lk_hit;
+  wire [      CW_W-1:0] retain_rd_codeword;
+  // The scheduler interface times the served codeword itself, and its
+  // checker holds the two to the same cycle.
+  wire                  retain_rd_valid_unused;
 
-  assign ret_lookup_valid = 1'b0;
-  assign ret_hit_valid    = 1'b0;
-  assign ret_line         = {SUB_LINE_W{1'b0}};
-  assign ret_id           = {ENTRY_W{1'b0}};
+  snd_retain_cache u_retain (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_enable (cfg_retain_enable),
+      .lk_valid   (sif_lk_valid),
+      .lk_line    (sif_lk_line),
+      .lk_hit     (retain_lk_hit),
+      .lk_take    (sif_lk_take),
+      .rd_valid   (retain_rd_valid_unused),
+      .rd_codeword(retain_rd_codeword),
+      .wr_valid   (enc_out_valid),
+      .wr_line    (enc_out_meta[ENC_LINE_LSB+:SUB_LINE_W]),
+      .wr_alloc   (enc_out_meta[ENC_HOT]),
+      .wr_codeword(enc_out_codeword)
+  );
+
+  assign ret_lookup_valid = sif_lk_lookup && cfg_retain_enable;
+  assign ret_hit_valid    = sif_lk_take;
+  assign ret_line         = sif_lk_line;
+  assign ret_id           = sif_lk_id[ENTRY_W-1:0];
 
   // ==========================================================================
   // Scheduler interface
@@ -990,7 +1081,7 @@ module snd_pipe #(
   // does not exist where either count does not fit in the ID.
   wire [SCH_ID_W-1:0] sif_rd_id;
   wire [SCH_ID_W-1:0] sif_wr_id;
-  wire [WP_W-1:0] enc_out_slot = enc_out_meta[WP_W-1:0];
+  wire [WP_W-1:0] enc_out_slot = enc_out_meta[ENC_ID_LSB+:WP_W];
 
   generate
     if (ENTRIES > (1 << SCH_ID_W)) begin : g_read_id_too_narrow
@@ -1023,9 +1114,16 @@ module snd_pipe #(
       .rd_line          (trk_rd_line),
       .rd_id            (sif_rd_id),
       .rd_patrol        (trk_rd_patrol),
-      .wr_valid         (enc_out_valid),
+      .lk_valid         (sif_lk_valid),
+      .lk_line          (sif_lk_line),
+      .lk_id            (sif_lk_id),
+      .lk_hit           (retain_lk_hit),
+      .lk_take          (sif_lk_take),
+      .lk_lookup        (sif_lk_lookup),
+      .srv_codeword     (retain_rd_codeword),
+      .wr_valid         (sif_wr_valid),
       .wr_ready         (sif_wr_ready_unused),
-      .wr_line          (enc_out_meta[WP_W+:SUB_LINE_W]),
+      .wr_line          (enc_out_meta[ENC_LINE_LSB+:SUB_LINE_W]),
       .wr_id            (sif_wr_id),
       .wr_codeword      (enc_out_codeword),
       .fill_valid       (sif_fill_valid),

@@ -7,6 +7,7 @@ module snd_replay_seq (
     rst_n,
     cfg_strict,
     cfg_ue_error,
+    cfg_min_ops,
     ready_any,
     rob_busy,
     ld_valid,
@@ -21,6 +22,7 @@ module snd_replay_seq (
     ln_poison,
     ln_dirty,
     ln_corrected,
+    ln_hot,
     fill_line,
     bank0_data,
     bank1_data,
@@ -43,6 +45,7 @@ module snd_replay_seq (
     ctx_land,
     ctx_poison,
     ctx_corrected,
+    ctx_hot,
     ctx_head,
     ctx_len,
     ctx_data,
@@ -79,6 +82,7 @@ module snd_replay_seq (
   input wire rst_n;
   input wire cfg_strict;
   input wire cfg_ue_error;
+  input wire [RETAIN_OPS_W-1:0] cfg_min_ops;
   input wire ready_any;
   input wire rob_busy;
 
@@ -95,6 +99,7 @@ module snd_replay_seq (
   input wire [CONTEXTS-1:0] ln_poison;
   input wire [CONTEXTS-1:0] ln_dirty;
   input wire [CONTEXTS-1:0] ln_corrected;
+  input wire [CONTEXTS-1:0] ln_hot;
   input wire [LINE_W-1:0] fill_line;
   input wire [LINE_W-1:0] bank0_data;
   input wire [LINE_W-1:0] bank1_data;
@@ -123,6 +128,7 @@ module snd_replay_seq (
   output wire [CONTEXTS-1:0] ctx_land;
   output wire [CONTEXTS-1:0] ctx_poison;
   output wire [CONTEXTS-1:0] ctx_corrected;
+  output wire [CONTEXTS-1:0] ctx_hot;
   output wire [CONTEXTS*SLOT_W-1:0] ctx_head;
   output wire [CONTEXTS*QLEN_W-1:0] ctx_len;
   output wire [CONTEXTS*LINE_W-1:0] ctx_data;
@@ -217,6 +223,7 @@ module snd_replay_seq (
           .clk             (clk),
           .rst_n           (rst_n),
           .cfg_strict      (cfg_strict),
+          .cfg_min_ops     (cfg_min_ops),
           .ready_any       (ready_any),
           .ld_valid        (ld_valid[c]),
           .ld_entry        (ld_entry[c*ENTRY_W+:ENTRY_W]),
@@ -230,6 +237,7 @@ module snd_replay_seq (
           .ln_poison       (ln_poison[c]),
           .ln_dirty        (ln_dirty[c]),
           .ln_corrected    (ln_corrected[c]),
+          .ln_hot          (ln_hot[c]),
           .enq_valid       (enq_valid && (enq_ctx == c)),
           .enq_fwd         (enq_fwd),
           .enq_slot        (enq_slot),
@@ -264,6 +272,7 @@ module snd_replay_seq (
           .dirty           (sq_dirty[c]),
           .poison          (ctx_poison[c]),
           .corrected       (ctx_corrected[c]),
+          .hot             (ctx_hot[c]),
           .data            (sq_line[c])
       );
 

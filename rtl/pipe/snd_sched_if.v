@@ -10,6 +10,13 @@ module snd_sched_if (
     rd_line,
     rd_id,
     rd_patrol,
+    lk_valid,
+    lk_line,
+    lk_id,
+    lk_hit,
+    lk_take,
+    lk_lookup,
+    srv_codeword,
     wr_valid,
     wr_ready,
     wr_line,
@@ -48,6 +55,16 @@ module snd_sched_if (
   input wire [SCH_ID_W-1:0] rd_id;
   input wire rd_patrol;
 
+  // Lookup of the head read in the retained line cache, and the codeword
+  // of a served read, one cycle after its lookup
+  output wire lk_valid;
+  output wire [SUB_LINE_W-1:0] lk_line;
+  output wire [SCH_ID_W-1:0] lk_id;
+  input wire lk_hit;
+  output wire lk_take;
+  output wire lk_lookup;
+  input wire [CW_W-1:0] srv_codeword;
+
   // Write commands from the encoder
   input wire wr_valid;
   output wire wr_ready;
@@ -81,6 +98,7 @@ module snd_sched_if (
   localparam RDQ_DEPTH = 4;
   localparam RDQ_W = SUB_LINE_W + SCH_ID_W + 1;
   localparam WRQ_W = SUB_LINE_W + SCH_ID_W + CW_W;
+  localparam SRVQ_W = SCH_ID_W + CW_W;
   localparam RDQ_CNT_W = $clog2(RDQ_DEPTH + 1);
   localparam WRQ_CNT_W = $clog2(WRQ_DEPTH + 1);
 
@@ -95,20 +113,46 @@ module snd_sched_if (
   wire                  sif_rd_pop;
   wire                  sif_rd_bypass;
   wire                  sif_rd_issue;
+  wire                  sif_rd_serve;
+  wire                  sif_rd_leave;
   wire                  sif_rd_credit_held;
+  wire                  sif_srvq_valid;
+  wire                  sif_srv_wait;
 
   reg  [  CREDIT_W-1:0] sif_rd_credit_q;
   reg                   sif_rd_cmd_valid_q;
   reg  [SUB_LINE_W-1:0] sif_rd_cmd_addr_q;
   reg  [  SCH_ID_W-1:0] sif_rd_cmd_id_q;
 
-  // A command goes straight from the tracker to the output register when the
-  // queue is empty, to keep read issue at one cycle.
+  // The head read is the queue head or, with the queue empty, the tracker's
+  // pick register, which goes straight to the output register to keep read
+  // issue at one cycle. It is looked up in the retained line cache in every
+  // cycle and leaves in its lookup cycle: served when the cache holds its
+  // line and no served codeword waits, else sent when a read credit is held
+  // and no served codeword waits or arrives. A hit that finds the return
+  // path busy waits for it rather than go to DRAM.
+  wire                  sif_rd_head_valid = sif_rdq_valid || rd_valid;
+  wire [SUB_LINE_W-1:0] sif_rd_head_line;
+  wire [  SCH_ID_W-1:0] sif_rd_head_id;
+  wire                  sif_rd_head_patrol;
+
+  assign {sif_rd_head_line, sif_rd_head_id, sif_rd_head_patrol} = sif_rdq_valid ? sif_rdq_data :
+      {rd_line, rd_id, rd_patrol};
+
+  assign lk_valid = sif_rd_head_valid && !sif_rd_head_patrol;
+  assign lk_line = sif_rd_head_line;
+  assign lk_id = sif_rd_head_id;
+
   assign sif_rd_credit_held = (sif_rd_credit_q != {CREDIT_W{1'b0}});
-  assign sif_rd_pop         = sif_rdq_valid && sif_rd_credit_held;
-  assign sif_rd_bypass      = !sif_rdq_valid && rd_valid && sif_rd_credit_held;
-  assign sif_rd_issue       = sif_rd_pop || sif_rd_bypass;
-  assign sif_rd_push        = rd_valid && !sif_rd_bypass;
+  assign sif_rd_serve = lk_valid && lk_hit && !sif_srvq_valid;
+  assign sif_rd_issue = sif_rd_head_valid && !(lk_valid && lk_hit) && sif_rd_credit_held && !sif_srv_wait;
+  assign sif_rd_leave = sif_rd_serve || sif_rd_issue;
+  assign sif_rd_pop = sif_rdq_valid && sif_rd_leave;
+  assign sif_rd_bypass = !sif_rdq_valid && rd_valid && sif_rd_leave;
+  assign sif_rd_push = rd_valid && !sif_rd_bypass;
+
+  assign lk_take = sif_rd_serve;
+  assign lk_lookup = sif_rd_leave && !sif_rd_head_patrol;
 
   snd_fifo #(
       .WIDTH(RDQ_W),
@@ -125,7 +169,7 @@ module snd_sched_if (
       .count    (sif_rdq_count)
   );
 
-  // Read credits
+  // Read credits, spent by commands and not by served reads
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sif_rd_credit_q <= {CREDIT_W{1'b0}};
@@ -140,17 +184,7 @@ module snd_sched_if (
   // Read command register load
   // ==========================================================================
 
-  // The register is loaded in the issue cycle, from the queue head or, with
-  // the queue empty, from the tracker's pick register. The read's patrol
-  // flag is held with it through the queue up to this cycle, for a lookup
-  // here that must pass patrol reads to the scheduler.
-  wire                  sif_rd_load = sif_rd_issue;
-  wire [SUB_LINE_W-1:0] sif_rd_load_line;
-  wire [  SCH_ID_W-1:0] sif_rd_load_id;
-  wire                  sif_rd_load_patrol;
-
-  assign {sif_rd_load_line, sif_rd_load_id, sif_rd_load_patrol} = sif_rd_bypass ? {rd_line, rd_id, rd_patrol} :
-      sif_rdq_data;
+  wire sif_rd_load = sif_rd_issue;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,8 +196,8 @@ module snd_sched_if (
 
   always @(posedge clk) begin
     if (sif_rd_load) begin
-      sif_rd_cmd_addr_q <= sif_rd_load_line;
-      sif_rd_cmd_id_q   <= sif_rd_load_id;
+      sif_rd_cmd_addr_q <= sif_rd_head_line;
+      sif_rd_cmd_id_q   <= sif_rd_head_id;
     end
   end
 
@@ -247,10 +281,57 @@ module snd_sched_if (
   // Returns
   // ==========================================================================
 
-  assign fill_valid       = sch_rd_data_valid;
-  assign fill_id          = sch_rd_data_id;
-  assign fill_codeword    = sch_rd_data;
-  assign done_valid       = sch_wr_done_valid;
-  assign done_id          = sch_wr_done_id;
+  // A served codeword leaves the store in the cycle after its lookup.
+  // Scheduler read data cannot be held, so it keeps the decoder input, and a
+  // served codeword that meets it waits behind the ones already waiting.
+  // Reads are served only while none waits, which bounds the queue at two.
+  wire                  sif_srvq_ready;
+  wire [    SRVQ_W-1:0] sif_srvq_data;
+  wire [SRVQ_CNT_W-1:0] sif_srvq_count;
+  wire                  sif_srv_push;
+  wire                  sif_srv_pop;
+
+  reg                   sif_srv_valid_q;
+  reg  [  SCH_ID_W-1:0] sif_srv_id_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sif_srv_valid_q <= 1'b0;
+    end else begin
+      sif_srv_valid_q <= sif_rd_serve;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sif_rd_serve) begin
+      sif_srv_id_q <= sif_rd_head_id;
+    end
+  end
+
+  assign sif_srv_pop  = sif_srvq_valid && !sch_rd_data_valid;
+  assign sif_srv_push = sif_srv_valid_q && (sch_rd_data_valid || sif_srvq_valid);
+  assign sif_srv_wait = sif_srvq_valid || sif_srv_valid_q;
+
+  snd_fifo #(
+      .WIDTH(SRVQ_W),
+      .DEPTH(SRVQ_DEPTH)
+  ) u_srvq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sif_srv_push),
+      .in_ready (sif_srvq_ready),
+      .in_data  ({sif_srv_id_q, srv_codeword}),
+      .out_valid(sif_srvq_valid),
+      .out_ready(sif_srv_pop),
+      .out_data (sif_srvq_data),
+      .count    (sif_srvq_count)
+  );
+
+  assign fill_valid = sch_rd_data_valid || sif_srvq_valid || sif_srv_valid_q;
+  assign {fill_id, fill_codeword} = sch_rd_data_valid ? {sch_rd_data_id, sch_rd_data} : sif_srvq_valid ?
+      sif_srvq_data : {sif_srv_id_q, srv_codeword};
+
+  assign done_valid = sch_wr_done_valid;
+  assign done_id = sch_wr_done_id;
 
 endmodule

@@ -6,6 +6,7 @@ module snd_seq_context (
     clk,
     rst_n,
     cfg_strict,
+    cfg_min_ops,
     ready_any,
     ld_valid,
     ld_entry,
@@ -19,6 +20,7 @@ module snd_seq_context (
     ln_poison,
     ln_dirty,
     ln_corrected,
+    ln_hot,
     enq_valid,
     enq_fwd,
     enq_slot,
@@ -53,6 +55,7 @@ module snd_seq_context (
     dirty,
     poison,
     corrected,
+    hot,
     data
 );
 
@@ -63,6 +66,7 @@ module snd_seq_context (
   input wire clk;
   input wire rst_n;
   input wire cfg_strict;
+  input wire [RETAIN_OPS_W-1:0] cfg_min_ops;
   input wire ready_any;
 
   // Load: entry and queue handed over by the tracker
@@ -80,6 +84,7 @@ module snd_seq_context (
   input wire ln_poison;
   input wire ln_dirty;
   input wire ln_corrected;
+  input wire ln_hot;
 
   // Enqueue to this line
   input wire enq_valid;
@@ -124,11 +129,13 @@ module snd_seq_context (
   output wire dirty;
   output wire poison;
   output wire corrected;
+  output wire hot;
   output wire [LINE_W-1:0] data;
 
   localparam [TAKEN_W-1:0] TAKEN_MAX = {TAKEN_W{1'b1}};
   localparam [TAKEN_W-1:0] YIELD_AT = CTX_OP_LIMIT;
   localparam [OPQ_CNT_W:0] OPQ_FULL = OPQ_DEPTH;
+  localparam [RETAIN_OPS_W-1:0] OPS_MAX = {RETAIN_OPS_W{1'b1}};
 
   reg [CTX_ST_W-1:0] cx_state_q;
   reg [ENTRY_W-1:0] cx_entry_q;
@@ -313,6 +320,44 @@ module snd_seq_context (
     end
   end
 
+  // ==========================================================================
+  // Hot residency
+  // ==========================================================================
+
+  // Ops other than scrubs issued in this turn, saturating. The turn makes
+  // the residency hot once they reach MIN_OPS. A turn that issued nothing is
+  // the write-back of a corrected lone read and is never hot. The flag is
+  // registered, and an end comes at least two cycles after the last issue,
+  // so the end always sees every op of the turn.
+  wire [KIND_W-1:0] cx_head_kind = head_qop[PAY_KIND_LSB+:KIND_W];
+  wire cx_count_op = issue_pop && (cx_head_kind != KIND_SCRUB);
+
+  reg [RETAIN_OPS_W-1:0] cx_ops_q;
+  reg cx_issued_q;
+  reg cx_hot_q;
+
+  wire cx_turn_hot = cx_issued_q && (cx_ops_q >= cfg_min_ops);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_ops_q    <= {RETAIN_OPS_W{1'b0}};
+      cx_issued_q <= 1'b0;
+      cx_hot_q    <= 1'b0;
+    end else if (ld_valid) begin
+      cx_ops_q    <= {RETAIN_OPS_W{1'b0}};
+      cx_issued_q <= 1'b0;
+      cx_hot_q    <= ln_valid && ln_hot;
+    end else begin
+      if (cx_count_op && (cx_ops_q != OPS_MAX)) begin
+        cx_ops_q <= cx_ops_q + 1'b1;
+      end
+      if (issue_pop) begin
+        cx_issued_q <= 1'b1;
+      end
+      cx_hot_q <= cx_hot_q || (ln_valid && ln_hot) || cx_turn_hot;
+    end
+  end
+
   assign state      = cx_state_q;
   assign entry      = cx_entry_q;
   assign line_addr  = cx_line_addr_q;
@@ -321,6 +366,7 @@ module snd_seq_context (
   assign dirty      = cx_dirty_q;
   assign poison     = cx_poison_q;
   assign corrected  = cx_corrected_q;
+  assign hot        = cx_hot_q;
   assign data       = cx_line_q;
 
 endmodule

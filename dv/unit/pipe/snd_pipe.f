@@ -8,6 +8,7 @@ rtl/ecc/snd_ecc_decoder.v
 rtl/amo/snd_amo_alu.v
 rtl/amo/snd_fp_add.v
 rtl/pipe/snd_sched_if.v
+rtl/pipe/snd_retain_cache.v
 rtl/pipe/snd_free_list.v
 rtl/pipe/snd_rr_pick.v
 rtl/pipe/snd_wr_pending.v
@@ -27,6 +28,8 @@ dv/checkers/snd_sched_if_chk.sv
 dv/checkers/snd_sched_if_bind.sv
 dv/checkers/snd_free_list_chk.sv
 dv/checkers/snd_free_list_bind.sv
+dv/checkers/snd_retain_cache_chk.sv
+dv/checkers/snd_retain_cache_bind.sv
 dv/checkers/snd_pipe_chk.sv
 dv/checkers/snd_pipe_bind.sv
 dv/checkers/snd_hazard_tracker_chk.sv
