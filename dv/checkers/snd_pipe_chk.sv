@@ -14,6 +14,7 @@ module snd_pipe_chk #(
     parameter int RSPQ_DEPTH   = 8,
     parameter int RSPQ_CNT_W   = 4,
     parameter int WRQ_DEPTH    = 4,
+    parameter int READS_MAX    = 128,
     parameter int WSLOT_W      = 3,
     parameter int SCRUB_WAIT   = 15,
     parameter int SCRUB_WAIT_W = 4
@@ -53,6 +54,8 @@ module snd_pipe_chk #(
     input logic                        trk_rob_valid,
     input logic                        seq_rob_valid,
     input logic                        enc_out_valid,
+    input logic                        enc_out_retain,
+    input logic                        sif_wr_valid,
     input logic                        sif_wr_ready,
     input logic                        fill_valid,
     input logic [         ENTRY_W-1:0] fill_id,
@@ -73,6 +76,15 @@ module snd_pipe_chk #(
     input logic [CONTEXTS*ENTRY_W-1:0] ctx_entry,
     input logic [      RSPQ_CNT_W-1:0] rspq_count,
     input logic [         WSLOT_W-1:0] ws_free,
+
+    // Retained line cache
+    input logic                        trk_rd_valid,
+    input logic                        trk_rd_ready,
+    input logic [        SCH_ID_W-1:0] trk_rd_id,
+    input logic                        lk_take,
+    input logic [        SCH_ID_W-1:0] lk_id,
+    input logic                        srv_valid,
+    input logic                        retain_rd_valid,
 
     // Source choice
     input logic [                 3:0] src_elig,
@@ -166,8 +178,12 @@ module snd_pipe_chk #(
   a_write_slots : assert property (@(posedge clk) disable iff (!rst_n) ws_free <= WRQ_DEPTH)
   else $error("snd_pipe_chk %m: write-out slot count %0d above the queue depth", ws_free);
 
-  a_write_ready : assert property (@(posedge clk) disable iff (!rst_n) enc_out_valid |-> sif_wr_ready)
+  a_write_ready : assert property (@(posedge clk) disable iff (!rst_n) sif_wr_valid |-> sif_wr_ready)
   else $error("snd_pipe_chk %m: encoded line offered to a full write-out queue");
+
+  a_write_kind : assert property (@(posedge clk) disable iff (!rst_n)
+      sif_wr_valid == (enc_out_valid && !enc_out_retain))
+  else $error("snd_pipe_chk %m: retain write offered to the scheduler interface, or a write-back held back");
 
   // --------------------------------------------------------------------------
   // Decoder timing and the entry it carries
@@ -276,6 +292,63 @@ module snd_pipe_chk #(
         line_busy[sch_wr_cmd_addr]   = 1;
         line_of_wr_id[sch_wr_cmd_id] = sch_wr_cmd_addr;
       end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reads served by the retained line cache
+  // --------------------------------------------------------------------------
+
+  // The served codeword queue itself is checked by snd_sched_if_chk
+  a_srv_store_cycle : assert property (@(posedge clk) disable iff (!rst_n) srv_valid == retain_rd_valid)
+  else $error("snd_pipe_chk %m: served codeword and store read out of step");
+
+  // Every read handed to the scheduler interface leaves it once, either as
+  // a command or served by the cache, and never both. A served codeword
+  // reaches the decoder within one cycle for each DRAM read outstanding in
+  // its lookup cycle.
+  bit rd_wanted[int];
+  int srv_deadline[int];
+  int reads_out;
+  int srv_cycle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_wanted.delete();
+      srv_deadline.delete();
+      reads_out = 0;
+      srv_cycle = 0;
+    end else begin
+      srv_cycle++;
+      if (fill_valid && !sch_rd_data_valid) begin
+        if (!srv_deadline.exists(fill_id)) begin
+          $error("snd_pipe_chk %m: served codeword for entry %0d that was not served", fill_id);
+        end else begin
+          if (srv_cycle > srv_deadline[fill_id]) begin
+            $error("snd_pipe_chk %m: served codeword for entry %0d entered the decoder %0d cycles past its bound",
+                   fill_id, srv_cycle - srv_deadline[fill_id]);
+          end
+          srv_deadline.delete(fill_id);
+        end
+      end
+      if (trk_rd_valid && trk_rd_ready) begin
+        if (rd_wanted.exists(trk_rd_id)) $error("snd_pipe_chk %m: read of entry %0d handed over twice", trk_rd_id);
+        rd_wanted[trk_rd_id] = 1;
+      end
+      if (lk_take) begin
+        if (!rd_wanted.exists(lk_id)) $error("snd_pipe_chk %m: served read for entry %0d that wants none", lk_id);
+        if (srv_deadline.exists(lk_id)) $error("snd_pipe_chk %m: entry %0d served twice", lk_id);
+        rd_wanted.delete(lk_id);
+        srv_deadline[lk_id] = srv_cycle + 1 + ((reads_out + sch_rd_cmd_valid < READS_MAX) ?
+            reads_out + sch_rd_cmd_valid : READS_MAX - 1);
+      end
+      if (sch_rd_cmd_valid) begin
+        if (!rd_wanted.exists(sch_rd_cmd_id)) begin
+          $error("snd_pipe_chk %m: read command for entry %0d that wants none or was served", sch_rd_cmd_id);
+        end
+        rd_wanted.delete(sch_rd_cmd_id);
+      end
+      reads_out += int'(sch_rd_cmd_valid) - int'(sch_rd_data_valid);
     end
   end
 

@@ -6,7 +6,9 @@ bind snd_sched_if snd_sched_if_chk #(
     .LINE_W  (SUB_LINE_W),
     .ID_W    (SCH_ID_W),
     .DATA_W  (CW_W),
-    .CREDIT_W(CREDIT_W)
+    .CREDIT_W  (CREDIT_W),
+    .SRVQ_DEPTH(SRVQ_DEPTH),
+    .SRVQ_CNT_W(SRVQ_CNT_W)
 ) u_snd_sched_if_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -34,5 +36,10 @@ bind snd_sched_if snd_sched_if_chk #(
     .rd_issue        (sif_rd_issue),
     .wr_issue        (sif_wr_issue),
     .rd_load         (sif_rd_load),
-    .rd_load_patrol  (sif_rd_load_patrol)
+    .rd_load_patrol  (sif_rd_head_patrol),
+    .lk_take         (lk_take),
+    .lk_id           (lk_id),
+    .srv_push        (sif_srv_push),
+    .srvq_ready      (sif_srvq_ready),
+    .srvq_count      (sif_srvq_count)
 );

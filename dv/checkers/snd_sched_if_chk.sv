@@ -6,7 +6,9 @@ module snd_sched_if_chk #(
     parameter int LINE_W   = 33,
     parameter int ID_W     = 7,
     parameter int DATA_W   = 640,
-    parameter int CREDIT_W = 8
+    parameter int CREDIT_W   = 8,
+    parameter int SRVQ_DEPTH = 2,
+    parameter int SRVQ_CNT_W = 2
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -34,7 +36,12 @@ module snd_sched_if_chk #(
     input logic                rd_issue,
     input logic                wr_issue,
     input logic                rd_load,
-    input logic                rd_load_patrol
+    input logic                rd_load_patrol,
+    input logic                lk_take,
+    input logic [    ID_W-1:0] lk_id,
+    input logic                srv_push,
+    input logic                srvq_ready,
+    input logic [SRVQ_CNT_W-1:0] srvq_count
 );
 
   localparam int SHADOW_W = CREDIT_W + 2;
@@ -96,6 +103,22 @@ module snd_sched_if_chk #(
   else $error("snd_sched_if_chk %m: write credit returned with the counter full");
 
   // --------------------------------------------------------------------------
+  // Codewords served by the retained line cache
+  // --------------------------------------------------------------------------
+
+  a_srvq_room : assert property (@(posedge clk) disable iff (!rst_n) srv_push |-> srvq_ready)
+  else $error("snd_sched_if_chk %m: served codeword pushed into a full queue");
+
+  a_srvq_count : assert property (@(posedge clk) disable iff (!rst_n) srvq_count <= SRVQ_DEPTH)
+  else $error("snd_sched_if_chk %m: served codeword queue holds %0d entries", srvq_count);
+
+  a_srv_quiet : assert property (@(posedge clk) disable iff (!rst_n) srvq_count != '0 |-> !sch_rd_cmd_valid)
+  else $error("snd_sched_if_chk %m: read command sent while a served codeword waits");
+
+  a_serve_or_send : assert property (@(posedge clk) disable iff (!rst_n) !(lk_take && rd_issue))
+  else $error("snd_sched_if_chk %m: read served and sent in one cycle");
+
+  // --------------------------------------------------------------------------
   // Handshakes from the tracker and the encoder
   // --------------------------------------------------------------------------
 
@@ -122,6 +145,10 @@ module snd_sched_if_chk #(
   // --------------------------------------------------------------------------
   // Order, nothing lost or added
   // --------------------------------------------------------------------------
+
+  // A read leaves as a command or served by the retained line cache, in the
+  // order taken. A command shows one cycle after its load, so it is matched
+  // ahead of the reads taken and served in the cycle it shows.
 
   logic [LINE_W+ID_W-1:0] rd_expect_q[$];
   logic [LINE_W+ID_W+DATA_W-1:0] wr_expect_q[$];
@@ -161,6 +188,17 @@ module snd_sched_if_chk #(
       end
       if (wr_valid && wr_ready) begin
         wr_expect_q.push_back({wr_line, wr_id, wr_codeword});
+      end
+
+      if (lk_take) begin
+        if (rd_expect_q.size() == 0 || lk_id !== rd_expect_q[0][ID_W-1:0]) begin
+          $error("snd_sched_if_chk %m: read of entry %h served out of order", lk_id);
+        end
+        if (rd_expect_q.size() != 0) void'(rd_expect_q.pop_front());
+        if (rd_patrol_expect_q.size() != 0) begin
+          if (rd_patrol_expect_q[0]) $error("snd_sched_if_chk %m: patrol read %h served by the cache", lk_id);
+          void'(rd_patrol_expect_q.pop_front());
+        end
       end
 
       // The patrol flag of a read goes as far as the load of the read

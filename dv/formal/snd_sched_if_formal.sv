@@ -9,11 +9,13 @@ module snd_sched_if_formal (
     input logic [ 32:0] rd_line,
     input logic [  6:0] rd_id,
     input logic         rd_patrol,
+    input logic         lk_hit,
     input logic         wr_valid,
     input logic [ 32:0] wr_line,
     input logic [  6:0] wr_id,
     input logic [639:0] wr_codeword,
     input logic         sch_rd_credit,
+    input logic         sch_rd_data_valid,
     input logic         sch_wr_credit
 );
 
@@ -26,7 +28,7 @@ module snd_sched_if_formal (
   logic sch_rd_cmd_valid;
   logic sch_wr_cmd_valid;
 
-  // Addresses, IDs, codewords and returns are not observed, so synthesis of
+  // Addresses, IDs and codewords are not observed, so synthesis of
   // the model drops their registers
   snd_sched_if u_sched_if (
       .clk              (clk),
@@ -36,6 +38,13 @@ module snd_sched_if_formal (
       .rd_line          (rd_line),
       .rd_id            (rd_id),
       .rd_patrol        (rd_patrol),
+      .lk_valid         (),
+      .lk_line          (),
+      .lk_id            (),
+      .lk_hit           (lk_hit),
+      .lk_take          (),
+      .lk_lookup        (),
+      .srv_codeword     (640'd0),
       .wr_valid         (wr_valid),
       .wr_ready         (wr_ready),
       .wr_line          (wr_line),
@@ -55,7 +64,7 @@ module snd_sched_if_formal (
       .sch_wr_cmd_id    (),
       .sch_wr_cmd_data  (),
       .sch_wr_credit    (sch_wr_credit),
-      .sch_rd_data_valid(1'b0),
+      .sch_rd_data_valid(sch_rd_data_valid),
       .sch_rd_data_id   (7'd0),
       .sch_rd_data      (640'd0),
       .sch_wr_done_valid(1'b0),
@@ -118,5 +127,10 @@ module snd_sched_if_formal (
       !rst_n || !sch_rd_credit || u_sched_if.sif_rd_issue || rd_count != '1);
   f_sif_wr_no_overflow : assert property (@(posedge clk)
       !rst_n || !sch_wr_credit || u_sched_if.sif_wr_issue || wr_count != '1);
+
+  // Served codewords: the queue never overflows, and no read command goes
+  // out while one waits. The cache's hit is a free input here.
+  f_sif_srvq_room : assert property (@(posedge clk) !rst_n || !u_sched_if.sif_srv_push || u_sched_if.sif_srvq_ready);
+  f_sif_srv_quiet : assert property (@(posedge clk) !rst_n || !u_sched_if.sif_srvq_valid || !sch_rd_cmd_valid);
 
 endmodule

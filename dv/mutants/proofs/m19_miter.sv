@@ -6,6 +6,7 @@ module m19_miter (
     input logic         clk,
     input logic         rst_n,
     input logic         cfg_strict,
+    input logic [  7:0] cfg_min_ops,
     input logic         ready_any,
     input logic         ld_valid,
     input logic [  6:0] ld_entry,
@@ -19,6 +20,7 @@ module m19_miter (
     input logic         ln_poison,
     input logic         ln_dirty,
     input logic         ln_corrected,
+    input logic         ln_hot,
     input logic         enq_valid,
     input logic         enq_fwd,
     input logic [  8:0] enq_slot,
@@ -62,12 +64,14 @@ module m19_miter (
   logic dirty[2];
   logic poison[2];
   logic corrected[2];
+  logic hot[2];
   logic [511:0] data[2];
 
   snd_seq_context u_gold (
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg_strict      (cfg_strict),
+      .cfg_min_ops     (cfg_min_ops),
       .ready_any       (ready_any),
       .ld_valid        (ld_valid),
       .ld_entry        (ld_entry),
@@ -81,6 +85,7 @@ module m19_miter (
       .ln_poison       (ln_poison),
       .ln_dirty        (ln_dirty),
       .ln_corrected    (ln_corrected),
+      .ln_hot          (ln_hot),
       .enq_valid       (enq_valid),
       .enq_fwd         (enq_fwd),
       .enq_slot        (enq_slot),
@@ -115,6 +120,7 @@ module m19_miter (
       .dirty           (dirty[0]),
       .poison          (poison[0]),
       .corrected       (corrected[0]),
+      .hot             (hot[0]),
       .data            (data[0])
   );
 
@@ -122,6 +128,7 @@ module m19_miter (
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg_strict      (cfg_strict),
+      .cfg_min_ops     (cfg_min_ops),
       .ready_any       (ready_any),
       .ld_valid        (ld_valid),
       .ld_entry        (ld_entry),
@@ -135,6 +142,7 @@ module m19_miter (
       .ln_poison       (ln_poison),
       .ln_dirty        (ln_dirty),
       .ln_corrected    (ln_corrected),
+      .ln_hot          (ln_hot),
       .enq_valid       (enq_valid),
       .enq_fwd         (enq_fwd),
       .enq_slot        (enq_slot),
@@ -169,6 +177,7 @@ module m19_miter (
       .dirty           (dirty[1]),
       .poison          (poison[1]),
       .corrected       (corrected[1]),
+      .hot             (hot[1]),
       .data            (data[1])
   );
 
@@ -187,7 +196,9 @@ module m19_miter (
   wire same_control = (u_gold.cx_state_q == u_mut.cx_state_q) && (u_gold.cx_unfetched_q == u_mut.cx_unfetched_q) &&
       (u_gold.cx_taken_q == u_mut.cx_taken_q) && (u_gold.cx_strict_q == u_mut.cx_strict_q) &&
       (u_gold.cx_dirty_q == u_mut.cx_dirty_q) && (u_gold.cx_poison_q == u_mut.cx_poison_q) &&
-      (u_gold.cx_corrected_q == u_mut.cx_corrected_q) && (u_gold.cx_opq_cnt_q == u_mut.cx_opq_cnt_q);
+      (u_gold.cx_corrected_q == u_mut.cx_corrected_q) && (u_gold.cx_opq_cnt_q == u_mut.cx_opq_cnt_q) &&
+      (u_gold.cx_ops_q == u_mut.cx_ops_q) && (u_gold.cx_issued_q == u_mut.cx_issued_q) &&
+      (u_gold.cx_hot_q == u_mut.cx_hot_q);
 
   // The yield flag may differ only while the context is not working a line
   wire active = (u_gold.cx_state_q == CTX_WAIT) || (u_gold.cx_state_q == CTX_RUN);
@@ -198,7 +209,7 @@ module m19_miter (
       (fetch_ptr[0] == fetch_ptr[1]) && (fetch_addr[0] == fetch_addr[1]) && (unfetched[0] == unfetched[1]) &&
       (head_valid[0] == head_valid[1]) && (head_qop[0] == head_qop[1]) && (line_ready[0] == line_ready[1]) &&
       (end_req[0] == end_req[1]) && (strict[0] == strict[1]) && (dirty[0] == dirty[1]) && (poison[0] == poison[1]) &&
-      (corrected[0] == corrected[1]) && (data[0] == data[1]);
+      (corrected[0] == corrected[1]) && (hot[0] == hot[1]) && (data[0] == data[1]);
 
   always_comb begin
     if (init) begin
