@@ -365,6 +365,7 @@ module snd_pipe_tb;
   exp_rsp_t exp_rsp[int];
   exp_rob_t exp_rob[int];
   int rsp_cycle[int];
+  int amo_acc_cycle[int];
 
   // Statistics
   int n_acc = 0;
@@ -450,6 +451,7 @@ module snd_pipe_tb;
           old = opnd_t'(ref_data[line] >> (8 * acc_offset)) & size_mask(acc_size);
           e.data = old;
           e.accept_cycle = cyc;
+          amo_acc_cycle[acc_ref] = cyc;
           if (ref_poison[line]) begin
             e.status = cfg_ue_error ? ST_SLVERR : ST_POISON;
           end else begin
@@ -559,6 +561,43 @@ module snd_pipe_tb;
         end
       end
     end
+  end
+
+  // ==========================================================================
+  // Retained line cache
+  // ==========================================================================
+
+  // Lookups and hits at the observation point. A hit's line must be the
+  // line of its entry, and a hit counts as a lookup.
+  int n_lookup = 0;
+  int n_hit = 0;
+  int last_hit_cycle = -1;
+  line_addr_t last_hit_line;
+  int last_hit_id;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ret_lookup_valid) n_lookup++;
+      if (ret_hit_valid) begin
+        n_hit++;
+        last_hit_cycle = cyc;
+        last_hit_line  = ret_line;
+        last_hit_id    = ret_id;
+        if (!ret_lookup_valid) fail("cache hit without a lookup");
+        if (!cfg_retain_enable) fail("cache hit with the cache disabled");
+        if (u_dut.u_tracker.u_table.ent_line_q[ret_id] != ret_line) begin
+          fail($sformatf("cache hit for entry %0d on line %h, the entry holds %h", ret_id, ret_line,
+                         u_dut.u_tracker.u_table.ent_line_q[ret_id]));
+        end
+      end
+      if (ret_lookup_valid && !cfg_retain_enable) fail("lookup counted with the cache disabled");
+    end
+  end
+
+  // Cycle of every codeword into the decoder, for the stage map of a hit
+  int fill_in_cycle[int];
+  always @(posedge clk) begin
+    if (rst_n && u_dut.sif_fill_valid) fill_in_cycle[u_dut.sif_fill_id] = cyc;
   end
 
   // ==========================================================================
@@ -1161,6 +1200,73 @@ module snd_pipe_tb;
     end
   endtask
 
+  // An atomic that misses the tracker and whose line the cache holds, from
+  // its acceptance to rsp_valid. The line is made hot by two ops in one turn
+  // and leaves either clean, by a retain write, or dirty, by a write-back
+  // that the test lets complete.
+  task automatic test_retain_latency();
+    line_addr_t line = 33'h0_0012_0000;
+    bit [9:0] tag;
+    int worst = 0;
+    int hits_before;
+    cfg_retain_enable  <= 1'b1;
+    cfg_retain_min_ops <= 8'd2;
+    cfg_wb_delay       <= 16'd0;
+    u_dram.rd_lat_min = 40;
+    u_dram.rd_lat_max = 40;
+    repeat (4) @(posedge clk);
+    for (int round = 0; round < 16; round++) begin
+      line_addr_t l = line + round;
+      int entry;
+      int acc;
+      int lat;
+      touch(l);
+      if (round % 2 == 0) begin
+        // Two failing CAS ops leave the line clean
+        send_amo(l, 0, OP_CAS, 3, ~ref_data[l][63:0], 0, tag);
+        send_amo(l, 8, OP_CAS, 3, ~ref_data[l][127:64], 0, tag);
+      end else begin
+        send_amo(l, 0, OP_ADD, 3, round, 0, tag);
+        send_amo(l, 8, OP_ADD, 3, round, 0, tag);
+      end
+      drain();
+      repeat (10) @(posedge clk);
+      hits_before = n_hit;
+      send_amo(l, 16, OP_ADD, 3, 1, 0, tag);
+      drain_responses();
+      if (n_hit != hits_before + 1 || last_hit_line != l) begin
+        fail($sformatf("round %0d: the atomic on line %h was not served by the cache", round, l));
+        continue;
+      end
+      acc = amo_acc_cycle[tag];
+      lat = rsp_cycle[tag] - acc;
+      $display("retain latency, %s line: accepted %0d, looked up %0d, into the decoder %0d, rsp_valid %0d: %0d cycles",
+               (round % 2 == 0) ? "clean" : "written back", acc, last_hit_cycle,
+               fill_in_cycle[last_hit_id], rsp_cycle[tag], lat);
+      if (lat > worst) worst = lat;
+    end
+    // amo_rsp_valid follows rsp_valid by one cycle at the top level
+    $display("MEASURE retain_latency worst %0d cycles from acceptance to rsp_valid, %0d to amo_rsp_valid (target 16)",
+             worst, worst + 1);
+    if (worst + 1 > 16) fail($sformatf("cache hit latency %0d cycles exceeds 16", worst + 1));
+    cfg_wb_delay <= 16'd64;
+  endtask
+
+  // Hot traffic with the enable cleared and set again at random, so that
+  // codewords in the encoder meet a clear
+  task automatic test_retain_toggle();
+    fork
+      begin
+        repeat (n_ops * 2) begin
+          @(posedge clk);
+          if ($urandom_range(40) == 0) cfg_retain_enable <= !cfg_retain_enable;
+        end
+        cfg_retain_enable <= 1'b1;
+      end
+    join_none
+    test_random(4, 12, 6, 3, 2, 1);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1172,6 +1278,8 @@ module snd_pipe_tb;
     void'($value$plusargs("gap=%d", gap_pct));
     void'($value$plusargs("watchdog=%d", watchdog));
     if ($test$plusargs("strict")) cfg_strict <= 1;
+    if ($test$plusargs("retain")) cfg_retain_enable <= 1;
+    if ($value$plusargs("min_ops=%d", seed)) cfg_retain_min_ops <= 8'(seed);
     if ($value$plusargs("wb_delay=%d", seed)) cfg_wb_delay <= 16'(seed);
     if ($value$plusargs("ce=%d", seed)) u_dram.ce_pct = seed;
     if ($value$plusargs("lat=%d", seed)) begin
@@ -1213,6 +1321,8 @@ module snd_pipe_tb;
       "errors":         test_errors();
       "reset_mid":      test_reset_mid();
       "exhaust":        test_exhaust();
+      "retain_latency": test_retain_latency();
+      "retain_toggle":  test_retain_toggle();
       default:          fail({"unknown test ", test_name});
     endcase
 
@@ -1221,6 +1331,12 @@ module snd_pipe_tb;
     drain();
     check_memory();
     if (u_dram.errors != 0) errors += u_dram.errors;
+    if (cfg_retain_enable || n_lookup != 0) begin
+      $display("MEASURE retain: %0d lookups, %0d hits, %0d DRAM reads", n_lookup, n_hit, u_dram.reads);
+    end
+    if ($value$plusargs("min_hits=%d", seed) && n_hit < seed) begin
+      fail($sformatf("%0d cache hits, the test expects at least %0d", n_hit, seed));
+    end
     $display("%0d accepted, %0d responses, %0d reads returned, %0d writes accepted, %0d DRAM reads, %0d DRAM writes",
              n_acc, n_rsp, n_rob, n_wr_accept, u_dram.reads, u_dram.writes);
     if (errors == 0) $display("TEST PASSED");

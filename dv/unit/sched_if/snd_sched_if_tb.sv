@@ -21,6 +21,13 @@ module snd_sched_if_tb;
   logic [LINE_W-1:0] rd_line;
   logic [  ID_W-1:0] rd_id;
   logic              rd_patrol;
+  logic              lk_valid;
+  logic [LINE_W-1:0] lk_line;
+  logic [  ID_W-1:0] lk_id;
+  logic              lk_hit;
+  logic              lk_take;
+  logic              lk_lookup;
+  logic [  CW_W-1:0] srv_codeword;
   logic              wr_valid;
   logic              wr_ready;
   logic [LINE_W-1:0] wr_line;
@@ -54,6 +61,13 @@ module snd_sched_if_tb;
       .rd_line          (rd_line),
       .rd_id            (rd_id),
       .rd_patrol        (rd_patrol),
+      .lk_valid         (lk_valid),
+      .lk_line          (lk_line),
+      .lk_id            (lk_id),
+      .lk_hit           (lk_hit),
+      .lk_take          (lk_take),
+      .lk_lookup        (lk_lookup),
+      .srv_codeword     (srv_codeword),
       .wr_valid         (wr_valid),
       .wr_ready         (wr_ready),
       .wr_line          (wr_line),
@@ -102,6 +116,32 @@ module snd_sched_if_tb;
   endfunction
 
   // ==========================================================================
+  // Retained line cache model
+  // ==========================================================================
+
+  // With hits on, the cache holds every line whose two low bits are zero.
+  // A served read's codeword is a function of its line, given in the cycle
+  // after the take, as the store gives it.
+  bit hit_on = 1'b0;
+  int served = 0;
+  int lookups = 0;
+
+  function automatic logic [CW_W-1:0] line_codeword(logic [LINE_W-1:0] line);
+    logic [CW_W-1:0] word;
+    for (int i = 0; i < CW_W; i += LINE_W) word = (word << LINE_W) | CW_W'(line ^ LINE_W'(i));
+    return word;
+  endfunction
+
+  assign lk_hit = hit_on && lk_valid && (lk_line[1:0] == 2'b00);
+
+  always @(posedge clk) begin
+    srv_codeword <= lk_take ? line_codeword(lk_line) : 'x;
+    if (rst_n && lk_lookup) lookups++;
+    if (rst_n && lk_take && !lk_lookup) fail("read served outside its lookup cycle");
+    if (rst_n && lk_valid === 1'b0 && lk_take === 1'b1) fail("read served with no lookup");
+  end
+
+  // ==========================================================================
   // Requesters: the tracker's reads and the encoder's writes
   // ==========================================================================
 
@@ -114,6 +154,8 @@ module snd_sched_if_tb;
   logic [LINE_W+ID_W+CW_W-1:0] wr_taken[$];
 
   int rd_forced = 0;
+  bit rd_to_hit = 1'b0;
+  int hit_pct = 0;
   int rd_forced_sent = 0;
   bit rd_took;
   bit rd_replace = 1'b0;
@@ -130,9 +172,10 @@ module snd_sched_if_tb;
         if (rd_forced != rd_forced_sent || ($urandom % 100) < rd_odds) begin
           rd_forced_sent = rd_forced;
           rd_valid  <= 1'b1;
-          rd_line   <= {$urandom, $urandom};
+          rd_line   <= (rd_to_hit || ($urandom % 100) < hit_pct) ? ({$urandom, $urandom} & ~LINE_W'(3)) :
+              {$urandom, $urandom};
           rd_id     <= ID_W'($urandom);
-          rd_patrol <= ($urandom % 4) == 0;
+          rd_patrol <= !rd_to_hit && (($urandom % 4) == 0);
         end else begin
           rd_valid <= 1'b0;
         end
@@ -246,7 +289,11 @@ module snd_sched_if_tb;
     end
   end
 
-  // Commands seen at the scheduler
+  // Served reads in the order taken, with their codewords
+  logic [ID_W+CW_W-1:0] srv_expect[$];
+
+  // Commands seen at the scheduler, then reads served. A command shows one
+  // cycle after it leaves the queue, so it is matched first.
   always @(posedge clk) begin
     if (rst_n && sch_rd_cmd_valid) begin
       rd_cmds++;
@@ -279,16 +326,39 @@ module snd_sched_if_tb;
       if (regrant) wr_regrants.push_back(cycle + 1 + $urandom % slot_delay_max);
       wr_returns.push_back('{cycle + 2 + $urandom % 30, sch_wr_cmd_id, '0});
     end
+    if (rst_n && lk_take) begin
+      served++;
+      if (lk_line[1:0] != 2'b00 || !hit_on) fail($sformatf("read of line %h served on a miss", lk_line));
+      if (rd_taken.size() == 0) begin
+        fail("read served that the tracker never sent");
+      end else begin
+        if ({lk_line, lk_id} !== rd_taken[0]) begin
+          fail($sformatf("read served %h/%h, expected %h", lk_line, lk_id, rd_taken[0]));
+        end
+        void'(rd_taken.pop_front());
+      end
+      srv_expect.push_back({lk_id, line_codeword(lk_line)});
+    end
   end
 
-  // Returns pass straight through in the same cycle
+  // Returns pass straight through in the same cycle. Served codewords fill
+  // the cycles without one, in the order served.
+  int srv_seen = 0;
   always @(posedge clk) begin
-    if (rst_n && (fill_valid !== sch_rd_data_valid || done_valid !== sch_wr_done_valid)) begin
-      fail("return valid differs from the scheduler's");
-    end
+    if (rst_n && (done_valid !== sch_wr_done_valid)) fail("completion valid differs from the scheduler's");
     if (rst_n && sch_rd_data_valid) begin
       fills_seen++;
-      if (fill_id !== sch_rd_data_id || fill_codeword !== sch_rd_data) fail("fill id or codeword differs");
+      if (fill_valid !== 1'b1 || fill_id !== sch_rd_data_id || fill_codeword !== sch_rd_data) begin
+        fail("fill valid, id or codeword differs from the read data return");
+      end
+    end else if (rst_n && fill_valid) begin
+      srv_seen++;
+      if (srv_expect.size() == 0) begin
+        fail("fill with no read data return and no read served");
+      end else begin
+        if ({fill_id, fill_codeword} !== srv_expect[0]) fail($sformatf("served codeword for %h out of order", fill_id));
+        void'(srv_expect.pop_front());
+      end
     end
     if (rst_n && sch_wr_done_valid) begin
       dones_seen++;
@@ -309,6 +379,7 @@ module snd_sched_if_tb;
     if (sch_rd_cmd_valid || sch_wr_cmd_valid) fail("command valid in reset");
     rd_taken.delete();
     wr_taken.delete();
+    srv_expect.delete();
     rd_returns.delete();
     wr_returns.delete();
     rd_regrants.delete();
@@ -323,7 +394,8 @@ module snd_sched_if_tb;
 
   task automatic wait_quiet(int limit);
     int start = cycle;
-    while ((rd_taken.size() != 0 || wr_taken.size() != 0 || rd_valid || wr_valid) && cycle - start < limit) begin
+    while ((rd_taken.size() != 0 || wr_taken.size() != 0 || srv_expect.size() != 0 || rd_valid || wr_valid) &&
+           cycle - start < limit) begin
       @(posedge clk);
     end
     if (rd_taken.size() != 0 || wr_taken.size() != 0) fail("commands still queued after the credits came back");
@@ -407,6 +479,40 @@ module snd_sched_if_tb;
     wr_odds = 0;
     wait_quiet(2000);
     repeat (50) @(negedge clk);
+
+    // Hits with no read credit at all are served, in order with the misses
+    // that wait for credits, and spend nothing
+    apply_reset();
+    cmds_before = rd_cmds;
+    hit_on      = 1'b1;
+    rd_to_hit   = 1'b1;
+    regrant     = 1'b1;
+    rd_odds     = 100;
+    repeat (100) @(negedge clk);
+    if (rd_cmds != cmds_before) fail("read command sent for a hit");
+    if (served < 50) fail($sformatf("%0d reads served in 100 cycles of hits with no credit", served));
+    rd_to_hit = 1'b0;
+
+    // Hits among misses, with credits scarce and returns in the way
+    hit_pct = 50;
+    for (int round = 0; round < 4; round++) begin
+      apply_reset();
+      slot_delay_max   = 2 + $urandom % 20;
+      rd_grant_pending = 1 + $urandom % 8;
+      wr_grant_pending = 1 + $urandom % 4;
+      rd_odds          = 40 + $urandom % 60;
+      rd_replace       = round % 2;
+      wr_odds          = 20 + $urandom % 60;
+      repeat (1500) @(negedge clk);
+    end
+    rd_odds = 0;
+    wr_odds = 0;
+    wait_quiet(2000);
+    repeat (50) @(negedge clk);
+    hit_on  = 1'b0;
+    hit_pct = 0;
+    $display("%0d reads served by the cache, %0d served codewords returned, %0d lookups", served, srv_seen, lookups);
+    if (srv_seen < 500) fail($sformatf("only %0d served codewords", srv_seen));
 
     if (errors == 0 && fills_seen > 1000 && dones_seen > 1000) begin
       $display("TEST PASSED: %0d reads and %0d writes sent, %0d fills and %0d completions returned", rd_cmds, wr_cmds,
