@@ -92,7 +92,13 @@ Every ready output comes from a flop that reset clears.
    * - Scheduler interface
      - ``sched_if``
      - per pipeline
-     - Credit counters, read command queue, write-out queue, returns
+     - Credit counters, read command queue and cache lookup, write-out
+       queue, returns and the served codeword queue
+   * - Retained line cache
+     - ``retain_cache``
+     - per pipeline
+     - Codewords of 16 recently hot lines, written through from the
+       encoder and read by the read command path
    * - Response return
      - ``resp_return``
      - shared
@@ -346,6 +352,8 @@ Signal                  Width  Dir  Meaning
 ``cfg_wb_delay``        16     in   WB_DELAY
 ``cfg_mark_valid``      1      in   MARKn.VALID and DEVICE at most 9
 ``cfg_mark_device``     4      in   MARKn.DEVICE
+``cfg_retain_enable``   1      in   RETAIN_CTRL.ENABLE
+``cfg_retain_min_ops``  8      in   RETAIN_CTRL.MIN_OPS
 ======================  =====  ===  ==========================================
 
 2.8 Scrub requests
@@ -378,10 +386,12 @@ and is reached by tests inside the pipeline instances.
 
 ``snd_sched_if`` sits between the tracker and encoder on one side and the
 scheduler ports on the other. It holds the two 8-bit credit counters, a read
-command queue of 4 and the write-out queue of ``WRQ_DEPTH`` = 4 codewords,
-so a lack of write credits never holds a line buffer. The scheduler-side
-ports are those of the Interface Specification, section 2.4. The
-engine-side ports are listed below.
+command queue of 4, the write-out queue of ``WRQ_DEPTH`` = 4 codewords, so a
+lack of write credits never holds a line buffer, and the queue of
+``SRVQ_DEPTH`` = 2 codewords served by the retained line cache. It looks up
+the head read in the cache (section 3.8). The scheduler-side ports are those
+of the Interface Specification, section 2.4. The engine-side ports are
+listed below.
 
 =================  =====  ===  ===============================================
 Signal             Width  Dir  Meaning
@@ -390,12 +400,22 @@ Signal             Width  Dir  Meaning
 ``rd_ready``       1      out  Taken into the read command queue
 ``rd_line``        33     in   Line address
 ``rd_id``          7      in   Tracker entry (read ID)
+``rd_patrol``      1      in   The read comes from a patrol scrub request
+``lk_valid``       1      out  Head read to look up, not a patrol read
+``lk_line``        33     out  Line address of the head read
+``lk_id``          7      out  Tracker entry of the head read
+``lk_hit``         1      in   The cache holds the line
+``lk_take``        1      out  The head read is served by the cache
+``lk_lookup``      1      out  A non-patrol read leaves in this cycle, its
+                               lookup cycle
+``srv_codeword``   640    in   Codeword of the read served last cycle
 ``wr_valid``       1      in   Write command from the encoder
 ``wr_ready``       1      out  Taken into the write-out queue
 ``wr_line``        33     in   Line address
 ``wr_id``          7      in   Write-pending slot
 ``wr_codeword``    640    in   Codeword
-``fill_valid``     1      out  Read data return, never held back
+``fill_valid``     1      out  Read data return or served codeword, never
+                               held back
 ``fill_id``        7      out  Tracker entry
 ``fill_codeword``  640    out  Codeword read
 ``done_valid``     1      out  Write completion, never held back
@@ -439,7 +459,8 @@ Signal             Width   Dir  Meaning
 ``in_valid``       1       in   Line valid
 ``in_line``        512     in   Line data
 ``in_poison``      1       in   Write the line poisoned
-``in_meta``        META_W  in   Caller data (write-pending slot, line address)
+``in_meta``        META_W  in   Caller data (write-pending slot, line address,
+                                hot and retain flags)
 ``out_valid``      1       out  Codeword valid
 ``out_codeword``   640     out  Codeword (Interface Specification, 8.1)
 ``out_meta``       META_W  out  in_meta with the codeword
@@ -502,8 +523,8 @@ The adder has three stages:
 ------------------
 
 ``snd_regs`` has the APB4 ports of the Interface Specification, section 2.5,
-without PPROT, the configuration outputs of section 2.7 and the patrol and
-error log links below. It decodes the address in the setup phase and drives
+without PPROT, the configuration outputs of section 2.7 and the patrol,
+error log and cache counter links below. It decodes the address in the setup phase and drives
 PRDATA and PSLVERR from flops in the access phase. PREADY comes from a flop
 that reset clears and the first clock edge with ``rst_n`` high sets.
 
@@ -551,6 +572,45 @@ Signal                    Width  Dir  Meaning
 ``log_head_ue``           1      out  The head record is uncorrectable
 ``log_head_patrol``       1      out  The head record came from the patrol
 ========================  =====  ===  ========================================
+
+The counters RETAIN_LOOKUPn and RETAIN_HITn are held in the register file.
+Each pipeline drives one lookup and one hit pulse per cycle into them, the
+``ret_lookup_valid`` and ``ret_hit_valid`` outputs of ``snd_pipe``. The
+links are listed below, with the direction seen from the register file.
+
+========================  =====  ===  ========================================
+Signal                    Width  Dir  Meaning
+========================  =====  ===  ========================================
+``ret_lookup``            2      in   Lookup of pipeline n in bit n
+``ret_hit``               2      in   Hit of pipeline n in bit n
+========================  =====  ===  ========================================
+
+2.15 Retained line cache
+------------------------
+
+``snd_retain_cache`` holds 16 tags (valid bit, line address and
+replacement rank) in flops and the 16 codewords in a RAM behind
+``ram_1r1w``. Its ports are listed below.
+
+=================  =====  ===  ===============================================
+Signal             Width  Dir  Meaning
+=================  =====  ===  ===============================================
+``cfg_enable``     1      in   RETAIN_CTRL.ENABLE. While it is 0 no entry is
+                               valid
+``lk_valid``       1      in   A non-patrol read is looked up, from registers
+``lk_line``        33     in   Its line address
+``lk_hit``         1      out  Lookup valid, enabled, the line held and its
+                               entry not written in this cycle
+``lk_take``        1      in   Serve the hit: read the store, a use of the
+                               entry
+``rd_valid``       1      out  ``lk_take`` delayed by one cycle
+``rd_codeword``    640    out  Codeword of the served read
+``wr_valid``       1      in   A codeword leaves the encoder
+``wr_line``        33     in   Its line address
+``wr_alloc``       1      in   Its residency was hot, so an absent line may
+                               take an entry
+``wr_codeword``    640    in   The codeword
+=================  =====  ===  ===============================================
 
 3 Request Flow
 ==============
@@ -719,6 +779,53 @@ no room left is counted in the overflow count. ``irq`` is the AND of the
 status and enable bits. The rules are those of the Interface Specification,
 sections 9.7 and 9.8.
 
+3.8 Retained line cache
+-----------------------
+
+Each pipeline keeps the codewords of recently hot lines in its retained line
+cache, beside the scheduler interface. The rules are those of the Interface
+Specification, section 14. The cache is write-through and never holds the
+only copy of a line, and to the tracker a read that it serves is a DRAM read
+that returned early.
+
+The head read of the scheduler interface is the head of its read command
+queue or, with the queue empty, the read that the tracker offers from its
+pick register. It is looked up in the cache in every cycle, from these
+registers, unless it is a patrol read. It leaves in its lookup cycle in one
+of two ways:
+
+* Served, when the cache holds the line and no served codeword waits. No
+  credit is spent and no command is sent. The codeword leaves the store in
+  the next cycle and enters the decoder with the entry ID, as a read data
+  return would.
+* Sent, when the cache does not hold the line, a read credit is held and no
+  served codeword waits or arrives. The tag compare sits in the cycle that
+  loads the read command register, so a miss takes no extra cycle.
+
+A hit that finds a served codeword waiting stays at the head until the queue
+is empty. Scheduler read data cannot be held and keeps the decoder input, so
+a served codeword that meets a return waits in the served codeword queue of
+two entries. While one waits or arrives no read command is loaded, so the
+wait is bounded by the DRAM reads outstanding at its lookup.
+
+Every codeword that leaves the encoder is offered to the cache with the
+line's hot flag. A residency is hot when one of its context turns issued at
+least RETAIN_CTRL.MIN_OPS ops other than scrubs. Each context counts these
+ops and keeps a hot flag for the line. A line saved to a buffer takes the
+flag with it, into the buffer's flags, and a line loaded from a buffer takes
+it back, so an IDLE line's write-back and a READY line's next turn see it. A
+fill always starts a residency that is not hot.
+
+When a context ends clean, with an empty queue, a hot line and no poison,
+and ENABLE is set, the tracker releases the line as before, and in the next
+cycle the line is passed to the encoder as a retain write, with a retain
+flag in the encoder's caller data. The context still holds the line and its
+address in that cycle, because a new line arrives in it only at the end of
+the cycle. A retain write goes to the cache alone and takes no write-out
+slot, no write-pending slot and no credit. It is dropped when a write-back
+enters the encoder in the same cycle. Every codeword reaches the cache in
+encoder order.
+
 4 Entry States
 ==============
 
@@ -865,7 +972,9 @@ working register, with its dirty bit, its poison bit, a flag for a fill
 corrected on an unmarked device, the tracker entry, the number of ops issued
 since the line entered, the number of ops in flight, and up to three ops
 fetched ahead. The STRICT setting is sampled into the context when the line
-enters it.
+enters it. For the retained line cache a context also counts the ops other
+than scrubs issued in the turn, up to 255, and holds the line's hot flag
+(section 3.8).
 
 5.2 Issue rules
 ---------------
@@ -895,7 +1004,8 @@ retired, and with ops still queued a dirty line is written back and a clean
 one released, and the entry reads the line again. When a context ends with
 an empty queue, the tracker decides:
 
-* A clean line is released.
+* A clean line is released. A hot clean line with no poison is also passed
+  to the encoder as a retain write while the cache is enabled (section 3.8).
 * A dirty line is written back at once in the cases of the Interface
   Specification, section 11.2. The working line goes straight to the
   encoder.
@@ -981,8 +1091,12 @@ pipeline unless noted.
      - 80 x 512 bits per bank
      - 8 macros of 128 x 64 per bank
      - Write: read results of the bank's pipeline. Read: R issue.
+   * - Retained line cache store
+     - 16 x 640 bits
+     - 14 macros of 32 x 46
+     - Write: codewords from the encoder. Read: served reads.
 
-This gives 57 macros per pipeline and 16 for the reorder slots, 130 in all.
+This gives 71 macros per pipeline and 16 for the reorder slots, 158 in all.
 
 The structures below are flops outside the wrapper.
 
@@ -1009,6 +1123,10 @@ The structures below are flops outside the wrapper.
    * - Cancel marks
      - 64 store entries
      - Compared with the entry of a full write in one cycle
+   * - Retained line cache tags
+     - 16 entries
+     - Compared with the head read and with every encoder output in each
+       cycle
    * - Reorder slot state
      - 80 slots per bank
      - ID compare of the tail search and round-robin pick over every slot

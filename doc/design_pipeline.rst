@@ -44,10 +44,13 @@ Module                    Function
 ``snd_free_list``         Count-up free list with a RAM queue of returned
                           indices
 ``snd_rr_pick``           Round-robin index pick over 64 or 128 requesters
+``snd_retain_cache``      16 codewords of recently hot lines, tags and
+                          replacement order (section 14)
 ========================  ======================================================
 
 The decoder, encoder, atomic ALU, FP adder and scheduler interface are
-instantiated from their own units.
+instantiated from their own units. ``snd_pipe`` also holds the register of
+the retain write ahead of the encoder (section 14.3).
 
 2. Accept interface
 ===================
@@ -174,7 +177,31 @@ Interface Specification, section 12.2, assumes. A response pushed at *t+3*
 would meet the response of an integer op issued 3 cycles later, and the
 backlog left by each such pair delays every later response by a cycle.
 
-3.4 Reads and the reorder buffer
+3.4 Atomic served by the retained line cache
+--------------------------------------------
+
+Cycle *a* below is the cycle in which the tracker accepts an atomic whose
+line misses the tracker and the write-pending table and is held by the
+retained line cache, with the scheduler interface idle and no read data
+return in the way.
+
+=====  =====================================================================
+Cycle  Action
+=====  =====================================================================
+a      Accept: entry and buffer taken, the read joins the read pick register
+a+1    Head read of the scheduler interface: lookup, hit, served, store read
+a+2    Codeword into the decoder with the entry ID, context reserved, entry
+       to RUN
+a+5    Decoder output arrives in the context, the op issues
+a+6    Execute
+a+7    ``rsp_valid``
+=====  =====================================================================
+
+At the ports ``amo_rsp_valid`` follows at *a+8*, within the 16 cycles of the
+Interface Specification, section 14.2. ``pipe_retain_latency`` measured 7
+cycles from acceptance to ``rsp_valid`` for clean and written-back lines.
+
+3.5 Reads and the reorder buffer
 --------------------------------
 
 A lone read's fill is written to its reorder slot from the decoder output and
@@ -322,7 +349,8 @@ is asserted most of the time.
 Each context holds the entry, the line address, the 512-bit working line,
 dirty, poison and corrected flags, the strict flag sampled at load, a queue
 pointer and count, the number of ops taken and an op queue of three fetched or
-forwarded ops.
+forwarded ops. For the retained line cache it also counts the ops other than
+scrubs issued in the turn and holds the hot flag of the line (section 14.3).
 
 =======  ====================================================================
 State    Meaning
@@ -450,6 +478,7 @@ Pool payload           512 x 288 bits      W: enqueue. R: queue walk
 Write data store       64 x 576 bits       W: queued write. R: issue
 Slot free queue        512 x 9 bits        W: return. R: prefetch
 Store free queue       64 x 6 bits         W: return. R: prefetch
+Retained line cache    16 x 640 bits       W: encoder output. R: served read
 =====================  ==================  ==================================
 
 Next pointers (512 x 9 bits) are one register per slot, written in a generate
@@ -457,7 +486,8 @@ loop, so that a queue is walked at one slot per cycle without a RAM read
 address coming from a RAM output. Synthesis builds them as registers and a
 512-way read multiplexer, as it refuses arrays built from flops above 4,096
 bits. The tracker entries, the write-pending table, byte-valid masks, buffer
-flags, idle counters, contexts and cancel marks are flops as well.
+flags, idle counters, contexts, cancel marks and the tags of the retained
+line cache are flops as well.
 
 A fill's bank read is scheduled from the fill pipeline one cycle ahead, and a
 fill's bank write from the decoder output, so both always win their bank.
@@ -532,8 +562,20 @@ merge into the working line). RAM outputs are registered before logic, with
 three exceptions that each pass one byte select before a register: the write
 data store output merged by the execute stage, so a partial write is visible
 to the next op in the next cycle, and the buffer bank output merged with the
-decoder output or loaded into a context. No RAM read address comes from a RAM
-output in the same cycle.
+decoder output or loaded into a context. The output of the retained line
+cache's store passes the select of the decoder input (section 14.2) into the
+syndrome stage of the decoder, as scheduler read data does from its port. No
+RAM read address comes from a RAM output in the same cycle.
+
+The tags of the retained line cache are compared in the cycle that loads the
+read command register, from the head read, which comes from the read command
+queue or the tracker's pick register. The hit chooses between serving and
+sending the read, and its fan-out stays inside the scheduler interface: the
+queue pop, the credit count, the command register and the served codeword
+register. The tracker hands a read over whenever the queue has room, so the
+hit does not reach the tracker. The retain write enters the encoder one cycle
+after the context end, from a registered context index, so that the end
+decision does not reach the encoder's check symbols.
 
 The free-buffer count feeds the write-back decisions only. It is updated one
 cycle late from the registered allocation and release masks, because a count
@@ -616,6 +658,15 @@ between lines, R = W = 120
 Buffer hold, allocation to release,         about 125  125.0 mean           ``pipe_rmw_amo``
 R = 120
 Decoder latency                             3          3 (bound check)      every pipe test
+Atomic served by the retained line cache,   15         7                    ``pipe_retain_latency``
+acceptance to rsp_valid
+RMW lines per cycle, atomics, cache on      0.5        0.504                ``pipe_rmw_amo_retain``
+and no hits, R = 120, W = 40
+RMW lines per cycle, partial writes,        0.5        0.504                ``pipe_rmw_pwrite_retain``
+cache on and no hits, R = 120, W = 40
+RMW lines per cycle with a read miss        0.5        0.500                ``pipe_rmw_mixed_retain``
+between lines, cache on and no hits,
+R = 120, W = 40
 ==========================================  =========  ===================  ========================
 
 Each RMW test queues all 2,000 lines at once, so the sources stay full and
@@ -632,6 +683,12 @@ but the hit latency of a READY line was not measured on its own.
 completion of its write-back and counts the requests that find the line in
 the write-pending table in the cycle its write completes (2 in its run), so
 that the stall of that case is taken.
+
+The required figure of the served atomic is the 16 cycles of the Interface
+Specification, section 14.2, less the cycle from ``rsp_valid`` to
+``amo_rsp_valid``. The RMW tests with the cache on enable it with MIN_OPS 1,
+so every RMW line is hot and its write-back takes an entry, and every line is
+new, so nothing hits. They measure the same cycles as with the cache off.
 
 13. Unit verification
 =====================
@@ -650,4 +707,84 @@ source grant against a round-robin choice among the sources eligible in its
 cycle, context hand-over, the write-out slot count, that a write-pending
 slot is taken free and completed busy, that a line is in the write-pending
 table once at most, and that every entry in WB_WAIT waits on a slot of its
-own line. The tests are listed in ``dv/lists/pipe.list``.
+own line. For the retained line cache the pipeline checker also checks that
+a served read's entry had handed a read to the scheduler interface and is
+never also sent as a command, that a served codeword enters the decoder
+within one cycle of its lookup plus one for each DRAM read outstanding at its
+lookup, that the store's output and the served codeword register agree on the
+cycle, and that no retain write reaches the write-out queue. The scheduler
+interface checker (``snd_sched_if_chk``) checks that reads leave in the order
+taken, as commands or served, that a patrol read is never served, that the
+served codeword queue never overflows and that no read command is sent while
+it holds a codeword. The tests with ``retain`` in their names run with the cache
+enabled, and the testbench counts the hits at the observation point. The
+tests are listed in ``dv/lists/pipe.list``.
+
+14. Retained line cache
+=======================
+
+14.1 Placement
+--------------
+
+The cache sits beside the scheduler interface. Its store is written only from
+the encoder output and read only for a served read, each at most once a
+cycle. The tags and the replacement order are flops. The rules are those of
+the Interface Specification, section 14, and the unit is described in the
+Design document, section 2.15.
+
+14.2 Read path
+--------------
+
+The head read of the scheduler interface is looked up in every cycle. It
+leaves the interface in the cycle the table below gives, which is its lookup
+cycle. A patrol read is not looked up, so it always leaves as a command.
+
+========================================  =====================================
+Head read                                 Leaves as
+========================================  =====================================
+Hit, served codeword queue empty          Served. No credit, no command, store
+                                          read in this cycle
+Hit, a served codeword waits              Stays at the head
+Miss, credit held, no served codeword     Command, loaded into the read
+waiting or arriving                       command register
+Miss otherwise                            Stays at the head
+========================================  =====================================
+
+The codeword leaves the store in the next cycle with the entry ID held in a
+register since the lookup. The decoder input takes, in order: scheduler read
+data, the head of the served codeword queue, and the codeword arriving from
+the store. A served codeword that does not get the input is pushed into the
+queue. Reads are served only while the queue is empty, so it holds at most
+two codewords: one pushed in the cycle of a lookup and one arriving after it.
+No read command is loaded while the queue holds a codeword or one arrives, so
+each cycle a served codeword waits is taken by the return of a DRAM read
+outstanding at its lookup, and the wait ends within that many cycles.
+
+The served read counts in RETAIN_LOOKUPn and RETAIN_HITn in its lookup cycle,
+and every other non-patrol read counts as a lookup in the cycle it is loaded
+into the command register, while ENABLE is set. ``ret_lookup_valid``,
+``ret_hit_valid``, ``ret_line`` and ``ret_id`` show the same cycle.
+
+14.3 Hot flag and retain writes
+-------------------------------
+
+Each context counts, up to 255, the ops other than scrubs that it issues in a
+turn, and sets its hot flag once the count reaches MIN_OPS, from a register,
+one cycle after the issue. A turn ends at least two cycles after its last
+issue, so the flag is complete at the end. A turn that issued nothing is the
+corrected lone read's write-back and is not hot. A line saved to a buffer
+takes the flag into the buffer's flags, and a line loaded from a buffer takes
+it back, so a READY line's next turn and an IDLE line's write-back keep it. A
+fill clears it, because a fill starts a residency.
+
+The encoder carries the flag, and a retain flag, with the line address and
+write-pending slot. A write-back offers its codeword to the scheduler
+interface and to the cache, with the flag as the cache's allocation bit. A
+retain write is marked with both flags and goes to the cache alone.
+
+A context end granted as a release, with an empty queue, a hot line and no
+poison, sets the retain register when ENABLE is set. In the next cycle the
+context's line and address, which stay until a new line arrives at the end
+of that cycle, enter the encoder through the register's context index, unless
+the write-back path uses the encoder in that cycle, which drops the retain
+write. The entry is freed at the grant as for any release.
