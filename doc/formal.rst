@@ -214,6 +214,12 @@ counterparts.
      - A read command is offered only for an entry in FILL
      - ``a_et_read_fill``
    * -
+     - ``f_et_read_wanted``, ``f_et_read_offered``
+     - The read command picked a cycle ahead still names a pending read,
+       with its entry's line and patrol flag, and one is offered whenever a
+       read is pending
+     - ``a_rd_wanted``, ``a_rd_offered`` of ``snd_entry_table_chk``
+   * -
      - ``f_et_hit_fill``, ``f_et_hit_dec``
      - The collision flags of the presented line with a fill and with a
        decoder output, found from the hit vectors, equal the compare of the
@@ -313,6 +319,12 @@ counterparts.
        not spent at once never arrives at a full counter
      - ``a_rd_no_underflow``, ``a_wr_no_underflow``, ``a_rd_no_overflow``,
        ``a_wr_no_overflow``
+   * -
+     - ``f_sif_srvq_room``, ``f_sif_srv_quiet``
+     - With the cache's hit as a free input, the served codeword queue is
+       never pushed while full, and no read command is sent while it holds a
+       codeword
+     - ``a_srvq_room``, ``a_srv_quiet``
    * - ``snd_error_log``
      - ``f_log_ce_step``, ``f_log_ue_step``, ``f_log_overflow_step``
      - Each counter adds its events, is cleared first by a write, and
@@ -356,7 +368,7 @@ the task.
    * - ``snd_entry_table``
      - ``abc pdr``
      - unbounded
-     - 7
+     - 9
      - proved
    * - ``snd_wr_pending``
      - ``abc pdr``
@@ -396,7 +408,7 @@ the task.
    * - ``snd_sched_if``
      - ``abc pdr``
      - unbounded
-     - 8
+     - 10
      - proved
    * - ``snd_error_log pdr``
      - ``abc pdr``
@@ -409,9 +421,10 @@ the task.
      - 6
      - proved
 
-All 70 property instances in 15 tasks passed: 69 proved for every reachable
-state and one to its bound. The run was that of the CI script on a clean
-clone, and the longest task (``snd_entry_table``) took 15 s.
+All 74 property instances in 15 tasks passed: 73 proved for every reachable
+state and one to its bound. The run was ``make formal`` on this revision in
+a working tree, one task at a time, and the longest task
+(``snd_entry_table``) took 21 s.
 
 4 Planted Faults
 ================
