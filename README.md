@@ -33,7 +33,7 @@ hang is known. The issues that remain are listed at the end of this file.
   |  replay sequencer, amo_alu,      |    |
   |  fp_add, merge                   |    |
   |  ecc_encoder, ecc_decoder        |    |
-  |  sched_if (credits)              |    |
+  |  sched_if (credits), retain_cache|    |
   +---+-------------------------+----+    |
       | atomic responses        | schN_* (640-bit codewords)
   +---v-------------------------|----v---+
@@ -63,6 +63,10 @@ hang is known. The issues that remain are listed at the end of this file.
 - Demand scrub, and patrol scrub with a programmable interval and range.
 - Error log with per-device counters, a 16-entry record FIFO, a threshold
   interrupt, and an APB register file. `sw/snd_regs.h` is the register header.
+- A retained line cache of 16 lines per pipeline, off after reset, which
+  keeps the codewords of recently hot lines, written through from the
+  encoder, and serves later reads of them without a DRAM read, with lookup
+  and hit counters.
 
 The behaviour at the ports and registers is given in the Interface
 Specification, and the microarchitecture in the Design document and the line
@@ -82,6 +86,8 @@ Targets are those of the requirements.
 | The same beside hot lines, reads and writes in both pipelines | bound of the specification, section 12.2 | 4 cycles inside (100 over k+8) | `fold_busy` |
 | Dependent FP adds to one word | one every 3 cycles | one every 3.00 cycles | `meas_fadd_chain` |
 | Lone read, scheduler data to RVALID, clean, corrected, UE and poison | same for all | 7 cycles for all | `meas_decoder` |
+| Atomic that misses the tracker and is served by the retained line cache, acceptance to the pipeline's `rsp_valid` | 15 cycles (16 to `amo_rsp_valid`) | 7 cycles | `pipe_retain_latency` |
+| RMW lines per cycle per pipeline, cache on and no hits, atomics, partial writes, lone reads beside | 0.5 | 0.504, 0.504, 0.500 | `pipe_rmw_amo_retain`, `pipe_rmw_pwrite_retain`, `pipe_rmw_mixed_retain` |
 | RMW lines per cycle per pipeline, partial writes, R = W = 120 | 0.5 | 0.51 | `meas_rmw_pwrite`, `rmw_narrow_writes` |
 | RMW lines per cycle per pipeline, integer atomics | 0.5 | 0.51 | `meas_rmw_amo` |
 | RMW lines per cycle per pipeline, partial writes and atomics | 0.5 | 0.51 | `rmw_writes_amo` |
@@ -94,7 +100,7 @@ Targets are those of the requirements.
 `make coverage` measured 99.9% of the RTL's lines (1,377 of 1,379) and 99.8%
 of its branches (938 of 940) over every test list, against 90%, and hit all
 96 cover points of the test plan.
-`make formal` proves 70 properties in 15 tasks at reduced sizes, 69 of them
+`make formal` proves 74 properties in 15 tasks at reduced sizes, 73 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
 `make mutants` runs 30 deliberate one-line faults, each on a copy of the
 RTL: 28 are killed by their tests and 2 are proved equivalent, none waived.
@@ -139,9 +145,7 @@ make lint test elab coverage formal mutants
 ```
 
 `make lint` runs Verilator -Wall and slang on the simulation and synthesis
-builds, and on each unit of the file lists that `snd_top` does not yet
-instantiate (`LINT_UNITS`) as a top of its own, and checks the Verible
-format. `make test` checks the register header
+builds and checks the Verible format. `make test` checks the register header
 against the RTL and runs every test listed in `dv/lists/`. `make elab` reads
 the whole design in synthesis and refuses latches, combinational loops and
 undriven or multiply driven nets. `make coverage` runs the test lists in
