@@ -98,6 +98,13 @@ The runs named were made on 2026-12-20, on the RTL of this revision.
        answer and is not proved. The proof assumes three facts about how the
        tracker uses the table, which are asserted in simulation but not
        proved (Mutants document, section 6.3).
+   * - Retained line cache at the engine ports
+     - The pipeline tests with ``retain`` in their names run with the cache
+       on and check data, order and the served-read bounds. The tests of
+       ``dv/lists/top.list`` in this revision leave RETAIN_CTRL at its reset
+       value, so the cache is off in them, and the figures of the cache in
+       the README are pipeline-level figures. ``make coverage`` has not been
+       run since the cache was added.
    * - Testbench in the coverage build
      - Verilator gives a ``fork ... join_none`` process its own copy of an
        automatic variable that the process only reads, so a loop stopped by
