@@ -65,7 +65,7 @@ header-check:
 
 test: header-check
 	SIM_CMD='$(SIM) $(SIM_FLAGS)' SIM_ARGS='$(SIM_ARGS)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' \
-	    BUILD=$(BUILD)/test TESTS='$(TESTS)' python3 scripts/run_tests.py $(TEST_LIST)
+	    BUILD=$(BUILD)/test TESTS='$(TESTS)' SEEDS='$(SEEDS)' python3 scripts/run_tests.py $(TEST_LIST)
 
 # ----------------------------------------------------------------------------
 # Structural read of the synthesis build by synthesis

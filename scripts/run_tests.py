@@ -13,6 +13,10 @@ test marked xfail is a known issue: it runs, and its result does not count.
 The simulator command comes from the environment, as make sets it: SIM_CMD,
 SIM_ARGS (with {filelist}, {top} and {seed}) and SIM_RANDOM_INIT (with {seed}
 and {module}).
+
+SEEDS, a list of seeds and ranges such as "101-120 7174", runs each selected
+test once on every seed given instead of on its list seed, under the name
+NAME_sSEED.
 """
 import concurrent.futures
 import os
@@ -36,6 +40,16 @@ def parse(path):
                 raise SystemExit(f"{path}:{number}: expected name filelist top seed, got: {line.strip()}")
             tests.append((words[0], words[1], words[2], words[3], words[4:], xfail))
     return tests
+
+
+def parse_seeds(text):
+    seeds = []
+    for word in text.split():
+        low, _, high = word.partition("-")
+        if not low.isdigit() or (high and (not high.isdigit() or int(high) < int(low))):
+            raise SystemExit(f"SEEDS: expected a seed or a range such as 101-120, got: {word}")
+        seeds += [str(seed) for seed in range(int(low), int(high or low) + 1)]
+    return seeds
 
 
 def command(test, env):
@@ -99,6 +113,10 @@ def main():
         return 1
     if only:
         tests = [test for test in tests if test[0] in only]
+    seeds = parse_seeds(os.environ.get("SEEDS", ""))
+    if seeds:
+        tests = [(f"{name}_s{seed}", flist, top, seed, extra, xfail)
+                 for name, flist, top, _, extra, xfail in tests for seed in seeds]
     xfails = {test[0] for test in tests if test[5]}
 
     failed = known = 0

@@ -140,7 +140,9 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator -Wall and slang on the simulation and synthesis
 builds and checks the Verible format. `make test` checks the register header
-against the RTL and runs every test listed in `dv/lists/`. `make elab` reads
+against the RTL and runs every test listed in `dv/lists/`, or those named in
+`TESTS`. With `SEEDS` (for example `SEEDS=101-120`) each test runs once on
+every seed given instead of on its list seed. `make elab` reads
 the whole design in synthesis and refuses latches, combinational loops and
 undriven or multiply driven nets. `make coverage` runs the test lists in
 Verilator and fails below 90% of lines or branches or on a cover point of
