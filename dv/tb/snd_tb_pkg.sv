@@ -44,6 +44,7 @@ package snd_tb_pkg;
     int           grant_gap = 0;
     bit           hold_wr = 0;
     bit           hold_done = 0;
+    int           hold_done_until = 0;
     bit           write_lands_on_reset = 0;
     int           pm_bit = 0;
     int           pm_device = 0;
@@ -86,6 +87,7 @@ package snd_tb_pkg;
     int           n_id_shared;
     int           wr_out;
     int           wr_out_most;
+    longint       wr_out_most_cycle;
     longint       last_cmd_cycle;
     longint       wr_done_cycle[bit [33:0]];
 
@@ -290,7 +292,10 @@ package snd_tb_pkg;
         if (engine_wr <= 0) fail($sformatf("sub %0d write command without a write credit", sub));
         engine_wr--;
         wr_out++;
-        if (wr_out > wr_out_most) wr_out_most = wr_out;
+        if (wr_out > wr_out_most) begin
+          wr_out_most       = wr_out;
+          wr_out_most_cycle = cycle;
+        end
       end else begin
         n_rd++;
         if (engine_rd <= 0) fail($sformatf("sub %0d read command without a read credit", sub));
@@ -345,11 +350,13 @@ package snd_tb_pkg;
       end
       waiting = keep;
 
-      // Completions, in due order
+      // Completions, in due order. Write completions have no latency bound,
+      // so with hold_done_until set they wait until that many writes have
+      // been outstanding at once.
       keep.delete();
       foreach (flight[i]) begin
         sched_cmd c = flight[i];
-        if (cycle >= c.t_due && !(c.is_write && hold_done)) begin
+        if (cycle >= c.t_due && !(c.is_write && (hold_done || wr_out_most < hold_done_until))) begin
           if (c.is_write) begin
             model.dram.write(c.line, c.data);
             wr_ret.push_back(c);

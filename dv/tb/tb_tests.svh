@@ -29,8 +29,9 @@ task automatic finish_test();
   if (monitor_acc) err_final();
 
   // Runs meant to fill the write-pending table show 128 writes outstanding
-  if ($test$plusargs("TABLE_FULL") && sched[0].wr_out_most < 128 && sched[1].wr_out_most < 128)
-    fail($sformatf("the write-pending table never filled: at most %0d and %0d writes outstanding",
+  // on each subchannel, and never more
+  if ($test$plusargs("TABLE_FULL") && (sched[0].wr_out_most != 128 || sched[1].wr_out_most != 128))
+    fail($sformatf("the write-pending tables did not fill to 128: at most %0d and %0d writes outstanding",
                    sched[0].wr_out_most, sched[1].wr_out_most));
 endtask
 
@@ -278,11 +279,22 @@ task automatic t_rand_amo_hot();
   finish_test();
 endtask
 
+// With +TABLE_FULL the scheduler holds write completions until 128 writes
+// are outstanding on the subchannel, and lets them go once every request is
+// issued, so that a run short of the goal drains and fails its check.
 task automatic t_rand_mixed();
   line_pool p = mixed_pool(6, pool_size(40));
+  longint   issue_end;
   set_backpressure(85);
+  if ($test$plusargs("TABLE_FULL")) foreach (sched[s]) sched[s].hold_done_until = 128;
   run_random(n_ops, p, 30, 30);
+  issue_end = cycle;
+  foreach (sched[s]) sched[s].hold_done_until = 0;
   finish_test();
+  if ($test$plusargs("TABLE_FULL"))
+    $display("MEASURED most writes outstanding: %0d in cycle %0d and %0d in cycle %0d of 128 slots, requests issued by cycle %0d",
+             sched[0].wr_out_most, sched[0].wr_out_most_cycle, sched[1].wr_out_most,
+             sched[1].wr_out_most_cycle, issue_end);
 endtask
 
 task automatic t_rand_mixed_strict();
