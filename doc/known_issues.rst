@@ -38,7 +38,8 @@ The target below is missed.
 ==============================
 
 The checks below have not been run, or cover less than the whole design.
-The runs named were made on 2026-12-20, on the RTL of this revision.
+The runs named were made on the RTL of this revision, on 2026-12-20, and
+those of ``rand_mixed_wl`` on 2026-12-21.
 
 .. list-table::
    :header-rows: 1
@@ -73,19 +74,27 @@ The runs named were made on 2026-12-20, on the RTL of this revision.
      - The top-level testbench runs on the reduced include files, outside
        any make target. 9 of 10 random tests on their list seeds passed. The
        tenth, ``rand_mixed_wl``, checks that 128 writes were outstanding,
-       which is the full-size table. Tests that measure full-size latencies,
-       rates and table limits were not run at reduced size.
+       which is the full-size table. It now also holds write completions
+       until then. At reduced size 128 cannot be reached, so the test is
+       expected to end at the watchdog, as a copy of it that held
+       completions for 129 writes did at full size. It has not been run at
+       reduced size since the hold was added. Tests that measure full-size
+       latencies, rates and table limits were not run at reduced size.
    * - Scheduler ID width
      - ``snd_sched_if`` carries the scheduler ID in fields of ``ENTRY_W``
        bits, which is right only while ``SCH_ID_W``, ``ENTRY_W`` and
        ``WP_W`` are equal, as they are at full size and in the reduced
        engine. The size script refuses other values.
-   * - Stimulus of ``rand_mixed_wl``
-     - With ``+TABLE_FULL`` the test fails unless 128 writes are seen
-       outstanding. On a new seed (7174) of a random sweep the stimulus
-       reached only 122 and the test failed with no data, order or protocol
-       error. The committed seed reaches 128. The goal is the stimulus's,
-       not the engine's.
+   * - Seeds of ``rand_mixed_wl``
+     - The scheduler model holds write completions until 128 writes are
+       outstanding on each subchannel, and the test fails unless both
+       subchannels reach 128. It passes on its list seed (111). It was also
+       run on seeds 101 to 120 and on 7174, which had reached only 122 and
+       115 before the hold, by
+       ``make test TESTS=rand_mixed_wl SEEDS='101-120 7174'``. All 21 runs
+       passed, and each subchannel reached 128 between cycles 440 and 705,
+       long before the last request was issued (after cycle 4,450). CI runs
+       the list seed only.
    * - Protocol models
      - Run outside CI by ``make model``, which needs the Debian package
        ``rumur``. The last run passed all six models in 462 s, on the

@@ -181,8 +181,6 @@ The Known Issues document in `doc/` holds, in short:
   simulation runs the netlist of synthesis without delays;
 - the reduced engine is simulated outside any make target, and the
   scheduler ID must be as wide as the entry and write-pending indices;
-- the stimulus of `rand_mixed_wl` reaches its full write-pending table only
-  with a few writes to spare;
 - mutant M22 is proved equivalent at reduced size only, and the protocol
   models were last run on the previous revision;
 - limits stated in the specification: poison against proportional errors,
