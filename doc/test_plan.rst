@@ -299,6 +299,16 @@ Interface Specification are listed below with their tests and cover points.
    * - Full write cancelling the queued partial writes ahead of it
      - ``fwrite_cancel``
      - ``c_pipe_fwrite_cancel``
+   * - Every write-pending slot busy under random traffic. In
+       ``rand_mixed_wl`` the scheduler model holds write completions until
+       128 writes are outstanding on the subchannel, and releases them once
+       every request is issued. After that, each completion returns 300 to
+       400 cycles after its command, or as soon as it is released where that
+       time has passed.
+     - ``rand_mixed_wl``, ``wp_table_full``
+     - None. ``rand_mixed_wl`` fails unless each subchannel had exactly 128
+       writes outstanding at once, and ``wp_table_full`` unless one of them
+       had.
 
 5 Design Review
 ===============
