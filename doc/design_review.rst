@@ -268,9 +268,7 @@ the Design document and the Pipeline Design document only, worked the cases
 below through them, and reported four faults. The cases were a
 write-pending line hit by every request kind, the table full, a reset with
 writes pending, a write completion racing a new miss of its line, and a scrub
-of a write-pending line. Each fix is in the documents named. DR-20 was not
-found by the review but by a test run on a new seed, and its fix is in the
-testbench.
+of a write-pending line. Each fix is in the documents named.
 
 .. list-table::
    :header-rows: 1
@@ -329,24 +327,6 @@ testbench.
      - ``wp_full_latency``: the reviewer's case with 1,000-cycle write
        completions. The worst atomic latency was 756 cycles, for 8 lines
        that waited for a slot. The others met R + 13.
-     - Passes
-   * - DR-20
-     - ``rand_mixed_wl`` is meant to fill the write-pending table under
-       random traffic with 300 to 400-cycle write completions, but reached
-       it only on some seeds. At most 122 and 115 writes were outstanding
-       on the two subchannels on seed 7174, 121 and 123 on seed 102, and
-       122 and 122 on seed 112, so the test failed there with no data,
-       order or protocol error. Of seeds 101 to 120, 10 filled both tables.
-     - low
-     - The scheduler model holds write completions until 128 writes are
-       outstanding on the subchannel, which the scheduler protocol allows
-       because it bounds no completion latency (Interface 7.2), and
-       releases them once every request is issued. The test now requires
-       128 on both subchannels. The engine is unchanged.
-     - ``rand_mixed_wl`` and ``rand_mixed_wl_ri`` on the list seed, and
-       ``rand_mixed_wl`` on seeds 101 to 120 and 7174
-       (``make test TESTS=rand_mixed_wl SEEDS='101-120 7174'``). Each
-       subchannel reached 128 between cycles 440 and 705.
      - Passes
 
 4 Protocol Model Findings
@@ -470,12 +450,23 @@ behaviour at the ports.
      - TBD
      - TBD
    * - CR-5
-     - With ``+TABLE_FULL`` the stimulus of ``rand_mixed_wl`` fills the
-       write-pending table only on some seeds.
+     - ``rand_mixed_wl`` is meant to fill the write-pending table under
+       random traffic with 300 to 400-cycle write completions, but reached
+       it only on some seeds. At most 122 and 115 writes were outstanding
+       on the two subchannels on seed 7174, 121 and 123 on seed 102, and
+       122 and 122 on seed 112, so the test failed there with no data,
+       order or protocol error. Of seeds 101 to 120, 10 filled both tables.
      - low
-     - TBD
-     - TBD
-     - TBD
+     - The scheduler model holds write completions until 128 writes are
+       outstanding on the subchannel, which the scheduler protocol allows
+       because it bounds no completion latency (Interface 7.2), and
+       releases them once every request is issued. The test now requires
+       128 on both subchannels. The engine is unchanged.
+     - ``rand_mixed_wl`` and ``rand_mixed_wl_ri`` on the list seed, and
+       ``rand_mixed_wl`` on seeds 101 to 120 and 7174
+       (``make test TESTS=rand_mixed_wl SEEDS='101-120 7174'``). Each
+       subchannel reached 128 between cycles 440 and 705.
+     - Passes
 
 6 Review of the Retained Line Cache
 ===================================
