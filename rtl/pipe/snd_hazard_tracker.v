@@ -34,6 +34,8 @@ module snd_hazard_tracker (
     pool_mark_close,
     fill_valid,
     fill_id,
+    served_valid,
+    served_id,
     dec_valid,
     dec_entry,
     dec_status,
@@ -169,6 +171,8 @@ module snd_hazard_tracker (
   // Returns from the scheduler and the decoder
   input wire fill_valid;
   input wire [ENTRY_W-1:0] fill_id;
+  input wire served_valid;
+  input wire [ENTRY_W-1:0] served_id;
   input wire dec_valid;
   input wire [ENTRY_W-1:0] dec_entry;
   input wire [DEC_W-1:0] dec_status;
@@ -363,7 +367,11 @@ module snd_hazard_tracker (
   // ==========================================================================
 
   // The decoder carries the entry, so only decisions made as the codeword
-  // went in are kept here. Stage 2 looks one cycle ahead of the output.
+  // went in are kept here. Stage 2 looks one cycle ahead of the output. A
+  // codeword served by the retained line cache enters in a cycle without a
+  // read data return and takes no context on its way in, so the decisions
+  // of that cycle stay with the return's port and its line goes to its
+  // buffer or reorder slot at the decoder output.
   reg [DEC_STAGES-1:1] tk_fill_valid_q;
   reg [ENTRY_W-1:0] tk_fill_entry_q[1:DEC_STAGES-1];
   reg [DEC_STAGES:1] tk_fill_to_ctx_q;
@@ -950,7 +958,7 @@ module snd_hazard_tracker (
       tk_fill_to_ctx_q  <= {DEC_STAGES{1'b0}};
       tk_fill_has_buf_q <= {DEC_STAGES{1'b0}};
     end else begin
-      tk_fill_valid_q   <= {tk_fill_valid_q[1], fill_valid};
+      tk_fill_valid_q   <= {tk_fill_valid_q[1], fill_valid || served_valid};
       tk_fill_to_ctx_q  <= {tk_fill_to_ctx_q[2:1], tk_fill_load};
       tk_fill_has_buf_q <= {tk_fill_has_buf_q[2:1], tk_fill_has_buf_s0};
     end
@@ -958,7 +966,7 @@ module snd_hazard_tracker (
 
   integer s;
   always @(posedge clk) begin
-    tk_fill_entry_q[1] <= fill_id;
+    tk_fill_entry_q[1] <= served_valid ? served_id : fill_id;
     tk_fill_entry_q[2] <= tk_fill_entry_q[1];
     tk_fill_ctx_q[1]   <= tk_fill_load_ctx;
     tk_fill_buf_q[1]   <= tk_fill_buf_s0;

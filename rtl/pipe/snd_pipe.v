@@ -481,6 +481,9 @@ module snd_pipe #(
   wire [SCH_ID_W-1:0] sif_fill_id;
   wire [ENTRY_W-1:0] sif_fill_entry;
   wire [CW_W-1:0] sif_fill_codeword;
+  wire sif_srv_fill_valid;
+  wire [SCH_ID_W-1:0] sif_srv_fill_id;
+  wire [ENTRY_W-1:0] sif_srv_fill_entry;
   wire sif_done_valid;
   wire [SCH_ID_W-1:0] sif_done_id;
   wire [WP_W-1:0] sif_done_slot;
@@ -671,6 +674,8 @@ module snd_pipe #(
       .pool_mark_close  (pool_mark_close),
       .fill_valid       (sif_fill_valid),
       .fill_id          (sif_fill_entry),
+      .served_valid     (sif_srv_fill_valid),
+      .served_id        (sif_srv_fill_entry),
       .dec_valid        (dec_valid),
       .dec_entry        (dec_meta),
       .dec_status       (dec_status),
@@ -825,14 +830,18 @@ module snd_pipe #(
 
   wire dec_mark_valid = cfg_mark_valid && (cfg_mark_device <= LAST_DEVICE);
 
+  // Read data returns and served codewords share the decoder
+  wire dec_in_valid = sif_fill_valid || sif_srv_fill_valid;
+  wire [ENTRY_W-1:0] dec_in_entry = sif_srv_fill_valid ? sif_srv_fill_entry : sif_fill_entry;
+
   snd_ecc_decoder #(
       .META_W(ENTRY_W)
   ) u_decoder (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (sif_fill_valid),
+      .in_valid   (dec_in_valid),
       .in_codeword(sif_fill_codeword),
-      .in_meta    (sif_fill_entry),
+      .in_meta    (dec_in_entry),
       .mark_valid (dec_mark_valid),
       .mark_device(cfg_mark_device),
       .out_valid  (dec_valid),
@@ -1103,8 +1112,9 @@ module snd_pipe #(
     end
   endgenerate
 
-  assign sif_fill_entry = sif_fill_id[ENTRY_W-1:0];
-  assign sif_done_slot  = sif_done_id[WP_W-1:0];
+  assign sif_fill_entry     = sif_fill_id[ENTRY_W-1:0];
+  assign sif_srv_fill_entry = sif_srv_fill_id[ENTRY_W-1:0];
+  assign sif_done_slot      = sif_done_id[WP_W-1:0];
 
   snd_sched_if u_sched_if (
       .clk              (clk),
@@ -1129,6 +1139,8 @@ module snd_pipe #(
       .fill_valid       (sif_fill_valid),
       .fill_id          (sif_fill_id),
       .fill_codeword    (sif_fill_codeword),
+      .srv_fill_valid   (sif_srv_fill_valid),
+      .srv_fill_id      (sif_srv_fill_id),
       .done_valid       (sif_done_valid),
       .done_id          (sif_done_id),
       .sch_rd_cmd_valid (sch_rd_cmd_valid),

@@ -25,6 +25,8 @@ module snd_sched_if (
     fill_valid,
     fill_id,
     fill_codeword,
+    srv_fill_valid,
+    srv_fill_id,
     done_valid,
     done_id,
     sch_rd_cmd_valid,
@@ -72,10 +74,13 @@ module snd_sched_if (
   input wire [SCH_ID_W-1:0] wr_id;
   input wire [CW_W-1:0] wr_codeword;
 
-  // Returns, never held back
+  // Returns, never held back, and served codewords in cycles without a read
+  // data return. The codeword is that of either.
   output wire fill_valid;
   output wire [SCH_ID_W-1:0] fill_id;
   output wire [CW_W-1:0] fill_codeword;
+  output wire srv_fill_valid;
+  output wire [SCH_ID_W-1:0] srv_fill_id;
   output wire done_valid;
   output wire [SCH_ID_W-1:0] done_id;
 
@@ -327,9 +332,19 @@ module snd_sched_if (
       .count    (sif_srvq_count)
   );
 
-  assign fill_valid = sch_rd_data_valid || sif_srvq_valid || sif_srv_valid_q;
-  assign {fill_id, fill_codeword} = sch_rd_data_valid ? {sch_rd_data_id, sch_rd_data} : sif_srvq_valid ?
-      sif_srvq_data : {sif_srv_id_q, srv_codeword};
+  // The return's valid and ID pass straight through, and the served ID
+  // comes from registers, so that no ID passes a select on the return's
+  // valid before the tracker's decisions at the decoder input.
+  wire [SCH_ID_W-1:0] sif_srvq_id;
+  wire [    CW_W-1:0] sif_srvq_codeword;
+
+  assign {sif_srvq_id, sif_srvq_codeword} = sif_srvq_data;
+
+  assign fill_valid = sch_rd_data_valid;
+  assign fill_id = sch_rd_data_id;
+  assign fill_codeword = sch_rd_data_valid ? sch_rd_data : sif_srvq_valid ? sif_srvq_codeword : srv_codeword;
+  assign srv_fill_valid = !sch_rd_data_valid && sif_srv_wait;
+  assign srv_fill_id = sif_srvq_valid ? sif_srvq_id : sif_srv_id_q;
 
   assign done_valid = sch_wr_done_valid;
   assign done_id = sch_wr_done_id;
