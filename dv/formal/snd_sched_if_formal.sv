@@ -53,6 +53,8 @@ module snd_sched_if_formal (
       .fill_valid       (),
       .fill_id          (),
       .fill_codeword    (),
+      .srv_fill_valid   (),
+      .srv_fill_id      (),
       .done_valid       (),
       .done_id          (),
       .sch_rd_cmd_valid (sch_rd_cmd_valid),

@@ -594,10 +594,15 @@ module snd_pipe_tb;
     end
   end
 
-  // Cycle of every codeword into the decoder, for the stage map of a hit
+  // Cycles of every codeword into the decoder and of every context load,
+  // for the stage map of a hit
   int fill_in_cycle[int];
+  int load_cycle[int];
   always @(posedge clk) begin
-    if (rst_n && u_dut.sif_fill_valid) fill_in_cycle[u_dut.sif_fill_id] = cyc;
+    if (rst_n && u_dut.dec_in_valid) fill_in_cycle[u_dut.dec_in_entry] = cyc;
+    for (int c = 0; c < 4; c++) begin
+      if (rst_n && u_dut.trk_ld_valid[c]) load_cycle[u_dut.trk_ld_entry[7*c+:7]] = cyc;
+    end
   end
 
   // ==========================================================================
@@ -1240,9 +1245,9 @@ module snd_pipe_tb;
       end
       acc = amo_acc_cycle[tag];
       lat = rsp_cycle[tag] - acc;
-      $display("retain latency, %s line: accepted %0d, looked up %0d, into the decoder %0d, rsp_valid %0d: %0d cycles",
-               (round % 2 == 0) ? "clean" : "written back", acc, last_hit_cycle,
-               fill_in_cycle[last_hit_id], rsp_cycle[tag], lat);
+      $display("retain latency, %s line: accept %0d, lookup %0d, decoder %0d, load %0d, rsp_valid %0d: %0d cycles",
+               (round % 2 == 0) ? "clean" : "written back", acc, last_hit_cycle, fill_in_cycle[last_hit_id],
+               load_cycle[last_hit_id], rsp_cycle[tag], lat);
       if (lat > worst) worst = lat;
     end
     // amo_rsp_valid follows rsp_valid by one cycle at the top level

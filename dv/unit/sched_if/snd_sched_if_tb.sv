@@ -36,6 +36,8 @@ module snd_sched_if_tb;
   logic              fill_valid;
   logic [  ID_W-1:0] fill_id;
   logic [  CW_W-1:0] fill_codeword;
+  logic              srv_fill_valid;
+  logic [  ID_W-1:0] srv_fill_id;
   logic              done_valid;
   logic [  ID_W-1:0] done_id;
   logic              sch_rd_cmd_valid;
@@ -76,6 +78,8 @@ module snd_sched_if_tb;
       .fill_valid       (fill_valid),
       .fill_id          (fill_id),
       .fill_codeword    (fill_codeword),
+      .srv_fill_valid   (srv_fill_valid),
+      .srv_fill_id      (srv_fill_id),
       .done_valid       (done_valid),
       .done_id          (done_id),
       .sch_rd_cmd_valid (sch_rd_cmd_valid),
@@ -346,17 +350,19 @@ module snd_sched_if_tb;
   int srv_seen = 0;
   always @(posedge clk) begin
     if (rst_n && (done_valid !== sch_wr_done_valid)) fail("completion valid differs from the scheduler's");
+    if (rst_n && fill_valid !== sch_rd_data_valid) fail("fill valid differs from the scheduler's");
     if (rst_n && sch_rd_data_valid) begin
       fills_seen++;
-      if (fill_valid !== 1'b1 || fill_id !== sch_rd_data_id || fill_codeword !== sch_rd_data) begin
-        fail("fill valid, id or codeword differs from the read data return");
-      end
-    end else if (rst_n && fill_valid) begin
+      if (fill_id !== sch_rd_data_id || fill_codeword !== sch_rd_data) fail("fill id or codeword differs");
+      if (srv_fill_valid !== 1'b0) fail("served codeword offered beside a read data return");
+    end else if (rst_n && srv_fill_valid) begin
       srv_seen++;
       if (srv_expect.size() == 0) begin
-        fail("fill with no read data return and no read served");
+        fail("served codeword with no read served");
       end else begin
-        if ({fill_id, fill_codeword} !== srv_expect[0]) fail($sformatf("served codeword for %h out of order", fill_id));
+        if ({srv_fill_id, fill_codeword} !== srv_expect[0]) begin
+          fail($sformatf("served codeword for %h out of order", srv_fill_id));
+        end
         void'(srv_expect.pop_front());
       end
     end
