@@ -414,10 +414,13 @@ Signal             Width  Dir  Meaning
 ``wr_line``        33     in   Line address
 ``wr_id``          7      in   Write-pending slot
 ``wr_codeword``    640    in   Codeword
-``fill_valid``     1      out  Read data return or served codeword, never
-                               held back
+``fill_valid``     1      out  Read data return, never held back
 ``fill_id``        7      out  Tracker entry
-``fill_codeword``  640    out  Codeword read
+``fill_codeword``  640    out  Codeword of the return, else of the served
+                               codeword
+``srv_fill_valid`` 1      out  Served codeword into the decoder, in a cycle
+                               without a return
+``srv_fill_id``    7      out  Its tracker entry
 ``done_valid``     1      out  Write completion, never held back
 ``done_id``        7      out  Write-pending slot
 =================  =====  ===  ===============================================
@@ -797,7 +800,9 @@ of two ways:
 * Served, when the cache holds the line and no served codeword waits. No
   credit is spent and no command is sent. The codeword leaves the store in
   the next cycle and enters the decoder with the entry ID, as a read data
-  return would.
+  return would, but it takes no context on its way in. Its line goes to the
+  entry's buffer, or for a lone read to the reorder slot, at the decoder
+  output, and a READY line is then loaded by the READY picker.
 * Sent, when the cache does not hold the line, a read credit is held and no
   served codeword waits or arrives. The tag compare sits in the cycle that
   loads the read command register, so a miss takes no extra cycle.
@@ -807,6 +812,14 @@ is empty. Scheduler read data cannot be held and keeps the decoder input, so
 a served codeword that meets a return waits in the served codeword queue of
 two entries. While one waits or arrives no read command is loaded, so the
 wait is bounded by the DRAM reads outstanding at its lookup.
+
+A served codeword enters the decoder only in a cycle without a read data
+return, so the choice between the two depends on the return's valid, which
+comes from a port late in the cycle. The tracker's decisions at the decoder
+input (the context reservation and the stall of a request to the same
+entry) therefore use the return's entry ID straight from the port, and a
+served codeword is simply not offered a context there. This keeps the
+return's valid off the entry ID and off the accept decision.
 
 Every codeword that leaves the encoder is offered to the cache with the
 line's hot flag. A residency is hot when one of its context turns issued at

@@ -190,16 +190,22 @@ Cycle  Action
 =====  =====================================================================
 a      Accept: entry and buffer taken, the read joins the read pick register
 a+1    Head read of the scheduler interface: lookup, hit, served, store read
-a+2    Codeword into the decoder with the entry ID, context reserved, entry
-       to RUN
-a+5    Decoder output arrives in the context, the op issues
-a+6    Execute
-a+7    ``rsp_valid``
+a+2    Codeword into the decoder with the entry ID, no context reserved
+a+5    Decoder output written to the entry's buffer, entry to READY
+a+6    READY pick
+a+7    READY load into a free context, head of the queue fetched, bank read
+a+8    Line arrives in the context
+a+9    Issue
+a+10   Execute
+a+11   ``rsp_valid``
 =====  =====================================================================
 
-At the ports ``amo_rsp_valid`` follows at *a+8*, within the 16 cycles of the
-Interface Specification, section 14.2. ``pipe_retain_latency`` measured 7
-cycles from acceptance to ``rsp_valid`` for clean and written-back lines.
+At the ports ``amo_rsp_valid`` follows at *a+12*, within the 16 cycles of the
+Interface Specification, section 14.2. ``pipe_retain_latency`` measured 11
+cycles from acceptance to ``rsp_valid`` for clean and written-back lines. A
+served codeword takes no context as it enters the decoder (section 14.2),
+which costs the four cycles of the READY load against a read data return
+that finds a context free.
 
 3.5 Reads and the reorder buffer
 --------------------------------
@@ -658,7 +664,7 @@ between lines, R = W = 120
 Buffer hold, allocation to release,         about 125  125.0 mean           ``pipe_rmw_amo``
 R = 120
 Decoder latency                             3          3 (bound check)      every pipe test
-Atomic served by the retained line cache,   15         7                    ``pipe_retain_latency``
+Atomic served by the retained line cache,   15         11                   ``pipe_retain_latency``
 acceptance to rsp_valid
 RMW lines per cycle, atomics, cache on      0.5        0.504                ``pipe_rmw_amo_retain``
 and no hits, R = 120, W = 40
@@ -754,7 +760,20 @@ The codeword leaves the store in the next cycle with the entry ID held in a
 register since the lookup. The decoder input takes, in order: scheduler read
 data, the head of the served codeword queue, and the codeword arriving from
 the store. A served codeword that does not get the input is pushed into the
-queue. Reads are served only while the queue is empty, so it holds at most
+queue.
+
+The scheduler interface gives the tracker the read data return's valid and
+ID as they come from the port, and the served codeword's valid and ID
+(``srv_fill_valid``, ``srv_fill_id``) apart, with the ID from registers. The
+tracker reserves a context and stalls a request to the same entry only for a
+return, so the return's valid never selects the ID ahead of the 128-way
+entry reads and the accept decision. A served codeword takes no context on
+its way in, and the fill stages carry it to the decoder output like a fill
+that found no context: the line goes to its buffer and the entry to READY,
+or a lone read's line to its reorder slot. An earlier build that passed the
+served codeword to the tracker through the same select as the return missed
+the clock by 80 ps by the estimate of ``make synth``, on the path from the
+return's valid into the buffer pick. Reads are served only while the queue is empty, so it holds at most
 two codewords: one pushed in the cycle of a lookup and one arriving after it.
 No read command is loaded while the queue holds a codeword or one arrives, so
 each cycle a served codeword waits is taken by the return of a DRAM read

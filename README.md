@@ -86,7 +86,7 @@ Targets are those of the requirements.
 | The same beside hot lines, reads and writes in both pipelines | bound of the specification, section 12.2 | 4 cycles inside (100 over k+8) | `fold_busy` |
 | Dependent FP adds to one word | one every 3 cycles | one every 3.00 cycles | `meas_fadd_chain` |
 | Lone read, scheduler data to RVALID, clean, corrected, UE and poison | same for all | 7 cycles for all | `meas_decoder` |
-| Atomic that misses the tracker and is served by the retained line cache, acceptance to the pipeline's `rsp_valid` | 15 cycles (16 to `amo_rsp_valid`) | 7 cycles | `pipe_retain_latency` |
+| Atomic that misses the tracker and is served by the retained line cache, acceptance to the pipeline's `rsp_valid` | 15 cycles (16 to `amo_rsp_valid`) | 11 cycles | `pipe_retain_latency` |
 | RMW lines per cycle per pipeline, cache on and no hits, atomics, partial writes, lone reads beside | 0.5 | 0.504, 0.504, 0.500 | `pipe_rmw_amo_retain`, `pipe_rmw_pwrite_retain`, `pipe_rmw_mixed_retain` |
 | RMW lines per cycle per pipeline, partial writes, R = W = 120 | 0.5 | 0.51 | `meas_rmw_pwrite`, `rmw_narrow_writes` |
 | RMW lines per cycle per pipeline, integer atomics | 0.5 | 0.51 | `meas_rmw_amo` |
