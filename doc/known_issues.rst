@@ -13,7 +13,8 @@ open.
 1 Missed Targets
 ================
 
-The target below is missed.
+No target is known to be missed. The target below is met by a small margin
+and by an estimate only.
 
 .. list-table::
    :header-rows: 1
@@ -23,16 +24,11 @@ The target below is missed.
      - State
    * - 320 MHz for the whole engine at full size, by the estimate of
        synthesis at the ASAP7 slow corner
-     - Missed by 26 ps (``make synth`` on this revision). The best figure,
-       5 ps to spare, came from ``make synth`` on the accept-path change
-       alone, before the change to the FP adder and the scheduler interface
-       was merged. The latest path now runs from the read picker of the
-       entry table through the 128-way read of the picked line into the
-       read command register of the scheduler interface. The accept path,
-       216 ps short in the previous revision, has 11 ps to spare. The
-       reduced engine that ``make pnr`` lays out meets the clock at both
-       corners after routing. Figures and the suggested changes are in the
-       Synthesis and Timing document, sections 4.2 and 5.
+     - Met with 9 ps to spare (``make synth`` on this revision, with the
+       retained line cache). The estimates of one path have differed by up
+       to 25 ps between runs of equal logic. ``make pnr``, ``make equiv``
+       and ``make gate`` have not been run since the cache was added. The
+       figures are in the Synthesis and Timing document, section 4.2.
 
 2 Checks Not Run or Partly Run
 ==============================

@@ -106,9 +106,10 @@ for every reachable state and the AXI read order to a depth of 10 cycles.
 RTL: 28 are killed by their tests and 2 are proved equivalent, none waived.
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
-(`make synth-units`). The whole engine at full size misses by 26 ps by the
-estimate of synthesis (`make synth`). Figures and paths are in
-the Synthesis and Timing document in `syn/`.
+(`make synth-units`). The whole engine at full size, with the retained line
+cache, meets 320 MHz with 9 ps to spare by the estimate of synthesis
+(`make synth`). Figures and paths are in the Synthesis and Timing document
+in `syn/`.
 
 ## Layout
 
@@ -181,8 +182,9 @@ the tools document in `tools/`.
 
 The Known Issues document in `doc/` holds, in short:
 
-- the whole engine at full size misses 320 MHz by 26 ps by the estimate of
-  synthesis, on the read pick of the scheduler interface;
+- the whole engine meets 320 MHz by the estimate of synthesis with 9 ps to
+  spare, and layout, equivalence and gate-level simulation have not been
+  run since the retained line cache was added;
 - layout and equivalence cover the engine at reduced sizes, and gate-level
   simulation runs the netlist of synthesis without delays;
 - the reduced engine is simulated outside any make target, and the
