@@ -381,7 +381,10 @@ scheduler ports on the other. It holds the two 8-bit credit counters, a read
 command queue of 4 and the write-out queue of ``WRQ_DEPTH`` = 4 codewords,
 so a lack of write credits never holds a line buffer. The scheduler-side
 ports are those of the Interface Specification, section 2.4. The
-engine-side ports are listed below.
+engine-side ports are listed below. Every ID is ``SCH_ID_W`` bits wide. The
+pipeline zero-extends the tracker entry and the write-pending slot to that
+width, and elaboration stops where the entries or the write-pending slots do
+not fit in it.
 
 =================  =====  ===  ===============================================
 Signal             Width  Dir  Meaning
@@ -390,6 +393,7 @@ Signal             Width  Dir  Meaning
 ``rd_ready``       1      out  Taken into the read command queue
 ``rd_line``        33     in   Line address
 ``rd_id``          7      in   Tracker entry (read ID)
+``rd_patrol``      1      in   The read is the first of a patrol scrub entry
 ``wr_valid``       1      in   Write command from the encoder
 ``wr_ready``       1      out  Taken into the write-out queue
 ``wr_line``        33     in   Line address
@@ -401,6 +405,14 @@ Signal             Width  Dir  Meaning
 ``done_valid``     1      out  Write completion, never held back
 ``done_id``        7      out  Write-pending slot
 =================  =====  ===  ===============================================
+
+The tracker registers its read command a cycle ahead, so the command, with
+its line, ID and patrol flag, arrives from flops. A read command goes
+straight into the read command register when the queue is empty and a
+credit is held, and otherwise waits in the queue with its patrol flag. The
+cycle that loads the register (``sif_rd_load``) sees the line, ID and patrol
+flag of the read it loads, and this is the cycle in which a lookup of the
+read by its line belongs. The patrol flag goes no further than that cycle.
 
 2.11 Decoder
 ------------

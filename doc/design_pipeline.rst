@@ -551,6 +551,18 @@ ready flag is registered too, cleared when a load takes the entry in the pick
 cycle, so that the READY load and the pool read address it gives start from
 registers and not from a 128-way entry multiplexer.
 
+The read command is registered in the same way. The pick for the next cycle
+is made from the pending-read flags of the next cycle (those of this cycle
+less the command taken now) and from the round-robin start of the next cycle
+(one past the command taken now). The line and patrol flag of the pick are
+read through its one-hot vector. A read that an accept or a re-read starts
+in this cycle joins last: its entry is compared with the pick by distance
+from the start, and the nearer one is registered. The accept decision
+therefore only selects the inputs of the command registers. The commands and
+their order are exactly those of a pick made in the cycle of the command, so
+read issue keeps its cycle and the buffer hold of the Interface
+Specification, section 12.4, is unchanged.
+
 The accept decision starts from registers and keeps encoders and adders off
 its path, as listed below. None of these changes a cycle of any operation.
 
@@ -650,4 +662,9 @@ source grant against a round-robin choice among the sources eligible in its
 cycle, context hand-over, the write-out slot count, that a write-pending
 slot is taken free and completed busy, that a line is in the write-pending
 table once at most, and that every entry in WB_WAIT waits on a slot of its
-own line. The tests are listed in ``dv/lists/pipe.list``.
+own line. ``snd_entry_table_chk`` checks the registered read command: it
+names an entry that still has its read pending, in FILL, with that entry's
+line and patrol flag, it is offered in every cycle with a read pending, a
+pending read leaves only when its command is taken, and no entry's read is
+taken again before its fill has left the decoder. The tests are listed in
+``dv/lists/pipe.list``.

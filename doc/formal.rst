@@ -39,7 +39,9 @@ as a clocked ``assert property`` of one expression, which is the form that the
 Yosys front end accepts. A bound checker in ``dv/checkers`` states the same
 property as a concurrent assertion, so that it also runs in every simulation
 that binds the checker (``make test``) and in ``make coverage``. The checkers
-of the groups added with the tables and queues are the ``*_fv_chk`` modules.
+of the groups added with the tables and queues are the ``*_fv_chk`` modules,
+and the read command properties of the entry table are checked by
+``snd_entry_table_chk``.
 
 Each wrapper instantiates the block, holds reset in the first cycle and lets
 ``rst_n`` change freely afterwards, so resets in mid-operation are part of
@@ -214,6 +216,15 @@ counterparts.
      - A read command is offered only for an entry in FILL
      - ``a_et_read_fill``
    * -
+     - ``f_et_read_wanted``
+     - The read command, registered a cycle ahead, names an entry whose read
+       is still pending, with that entry's line and patrol flag
+     - ``a_rd_wanted`` of ``snd_entry_table_chk``
+   * -
+     - ``f_et_read_offered``
+     - A read command is offered exactly while a read is pending
+     - ``a_rd_offered``
+   * -
      - ``f_et_hit_fill``, ``f_et_hit_dec``
      - The collision flags of the presented line with a fill and with a
        decoder output, found from the hit vectors, equal the compare of the
@@ -356,7 +367,7 @@ the task.
    * - ``snd_entry_table``
      - ``abc pdr``
      - unbounded
-     - 7
+     - 9
      - proved
    * - ``snd_wr_pending``
      - ``abc pdr``
@@ -409,9 +420,10 @@ the task.
      - 6
      - proved
 
-All 70 property instances in 15 tasks passed: 69 proved for every reachable
-state and one to its bound. The run was that of the CI script on a clean
-clone, and the longest task (``snd_entry_table``) took 15 s.
+All 72 property instances in 15 tasks passed: 71 proved for every reachable
+state and one to its bound. The run was ``make formal FORMAL_JOBS=3`` on the
+RTL of this revision, on a shared machine, and the longest task
+(``snd_entry_table``) took 19 s.
 
 4 Planted Faults
 ================

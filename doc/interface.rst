@@ -1540,10 +1540,12 @@ Reorder buffer    Lone reads, acceptance to   80 / (R + 8) for lone reads
                   R beat
 ================  ==========================  ================================
 
-The line buffers set the limit. 64 buffers held for R + 5 cycles give 0.512
-lines per cycle at R = 120, so a read latency above 123 cycles lowers the rate
-below 0.5. The entries and the write-pending slots each carry about 1 line
-per cycle at R = W = 120. A lone AXI read takes no line buffer, but it holds a
+The line buffers set the limit. A buffer is held for R + 5 cycles, from the
+acceptance of its line to the cycle the line enters a context. The read
+command is picked a cycle ahead of its issue and adds no cycle to this hold.
+64 buffers held for R + 5 cycles give 0.512 lines per cycle at R = 120, so a
+read latency above 123 cycles lowers the rate below 0.5. The entries and the
+write-pending slots each carry about 1 line per cycle at R = W = 120. A lone AXI read takes no line buffer, but it holds a
 tracker entry for about R + 4 cycles, so 0.5 reads and 0.5 RMW lines per
 cycle together use nearly all 128 entries at R = 120. An idle dirty line
 holds a tracker entry and a buffer for up to WB_DELAY cycles, and is written

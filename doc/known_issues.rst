@@ -13,32 +13,47 @@ open.
 1 Missed Targets
 ================
 
-The target below is missed.
+No target of the requirements is missed by the runs of this revision. The
+whole engine meets 320 MHz at the ASAP7 slow corner with 7 ps to spare by
+the estimate of synthesis (``make synth``). That margin is smaller than the
+20 ps to 25 ps by which the estimate of one path has moved between runs of
+equal logic, so a change elsewhere in the engine can make it miss again. The
+runs of ``make synth`` at full size since release 1.0 are listed below.
+Paths and figures are in the Synthesis and Timing document, sections 4.2
+and 5.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 34 12 54
 
-   * - Target
-     - State
-   * - 320 MHz for the whole engine at full size, by the estimate of
-       synthesis at the ASAP7 slow corner
-     - Missed by 26 ps (``make synth`` on this revision). The best figure,
-       5 ps to spare, came from ``make synth`` on the accept-path change
-       alone, before the change to the FP adder and the scheduler interface
-       was merged. The latest path now runs from the read picker of the
-       entry table through the 128-way read of the picked line into the
-       read command register of the scheduler interface. The accept path,
-       216 ps short in the previous revision, has 11 ps to spare. The
-       reduced engine that ``make pnr`` lays out meets the clock at both
-       corners after routing. Figures and the suggested changes are in the
-       Synthesis and Timing document, sections 4.2 and 5.
+   * - RTL
+     - Clock slack (ps)
+     - Latest path
+   * - Release 1.0
+     - -26
+     - From the round-robin pointer of the read picker
+       (``u_pipe0.u_tracker.u_table.u_read_pick.rp_ptr_q[2]``) to the read
+       command register (``u_pipe0.u_sched_if.sif_rd_cmd_addr_q[11]``)
+   * - Read command picked a cycle ahead
+     - -74
+     - The 57-bit add of the FP adder's stage 2
+       (``u_pipe0.u_seq.u_fp_add.fpa_sub_s1`` to
+       ``u_pipe0.u_seq.u_fp_add.fpa_sum_s2[56]``)
+   * - FP adder add split across stages 2 and 3
+     - 7
+     - The accept path (``u_pipe0.ar_grant_q[1]`` to
+       ``u_pipe0.u_tracker.u_buf_ctrl.bc_pick_odd_q[0]``)
+   * - This revision
+     - 7
+     - The same accept path
 
 2 Checks Not Run or Partly Run
 ==============================
 
 The checks below have not been run, or cover less than the whole design.
-The runs named were made on 2026-12-20, on the RTL of this revision.
+The layout, equivalence and gate-level runs named were made on 2026-12-20, on
+the RTL of release 1.0. None of the three has been run on this revision,
+whose read command pick, FP adder and scheduler ID fields differ.
 
 .. list-table::
    :header-rows: 1
@@ -60,7 +75,7 @@ The runs named were made on 2026-12-20, on the RTL of this revision.
        (Synthesis and Timing, section 7).
    * - Gate-level simulation
      - ``make synth gate`` passed all 5 tests of the gate list on the
-       527,423-cell netlist of this revision: reset from an unknown state
+       527,423-cell netlist of release 1.0: reset from an unknown state
        with idle and with unknown payload inputs, and ``rand_mixed``,
        ``err_correctable`` and ``reset_mid`` of the top-level list. The
        cells have zero delay and no clock tree, and the routed netlist is
@@ -71,15 +86,25 @@ The runs named were made on 2026-12-20, on the RTL of this revision.
        starts from a random state.
    * - Simulation of the reduced engine
      - The top-level testbench runs on the reduced include files, outside
-       any make target. 9 of 10 random tests on their list seeds passed. The
-       tenth, ``rand_mixed_wl``, checks that 128 writes were outstanding,
-       which is the full-size table. Tests that measure full-size latencies,
-       rates and table limits were not run at reduced size.
-   * - Scheduler ID width
-     - ``snd_sched_if`` carries the scheduler ID in fields of ``ENTRY_W``
-       bits, which is right only while ``SCH_ID_W``, ``ENTRY_W`` and
-       ``WP_W`` are equal, as they are at full size and in the reduced
-       engine. The size script refuses other values.
+       any make target. On this revision it ran the 10 random tests of the
+       top-level list at their list seeds with ``SCH_ID_W`` = 7 and 5-bit
+       entry and write-pending indices. 9 passed. The tenth,
+       ``rand_mixed_wl``, checks that 128 writes were outstanding, the
+       full-size table, and saw 32 and 32. ``rand_axi``, ``rand_amo_hot``
+       and ``rand_mixed`` also passed with ``SCH_ID_W`` = 6, and those three
+       with ``meas_rmw_amo`` and ``meas_rmw_reads`` passed at full size with
+       ``SCH_ID_W`` = 8. The testbench's ID wires stay 7 bits wide and meet
+       another width through the port connection. Tests that measure
+       full-size latencies, rates and table limits were not run at reduced
+       size.
+   * - Read command sent once
+     - That a read command is never taken twice for an entry before its
+       fill leaves the decoder is checked in simulation only
+       (``a_rd_once`` of ``snd_entry_table_chk``). The entry table proof
+       leaves context ends free of the fills, so it cannot state the
+       property. That the command names a pending read with its entry's
+       line and patrol flag, and is offered whenever a read is pending, is
+       proved.
    * - Stimulus of ``rand_mixed_wl``
      - With ``+TABLE_FULL`` the test fails unless 128 writes are seen
        outstanding. On a new seed (7174) of a random sweep the stimulus

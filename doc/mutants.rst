@@ -375,6 +375,14 @@ on their own (``MUTANTS``) with the same results. On the unmutated frozen
 RTL, every test of ``dv/lists/mutants.list`` and every test named by a row
 passed.
 
+After the read command pick, the FP adder split, the scheduler ID fields and
+the tracker signal names, the 13 rows in the files that these changed (M03,
+M05, M09, M11, M15, M17, M21, M22, M23, M26, M28, M29 and M31) were
+relocated and run again with ``make mutants MUTANTS=... JOBS=3``. The target
+printed ``mutants: 12 killed, 1 proved equivalent, 0 open, 0 failed (none),
+0 not yet run, 629 s`` and exited 0. The other 17 rows mutate files that did
+not change and were not run again.
+
 5 Rows That Left the Table
 ==========================
 
@@ -581,6 +589,11 @@ is not FREE. These are not proved. ``snd_entry_env_chk`` asserts them in
 every test of ``dv/mutants/pipe_mut.f``, and ``snd_tracker_alloc_chk``
 asserts the last two in the stronger form of the matching state.
 
+The registered read command (``rd_valid``, ``rd_id``, ``rd_line`` and
+``rd_patrol``) is among the outputs compared, its round-robin start
+register among the registers, and the command registers, which have no
+reset, start equal like the other fields without reset.
+
 The proof runs on the table built with 8 entries (``ENTRIES`` 8,
 ``ENTRY_W`` 3 and ``ENT_CNT_W`` 4, set by ``m22.params`` in a copy of the
 include files). Every entry's logic is the same loop body, and the flag of
@@ -590,8 +603,8 @@ answer. At 8 entries the proof passes by k-induction at depth 2 in about a
 minute, and its cover task reaches a FREE entry whose flags differ being
 taken by an accept. The same proof was also run once by hand on the frozen
 RTL with ``m22.params`` set to 32 entries (``ENTRY_W`` 5, ``ENT_CNT_W`` 6),
-and passed in 19 minutes. That run is too long for CI and is not part of
-``make mutants``.
+and passed in 19 minutes, before the read command was registered. That run
+is too long for CI and is not part of ``make mutants``.
 
 7 Waivers
 =========

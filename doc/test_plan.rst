@@ -105,6 +105,9 @@ that binds the checker. The following is proved:
   10 cycles).
 * Every round-robin arbiter and wide pick serves a held request within N-1
   grants to others.
+* The read command of the entry table, registered a cycle ahead, names an
+  entry whose read is pending, with its line and patrol flag, and is offered
+  whenever a read is pending.
 
 Not proved are the full sizes, the per-ID read order beyond its bound, the
 accept, fill, context and write-back decisions of the hazard tracker (whose
@@ -541,7 +544,8 @@ The tests of the list are given below.
 -----------
 
 The netlist was written by ``make synth gate BUILD=build/lead SYN_THREADS=4``
-from the RTL of this revision. It has 527,423 cells, 103,227 of them
+from the RTL of release 1.0, and the gate-level tests have not been run on
+this revision. It has 527,423 cells, 103,227 of them
 registers, and 130 RAM macros. Synthesis exited non-zero because its estimate
 of the layout misses the 3,125 ps clock by 26 ps, and the netlist was
 written. The whole run took about 10 minutes and ``make gate`` exited 0.

@@ -94,25 +94,25 @@ Targets are those of the requirements.
 `make coverage` measured 99.9% of the RTL's lines (1,377 of 1,379) and 99.8%
 of its branches (938 of 940) over every test list, against 90%, and hit all
 96 cover points of the test plan.
-`make formal` proves 70 properties in 15 tasks at reduced sizes, 69 of them
+`make formal` proves 72 properties in 15 tasks at reduced sizes, 71 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
 `make mutants` runs 30 deliberate one-line faults, each on a copy of the
 RTL: 28 are killed by their tests and 2 are proved equivalent, none waived.
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
-(`make synth-units`). The whole engine at full size misses by 26 ps by the
-estimate of synthesis (`make synth`). Figures and paths are in
+(`make synth-units`). The whole engine at full size meets it with 7 ps to
+spare by the estimate of synthesis (`make synth`). Figures and paths are in
 the Synthesis and Timing document in `syn/`.
 
 ## Layout
 
-The whole engine has 527,423 cells after synthesis, more than ten times the
+The whole engine has 525,189 cells after synthesis, more than ten times the
 40,000 cells up to which a block is laid out whole, so `make pnr` lays it out
 at reduced sizes: 32 tracker entries, 32 line buffers, 64 pool slots,
 16 store entries, 16 reorder slots and 32 write-pending slots per pipeline.
 Every unit and every datapath is kept. The table gives the run of `make pnr`
-on the RTL of this revision, at 320 MHz, with slacks in picoseconds after
-routing and extraction.
+on the RTL of release 1.0, at 320 MHz, with slacks in picoseconds after
+routing and extraction. It has not been run on this revision.
 
 | Run | Cells | Core area | Utilization | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
 |---|---|---|---|---|---|---|---|---|---|
@@ -128,7 +128,7 @@ netlist, equal to the RTL at the same sizes. `make synth gate` ran five tests on
 netlist of synthesis from an unknown state: every control output was known
 through and after reset, and `rand_mixed`, `err_correctable` and `reset_mid`
 of the top-level list passed against the reference model. These three
-targets run outside CI; they were last run on 2026-12-20.
+targets run outside CI; they were last run on 2026-12-20, on release 1.0.
 
 ## Building and testing
 
@@ -173,12 +173,12 @@ the tools document in `tools/`.
 
 The Known Issues document in `doc/` holds, in short:
 
-- the whole engine at full size misses 320 MHz by 26 ps by the estimate of
-  synthesis, on the read pick of the scheduler interface;
-- layout and equivalence cover the engine at reduced sizes, and gate-level
-  simulation runs the netlist of synthesis without delays;
-- the reduced engine is simulated outside any make target, and the
-  scheduler ID must be as wide as the entry and write-pending indices;
+- the whole engine at full size meets 320 MHz with 7 ps to spare by the
+  estimate of synthesis, less than the estimate moves between runs;
+- layout and equivalence cover the engine at reduced sizes, gate-level
+  simulation runs the netlist of synthesis without delays, and all three
+  were last run on release 1.0;
+- the reduced engine is simulated outside any make target;
 - the stimulus of `rand_mixed_wl` reaches its full write-pending table only
   with a few writes to spare;
 - mutant M22 is proved equivalent at reduced size only, and the protocol
