@@ -668,3 +668,10 @@ line and patrol flag, it is offered in every cycle with a read pending, a
 pending read leaves only when its command is taken, and no entry's read is
 taken again before its fill has left the decoder. The tests are listed in
 ``dv/lists/pipe.list``.
+
+Three deliberate test bugs were applied by hand to copies of the entry table
+to show that these checks fire, and none is part of a make target. A
+pending flag kept when its command is taken failed ``a_rd_once`` in
+``pipe_scrub``, a new read registered with a clear patrol flag failed
+``a_rd_wanted`` in ``pipe_scrub``, and a re-read left out of the command's
+valid failed ``a_rd_offered`` in ``pipe_strict``.

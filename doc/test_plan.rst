@@ -384,10 +384,9 @@ case it describes, listed below with a test that reaches it.
 6 Results
 =========
 
-The figures below were measured by ``make coverage`` in the CI script on a
-clean clone, on an 8-core machine, on the RTL of this revision. The run built
-all 19 testbenches and ran 313 tests, which all passed, in 592 s, and exited
-0. It measured 99.9% of lines and 99.8% of branches, and every one of the 96
+The figures below were measured by ``make coverage COV_JOBS=3`` on the RTL of
+this revision, on a shared 8-core machine. The run built all 19 testbenches
+and ran 313 tests, which all passed, in 3,221 s, and exited 0. It measured 99.9% of lines and 99.8% of branches, and every one of the 96
 cover points of the plan was hit.
 
 The line and branch figures of each file are listed below. Files without a
@@ -399,7 +398,7 @@ File                               Lines        %       Branches     %
 =================================  ===========  ======  ===========  ======
 ``rtl/amo/snd_amo_alu.v``          12/12        100.0   34/34        100.0
 ``rtl/amo/snd_amo_port.v``         5/5          100.0   2/2          100.0
-``rtl/amo/snd_fp_add.v``           63/63        100.0   84/84        100.0
+``rtl/amo/snd_fp_add.v``           66/66        100.0   84/84        100.0
 ``rtl/amo/snd_resp_return.v``      12/12        100.0   6/6          100.0
 ``rtl/axi/snd_axi_burst.v``        0/0          100.0   6/6          100.0
 ``rtl/axi/snd_axi_read.v``         40/40        100.0   32/32        100.0
@@ -417,7 +416,7 @@ File                               Lines        %       Branches     %
 ``rtl/mgmt/snd_scrubber.v``        36/36        100.0   28/28        100.0
 ``rtl/pipe/snd_buf_ctrl.v``        102/102      100.0   36/36        100.0
 ``rtl/pipe/snd_context_load.v``    75/75        100.0   22/22        100.0
-``rtl/pipe/snd_entry_table.v``     169/171      98.8    77/79        97.5
+``rtl/pipe/snd_entry_table.v``     208/210      99.0    88/90        97.8
 ``rtl/pipe/snd_free_list.v``       26/26        100.0   15/15        100.0
 ``rtl/pipe/snd_hazard_tracker.v``  92/92        100.0   99/99        100.0
 ``rtl/pipe/snd_line_buffer.v``     35/35        100.0   38/38        100.0
@@ -426,10 +425,10 @@ File                               Lines        %       Branches     %
 ``rtl/pipe/snd_pipe.v``            59/59        100.0   34/34        100.0
 ``rtl/pipe/snd_replay_seq.v``      54/54        100.0   32/32        100.0
 ``rtl/pipe/snd_rr_pick.v``         17/17        100.0   7/7          100.0
-``rtl/pipe/snd_sched_if.v``        29/29        100.0   20/20        100.0
+``rtl/pipe/snd_sched_if.v``        31/31        100.0   20/20        100.0
 ``rtl/pipe/snd_seq_context.v``     69/69        100.0   52/52        100.0
 ``rtl/pipe/snd_wr_pending.v``      38/38        100.0   16/16        100.0
-Total                              1377/1379    99.9    938/940      99.8
+Total                              1421/1423    99.9    949/951      99.8
 =================================  ===========  ======  ===========  ======
 
 Line coverage is 99.9% and branch coverage 99.8%, against the target of 90%

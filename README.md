@@ -91,8 +91,8 @@ Targets are those of the requirements.
 | AXI AR, AW, W and R transfers per cycle | none | 1.00 each | `meas_axi_ports` |
 | 256 adds on 4 hot lines, folding against strict | none | 387 and 14,026 cycles | `meas_modes` |
 
-`make coverage` measured 99.9% of the RTL's lines (1,377 of 1,379) and 99.8%
-of its branches (938 of 940) over every test list, against 90%, and hit all
+`make coverage` measured 99.9% of the RTL's lines (1,421 of 1,423) and 99.8%
+of its branches (949 of 951) over every test list, against 90%, and hit all
 96 cover points of the test plan.
 `make formal` proves 72 properties in 15 tasks at reduced sizes, 71 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
