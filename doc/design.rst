@@ -391,7 +391,10 @@ lack of write credits never holds a line buffer, and the queue of
 ``SRVQ_DEPTH`` = 2 codewords served by the retained line cache. It looks up
 the head read in the cache (section 3.8). The scheduler-side ports are those
 of the Interface Specification, section 2.4. The engine-side ports are
-listed below.
+listed below. Every ID is ``SCH_ID_W`` bits wide. The
+pipeline zero-extends the tracker entry and the write-pending slot to that
+width, and elaboration stops where the entries or the write-pending slots do
+not fit in it.
 
 =================  =====  ===  ===============================================
 Signal             Width  Dir  Meaning
@@ -424,6 +427,14 @@ Signal             Width  Dir  Meaning
 ``done_valid``     1      out  Write completion, never held back
 ``done_id``        7      out  Write-pending slot
 =================  =====  ===  ===============================================
+
+The tracker registers its read command a cycle ahead, so the command, with
+its line, ID and patrol flag, arrives from flops. A read command goes
+straight into the read command register when the queue is empty and a
+credit is held, and otherwise waits in the queue with its patrol flag. The
+cycle that loads the register (``sif_rd_load``) sees the line, ID and patrol
+flag of the read it loads, and this is the cycle in which a lookup of the
+read by its line belongs. The patrol flag goes no further than that cycle.
 
 2.11 Decoder
 ------------

@@ -39,7 +39,9 @@ as a clocked ``assert property`` of one expression, which is the form that the
 Yosys front end accepts. A bound checker in ``dv/checkers`` states the same
 property as a concurrent assertion, so that it also runs in every simulation
 that binds the checker (``make test``) and in ``make coverage``. The checkers
-of the groups added with the tables and queues are the ``*_fv_chk`` modules.
+of the groups added with the tables and queues are the ``*_fv_chk`` modules,
+and the read command properties of the entry table are checked by
+``snd_entry_table_chk``.
 
 Each wrapper instantiates the block, holds reset in the first cycle and lets
 ``rst_n`` change freely afterwards, so resets in mid-operation are part of

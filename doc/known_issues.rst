@@ -13,8 +13,13 @@ open.
 1 Missed Targets
 ================
 
-No target is known to be missed. The target below is met by a small margin
-and by an estimate only.
+No target of the requirements is missed by the runs of this revision. The
+whole engine meets 320 MHz at the ASAP7 slow corner with 9 ps to spare by
+the estimate of synthesis (``make synth``). That margin is smaller than the
+20 ps to 25 ps by which the estimate of one path has moved between runs of
+equal logic, so a change elsewhere in the engine can make it miss again. The
+runs of ``make synth`` at full size since release 1.0 are listed in the
+Synthesis and Timing document, sections 4.2 and 5.
 
 .. list-table::
    :header-rows: 1
@@ -25,17 +30,14 @@ and by an estimate only.
    * - 320 MHz for the whole engine at full size, by the estimate of
        synthesis at the ASAP7 slow corner
      - Met with 9 ps to spare (``make synth`` on this revision, with the
-       retained line cache). The estimates of one path have differed by up
-       to 25 ps between runs of equal logic. ``make pnr``, ``make equiv``
-       and ``make gate`` have not been run since the cache was added. The
-       figures are in the Synthesis and Timing document, section 4.2.
+       retained line cache). Release 1.0 missed by 26 ps on the read pick.
 
 2 Checks Not Run or Partly Run
 ==============================
 
 The checks below have not been run, or cover less than the whole design.
-The runs named were made on the RTL of this revision, on 2026-12-20, and
-those of ``rand_mixed_wl`` on 2026-12-21.
+The layout, equivalence and gate-level runs named were made on 2026-12-20, on
+the RTL of release 1.0, unless the row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -57,7 +59,7 @@ those of ``rand_mixed_wl`` on 2026-12-21.
        (Synthesis and Timing, section 7).
    * - Gate-level simulation
      - ``make synth gate`` passed all 5 tests of the gate list on the
-       527,423-cell netlist of this revision: reset from an unknown state
+       527,423-cell netlist of release 1.0: reset from an unknown state
        with idle and with unknown payload inputs, and ``rand_mixed``,
        ``err_correctable`` and ``reset_mid`` of the top-level list. The
        cells have zero delay and no clock tree, and the routed netlist is
@@ -68,19 +70,28 @@ those of ``rand_mixed_wl`` on 2026-12-21.
        starts from a random state.
    * - Simulation of the reduced engine
      - The top-level testbench runs on the reduced include files, outside
-       any make target. 9 of 10 random tests on their list seeds passed. The
-       tenth, ``rand_mixed_wl``, checks that 128 writes were outstanding,
-       which is the full-size table. It now also holds write completions
-       until then. At reduced size 128 cannot be reached, so the test is
-       expected to end at the watchdog, as a copy of it that held
-       completions for 129 writes did at full size. It has not been run at
-       reduced size since the hold was added. Tests that measure full-size
-       latencies, rates and table limits were not run at reduced size.
-   * - Scheduler ID width
-     - ``snd_sched_if`` carries the scheduler ID in fields of ``ENTRY_W``
-       bits, which is right only while ``SCH_ID_W``, ``ENTRY_W`` and
-       ``WP_W`` are equal, as they are at full size and in the reduced
-       engine. The size script refuses other values.
+       any make target. On this revision it ran the 10 random tests of the
+       top-level list at their list seeds with ``SCH_ID_W`` = 7 and 5-bit
+       entry and write-pending indices. 9 passed. The tenth,
+       ``rand_mixed_wl``, checks that 128 writes were outstanding, the
+       full-size table, and saw 32 and 32. ``rand_axi``, ``rand_amo_hot``
+       and ``rand_mixed`` also passed with ``SCH_ID_W`` = 6, and those three
+       with ``meas_rmw_amo`` and ``meas_rmw_reads`` passed at full size with
+       ``SCH_ID_W`` = 8. The testbench's ID wires stay 7 bits wide and meet
+       another width through the port connection. Tests that measure
+       full-size latencies, rates and table limits were not run at reduced
+       size. ``rand_mixed_wl`` now holds write completions until 128 writes
+       are outstanding, which the reduced engine cannot reach, so it is
+       expected to end at the watchdog there. It has not been run at reduced
+       size since the hold was added.
+   * - Read command sent once
+     - That a read command is never taken twice for an entry before its
+       fill leaves the decoder is checked in simulation only
+       (``a_rd_once`` of ``snd_entry_table_chk``). The entry table proof
+       leaves context ends free of the fills, so it cannot state the
+       property. That the command names a pending read with its entry's
+       line and patrol flag, and is offered whenever a read is pending, is
+       proved.
    * - Seeds of ``rand_mixed_wl``
      - The scheduler model holds write completions until 128 writes are
        outstanding on each subchannel, and the test fails unless both

@@ -97,8 +97,8 @@ Targets are those of the requirements.
 | AXI AR, AW, W and R transfers per cycle | none | 1.00 each | `meas_axi_ports` |
 | 256 adds on 4 hot lines, folding against strict | none | 387 and 14,026 cycles | `meas_modes` |
 
-`make coverage` measured 99.9% of the RTL's lines (1,377 of 1,379) and 99.8%
-of its branches (938 of 940) over every test list, against 90%, and hit all
+`make coverage` measured 99.9% of the RTL's lines (1,421 of 1,423) and 99.8%
+of its branches (949 of 951) over every test list, against 90%, and hit all
 96 cover points of the test plan.
 `make formal` proves 74 properties in 15 tasks at reduced sizes, 73 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
@@ -113,13 +113,13 @@ in `syn/`.
 
 ## Layout
 
-The whole engine has 527,423 cells after synthesis, more than ten times the
+The whole engine has 525,189 cells after synthesis, more than ten times the
 40,000 cells up to which a block is laid out whole, so `make pnr` lays it out
 at reduced sizes: 32 tracker entries, 32 line buffers, 64 pool slots,
 16 store entries, 16 reorder slots and 32 write-pending slots per pipeline.
 Every unit and every datapath is kept. The table gives the run of `make pnr`
-on the RTL of this revision, at 320 MHz, with slacks in picoseconds after
-routing and extraction.
+on the RTL of release 1.0, at 320 MHz, with slacks in picoseconds after
+routing and extraction. It has not been run on this revision.
 
 | Run | Cells | Core area | Utilization | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
 |---|---|---|---|---|---|---|---|---|---|
@@ -135,7 +135,7 @@ netlist, equal to the RTL at the same sizes. `make synth gate` ran five tests on
 netlist of synthesis from an unknown state: every control output was known
 through and after reset, and `rand_mixed`, `err_correctable` and `reset_mid`
 of the top-level list passed against the reference model. These three
-targets run outside CI; they were last run on 2026-12-20.
+targets run outside CI; they were last run on 2026-12-20, on release 1.0.
 
 ## Building and testing
 
