@@ -352,3 +352,49 @@ gate: | $(filter synth,$(MAKECMDGOALS))
 	SIM_CMD='$(GATE_SIM) $(GATE_SIM_FLAGS) $(call gate_libraries,$(GATE_CELLS) $(MACRO_MODELS)) $(GATE_RENAMED)' \
 	    SIM_ARGS='$(GATE_SIM_ARGS)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' JOBS=1 TEST_TIMEOUT=$(GATE_TIMEOUT) \
 	    BUILD=$(GATE_DIR)/test TESTS='$(GATE_TESTS)' python3 scripts/run_tests.py $(GATE_LIST)
+
+# ============================================================================
+# Equivalence of units to a released revision (make equiv-release), outside CI
+# ============================================================================
+
+# Each unit of RELEASE_UNITS is synthesized from the RTL of the revision
+# RELEASE, taken with git into RELEASE_DIR so that its submodules are found
+# there and not in rtl/. The netlist is then proved equal to the unit in the
+# RTL of the work tree, read as make equiv reads it. A rename of internal
+# signals or of submodule ports keeps the proof, a change of behaviour at the
+# unit's ports fails it, and so does a port of the unit added or removed.
+# RELEASE_SIZES, in the form of PNR_SIZES, reads both sides at reduced sizes.
+RELEASE       ?= v1.0
+RELEASE_UNITS ?= snd_hazard_tracker snd_wr_pending
+RELEASE_SIZES ?=
+RELEASE_DIR    = $(BUILD)/release
+RELEASE_RTL    = $(RELEASE_DIR)/rtl
+RELEASE_SIZED  = $(if $(RELEASE_SIZES),$(RELEASE_DIR)/include)
+
+.PHONY: equiv-release
+
+equiv-release:
+	@rm -rf $(RELEASE_DIR)
+	@mkdir -p $(RELEASE_DIR)
+	@git archive --format=tar $(RELEASE) rtl | tar -x -C $(RELEASE_DIR) || \
+	    { echo "equiv-release: no RTL of $(RELEASE)"; exit 1; }
+	@if [ -n "$(RELEASE_SIZES)" ]; then python3 scripts/reduce_sizes.py $(RELEASE_SIZED) $(RELEASE_SIZES); fi
+	@status=0; \
+	libdirs=$$(find $(RELEASE_RTL) -mindepth 1 -maxdepth 1 -type d ! -name include | sort | tr '\n' ' '); \
+	for unit in $(RELEASE_UNITS); do \
+	  source=$$(find $(RELEASE_RTL) -name $$unit.v); \
+	  if [ -z "$$source" ]; then echo "equiv-release: $$unit is not in $(RELEASE)"; status=1; continue; fi; \
+	  echo "equiv-release: $$unit of $(RELEASE) into $(RELEASE_DIR)/syn/$$unit"; \
+	  $(SYN_ENV) SYN_INCDIRS='$(RELEASE_SIZED) $(RELEASE_RTL)/include' SYN_TOP=$$unit SYN_SOURCES="$$source" \
+	      SYN_LIBDIRS="$$libdirs" SYN_OUT=$(RELEASE_DIR)/syn/$$unit SYN_STAGES=$(RELEASE_DIR)/syn/$$unit/stages \
+	      $(SYN_RUN); \
+	  synth=$$?; \
+	  if [ $$synth -ne 0 ] && [ $$synth -ne 2 ]; then \
+	    tail -n 30 $(RELEASE_DIR)/syn/$$unit/synth.log; echo "equiv-release: synthesis of $$unit failed"; \
+	    status=1; continue; \
+	  fi; \
+	  EQUIV_OUT='$(EQUIV_DIR)-release/'$$unit EQUIV_TOP=$$unit EQUIV_FILELIST='$(SYN_FILELIST)' \
+	      EQUIV_LIBS='$(SYN_LIBS)' EQUIV_INCDIRS='$(RELEASE_SIZED) rtl/include' EQUIV_STAGES=$(RELEASE_DIR)/syn/$$unit/stages \
+	      EQUIV_CLOCKS='$(EQUIV_CLOCKS)' $(EQUIV_RUN) $$unit=$(RELEASE_DIR)/syn/$$unit/$$unit.v || status=1; \
+	done; \
+	echo "equiv-release: exit $$status"; exit $$status

@@ -154,7 +154,12 @@ each unit, `make pnr` lays out the reduced engine, `make equiv` proves its
 netlists equal to the RTL, `make gate` runs the gate-level tests on the
 netlist of `make synth`, and `make model` runs the protocol models of the
 ordering protocol (Protocol Models document), which need the Debian package
-`rumur`. The installed tools and which one runs each step are described in
+`rumur`. `make equiv-release` synthesizes the hazard tracker and the
+write-pending table from the RTL of a released revision (`RELEASE`, `v1.0` by
+default) and proves each netlist equal to the same unit of the work tree.
+With `RELEASE_SIZES='$(PNR_SIZES)'` both are read at the reduced sizes of
+`make pnr`, where both proofs pass. At full size the write-pending table
+passes and the proof of the tracker ends without an answer. The installed tools and which one runs each step are described in
 the tools document in `tools/`.
 
 ## Repository
