@@ -15,6 +15,7 @@ rtl/axi/snd_axi_read.v
 rtl/axi/snd_axi_write.v
 rtl/axi/snd_axi_front.v
 rtl/pipe/snd_sched_if.v
+rtl/pipe/snd_retain_cache.v
 rtl/pipe/snd_free_list.v
 rtl/pipe/snd_rr_pick.v
 rtl/pipe/snd_wr_pending.v

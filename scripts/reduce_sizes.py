@@ -24,6 +24,7 @@ INDEX_WIDTHS = [
     ("STORE_ENTRIES", "STORE_W"),
     ("ROB_SLOTS", "ROB_W"),
     ("WP_SLOTS", "WP_W"),
+    ("RETAIN_LINES", "RETAIN_W"),
 ]
 
 # Counter widths that must hold 0 to the count

@@ -139,7 +139,9 @@ make lint test elab coverage formal mutants
 ```
 
 `make lint` runs Verilator -Wall and slang on the simulation and synthesis
-builds and checks the Verible format. `make test` checks the register header
+builds, and on each unit of the file lists that `snd_top` does not yet
+instantiate (`LINT_UNITS`) as a top of its own, and checks the Verible
+format. `make test` checks the register header
 against the RTL and runs every test listed in `dv/lists/`. `make elab` reads
 the whole design in synthesis and refuses latches, combinational loops and
 undriven or multiply driven nets. `make coverage` runs the test lists in
