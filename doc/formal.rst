@@ -21,6 +21,9 @@ limits or in its rare interleavings. They are grouped as follows:
 * Progress: the round-robin arbiter and the wide round-robin pick.
 * Counters: the credit counters of the scheduler interface and the counters
   of the error log.
+* Cached data: the retained line cache holds at most one valid entry per
+  line, a hit returns the codeword last written for its line, and its
+  replacement ranks stay a permutation.
 
 Each group is one ``.sby`` file in ``dv/formal`` and is proved with
 SymbiYosys. ``make formal`` runs every task of every group and prints one line
@@ -99,6 +102,9 @@ The sizes of each group are listed below.
    * - ``snd_rr_pick``
      - N 4, 5 and 8
      - N 64 and 128
+   * - ``snd_retain_cache``
+     - 4 entries, 3-bit line addresses, 3-bit codewords
+     - 16 entries, 33-bit lines, 640-bit codewords
    * - ``snd_sched_if``, ``snd_error_log``
      - full size
      - full size
@@ -169,6 +175,10 @@ below, in every test that binds its checker.
      - The caller takes an index only while one is offered, and returns only
        an index that it holds.
      - ``a_take_valid``, ``a_free_held`` of ``snd_free_list_chk``
+   * - ``snd_retain_cache``
+     - The scheduler interface takes a store read only in a cycle whose
+       lookup hits.
+     - ``a_rc_take_hit`` of ``snd_retain_cache_chk``
    * - all
      - Reset is asserted in the first cycle.
      - (reset of every testbench)
@@ -313,6 +323,31 @@ counterparts.
        not spent at once never arrives at a full counter
      - ``a_rd_no_underflow``, ``a_wr_no_underflow``, ``a_rd_no_overflow``,
        ``a_wr_no_overflow``
+   * - ``snd_retain_cache``
+     - ``f_rc_unique``
+     - No two valid entries hold one line
+     - ``a_rc_unique``
+   * -
+     - ``f_rc_hit_data``
+     - A take of a line returns, in the next cycle, the codeword last
+       written for that line, whether or not the cache kept that write
+     - ``a_rc_hit_data``
+   * -
+     - ``f_rc_apart``
+     - No store entry is read and written in one cycle
+     - ``a_rc_apart``
+   * -
+     - ``f_rc_rd_valid``
+     - Read data is valid exactly one cycle after a take
+     - ``a_rc_rd_valid``
+   * -
+     - ``f_rc_disabled``
+     - No entry is valid after a cycle with the enable clear
+     - ``a_rc_disabled``
+   * -
+     - ``f_rc_rank_perm``
+     - No two entries have one replacement rank
+     - ``a_rc_rank_perm``
    * - ``snd_error_log``
      - ``f_log_ce_step``, ``f_log_ue_step``, ``f_log_overflow_step``
      - Each counter adds its events, is cleared first by a write, and
@@ -398,6 +433,11 @@ the task.
      - unbounded
      - 8
      - proved
+   * - ``snd_retain_cache``
+     - ``abc pdr``
+     - unbounded
+     - 6
+     - proved
    * - ``snd_error_log pdr``
      - ``abc pdr``
      - unbounded
@@ -409,9 +449,10 @@ the task.
      - 6
      - proved
 
-All 70 property instances in 15 tasks passed: 69 proved for every reachable
-state and one to its bound. The run was that of the CI script on a clean
-clone, and the longest task (``snd_entry_table``) took 15 s.
+All 76 property instances in 16 tasks passed: 75 proved for every reachable
+state and one to its bound. The run was ``make formal`` with three jobs, in a
+work tree after the retained line cache group was added, and the longest
+task (``snd_op_pool``) took 21 s.
 
 4 Planted Faults
 ================
@@ -463,6 +504,28 @@ found a counterexample, so the stated bound is the least one.
    * - ``snd_free_list``
      - Fresh indices skip ahead
      - FAIL of ``f_fl_conserve``
+   * - ``snd_retain_cache``
+     - A lookup of the victim of its own cycle hits
+     - FAIL of ``f_rc_apart``
+   * - ``snd_retain_cache``
+     - A lookup hits the entry written through in the same cycle
+     - FAIL of ``f_rc_apart``
+   * - ``snd_retain_cache``
+     - A write-through does not write the store
+     - FAIL of ``f_rc_hit_data``
+   * - ``snd_retain_cache``
+     - A write with ``wr_alloc`` takes a new entry for a present line, and
+       also writes the present one through
+     - FAIL of ``f_rc_rank_perm``
+   * - ``snd_retain_cache``
+     - The same, with the write-through dropped for such a write (two lines)
+     - FAIL of ``f_rc_unique`` and ``f_rc_rank_perm``
+   * - ``snd_retain_cache``
+     - A write-through is not counted as a use
+     - FAIL of ``f_rc_rank_perm``
+   * - ``snd_retain_cache``
+     - Clearing the enable leaves the valid bits set
+     - FAIL of ``f_rc_disabled``
    * - ``snd_error_log``
      - Clear drops an event of the same cycle
      - FAIL of ``f_log_ce_step``
@@ -515,6 +578,13 @@ The following is not proved, or proved only in part:
   only. That the sequencer walks each queue from its head, and the tracker
   links each op behind the tail of its line, are the obligations of
   ``a_pool_link_tail`` and are checked in simulation.
+* The retained line cache is proved at 4 entries only. At 8 entries with
+  4-bit lines, and at 16 entries with 5-bit lines, ``abc pdr`` had not
+  finished after 900 s. The proof follows one line and one pair of entries,
+  and ``a_rc_unique``, ``a_rc_hit_data`` and ``a_rc_rank_perm`` check every
+  line and entry at full size in ``dv/lists/retain.list``. That a store read
+  comes only with a hit is the obligation of the scheduler interface, which
+  does not drive the unit in this revision.
 * The write-pending table's lookup result is proved only through
   ``f_wp_unique``, which makes the OR of matching indices exact. The lookup
   itself is checked by ``a_wp_lookup`` in simulation.

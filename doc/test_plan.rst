@@ -105,6 +105,9 @@ that binds the checker. The following is proved:
   10 cycles).
 * Every round-robin arbiter and wide pick serves a held request within N-1
   grants to others.
+* The retained line cache holds at most one valid entry per line, never
+  reads and writes one store entry in a cycle, and returns on a hit the
+  codeword last written for the line.
 
 Not proved are the full sizes, the per-ID read order beyond its bound, the
 accept, fill, context and write-back decisions of the hazard tracker (whose

@@ -94,7 +94,7 @@ Targets are those of the requirements.
 `make coverage` measured 99.9% of the RTL's lines (1,377 of 1,379) and 99.8%
 of its branches (938 of 940) over every test list, against 90%, and hit all
 96 cover points of the test plan.
-`make formal` proves 70 properties in 15 tasks at reduced sizes, 69 of them
+`make formal` proves 76 properties in 16 tasks at reduced sizes, 75 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
 `make mutants` runs 30 deliberate one-line faults, each on a copy of the
 RTL: 28 are killed by their tests and 2 are proved equivalent, none waived.
