@@ -1039,3 +1039,126 @@ accept from the second (Interface Specification, section 13). Reset drops every
 request in flight and every dirty line not yet written, and the credit
 counters start at zero until the scheduler grants credits again. The
 Interface Specification, section 13, lists the behaviour at the ports.
+
+9 Retained Line Cache
+=====================
+
+9.1 Purpose and scope
+---------------------
+
+``snd_retain_cache`` keeps the codewords of recently hot lines beside the
+scheduler interface of a pipeline, so that a line that has left its tracker
+entry can be read again in a few cycles instead of from DRAM. It is
+write-through and never holds the only copy of a line, so a reset, a
+disable or an eviction loses nothing.
+
+In this revision the unit is built and verified on its own. No pipeline
+instantiates it yet, and ``snd_pipe``, ``snd_sched_if`` and the register
+file do not drive it.
+
+9.2 Ports
+---------
+
+The ports are listed below. Widths come from ``snd_params.vh``.
+
+==================  =====  ===  ==============================================
+Signal              Width  Dir  Meaning
+==================  =====  ===  ==============================================
+``cfg_enable``      1      in   Enable of RETAIN_CTRL
+``lk_valid``        1      in   A non-patrol read command is looked up, in the
+                                cycle that loads the read command register
+``lk_line``         33     in   Line of the lookup, from a register
+``lk_hit``          1      out  The lookup hits, combinational
+``lk_take``         1      in   The hit is served from the store, only with
+                                ``lk_hit``
+``rd_valid``        1      out  Store read data, one cycle after ``lk_take``
+``rd_codeword``     640    out  Codeword read
+``wr_valid``        1      in   A codeword leaves the encoder
+``wr_line``         33     in   Its line
+``wr_alloc``        1      in   The line's residency was hot, so an absent
+                                line may take an entry
+``wr_codeword``     640    in   The codeword
+==================  =====  ===  ==============================================
+
+9.3 Tags and store
+------------------
+
+The cache holds ``RETAIN_LINES`` = 16 entries. The tags are flops, and the
+codewords sit in a 16 x 640-bit store behind ``ram_1r1w``, which synthesis
+maps onto 14 macros of 32 x 46 bits (``make synth-unit``). The store is
+written at most once and read at most once a cycle, and it is not reset. The
+state of each entry is listed below.
+
+=================  ==========  ===========  ==================================
+Register           Width       Reset        Content
+=================  ==========  ===========  ==================================
+``ret_valid_q``    1           0            The entry holds a line
+``ret_line_q``     33          none         Line address, read only while
+                                            valid
+``ret_rank_q``     4           entry index  Replacement rank, 0 for the most
+                                            recently used entry
+=================  ==========  ===========  ==================================
+
+At most one valid entry holds a line at any time, because a write of a
+present line never takes a second entry.
+
+9.4 Writes
+----------
+
+Every codeword from the encoder is compared with the 16 tags in the cycle it
+arrives, and the enable is tested in that same cycle:
+
+* A present line has its store entry overwritten, whatever ``wr_alloc``
+  says, and the entry counts as used.
+* An absent line with ``wr_alloc`` takes the lowest invalid entry, or the
+  entry of rank 15 when all are valid. The tag is written, the entry becomes
+  valid and counts as used, and the codeword goes into the store.
+* An absent line without ``wr_alloc`` changes nothing.
+* With ``cfg_enable`` clear, nothing is written.
+
+The victim is chosen from registers alone, so the compare, the victim and
+the write enable of the store all fit in the one cycle.
+
+9.5 Lookups and reads
+---------------------
+
+A lookup hits when ``lk_valid`` and ``cfg_enable`` are set and a valid entry
+holds ``lk_line``, unless that entry is written in the same cycle, by a
+write-through or as the victim of an allocation. A lookup of the victim of
+its own cycle is therefore a miss, and no entry is ever read and written in
+one cycle. ``lk_hit`` does not depend on ``lk_take``.
+
+``lk_take`` reads the store at the hit entry and counts as a use. The
+codeword appears on ``rd_codeword`` with ``rd_valid`` in the next cycle, and
+it is the codeword last written for the line.
+
+``lk_hit`` is built beside the write decision rather than behind it. The
+write-through case is a compare of ``wr_line`` with ``lk_line``, and the
+victim case needs only the victim's tag compare and, last, the test that
+``wr_line`` is absent. This keeps the path to ``lk_hit`` to one tag compare
+and a few gates, because the scheduler interface adds its issue decision
+behind it.
+
+9.6 Replacement
+---------------
+
+The ranks hold a true least-recently-used order over all 16 entries and are
+always a permutation of 0 to 15. A use moves its entry to rank 0, and every
+entry of a lower rank than the one it left ages by one. Each take and each
+write, write-through or allocation, is a use, and a lookup without a take is
+not.
+
+A take and a write can touch two different entries in one cycle. The take
+is applied first, so the written entry ends at rank 0 and the taken entry at
+rank 1. Any other entry ages by one rank for each touched entry that had a
+higher rank than its own.
+
+9.7 Enable and reset
+--------------------
+
+While ``cfg_enable`` is clear, no tag is written and every valid bit is
+clear. Clearing it invalidates every entry at the next clock edge, and no
+lookup hits from the cycle it is clear. Setting it again starts from an
+empty cache. Reset clears every valid bit and returns the ranks to the entry
+indices. The store and the tag lines need no reset, because nothing reads
+them while the entry is invalid.
