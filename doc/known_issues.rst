@@ -98,6 +98,15 @@ The runs named were made on 2026-12-20, on the RTL of this revision.
        answer and is not proved. The proof assumes three facts about how the
        tracker uses the table, which are asserted in simulation but not
        proved (Mutants document, section 6.3).
+   * - Retained line cache
+     - ``snd_retain_cache`` is built and verified alone, and no pipeline
+       instantiates it. ``make elab`` reads only what ``snd_top``
+       instantiates, so it does not read the unit, which ``make lint``
+       checks as a top of its own and ``make synth-unit`` synthesizes. The
+       proof runs at 4 entries, and at 8 and 16 entries ``abc pdr`` had not
+       finished after 900 s. That a store read comes only with a hit is
+       assumed by the proof and asserted by ``a_rc_take_hit``, which no
+       test of the scheduler interface exercises yet.
    * - Testbench in the coverage build
      - Verilator gives a ``fork ... join_none`` process its own copy of an
        automatic variable that the process only reads, so a loop stopped by

@@ -384,11 +384,11 @@ case it describes, listed below with a test that reaches it.
 6 Results
 =========
 
-The figures below were measured by ``make coverage`` in the CI script on a
-clean clone, on an 8-core machine, on the RTL of this revision. The run built
-all 19 testbenches and ran 313 tests, which all passed, in 592 s, and exited
-0. It measured 99.9% of lines and 99.8% of branches, and every one of the 96
-cover points of the plan was hit.
+The figures below were measured by ``make coverage`` with three jobs, in a
+work tree on a shared 8-core machine, on the RTL of this revision. The run
+built all 20 testbenches and ran 317 tests, which all passed, in 3,352 s, and
+exited 0. It measured 99.9% of lines and 99.8% of branches, and every one of
+the 96 cover points of the plan was hit.
 
 The line and branch figures of each file are listed below. Files without a
 procedural block or a conditional operator (``snd_top``, ``snd_axi_front``)
@@ -425,11 +425,12 @@ File                               Lines        %       Branches     %
 ``rtl/pipe/snd_op_pool.v``         25/25        100.0   19/19        100.0
 ``rtl/pipe/snd_pipe.v``            59/59        100.0   34/34        100.0
 ``rtl/pipe/snd_replay_seq.v``      54/54        100.0   32/32        100.0
+``rtl/pipe/snd_retain_cache.v``    48/48        100.0   15/15        100.0
 ``rtl/pipe/snd_rr_pick.v``         17/17        100.0   7/7          100.0
 ``rtl/pipe/snd_sched_if.v``        29/29        100.0   20/20        100.0
 ``rtl/pipe/snd_seq_context.v``     69/69        100.0   52/52        100.0
 ``rtl/pipe/snd_wr_pending.v``      38/38        100.0   16/16        100.0
-Total                              1377/1379    99.9    938/940      99.8
+Total                              1425/1427    99.9    953/955      99.8
 =================================  ===========  ======  ===========  ======
 
 Line coverage is 99.9% and branch coverage 99.8%, against the target of 90%

@@ -91,8 +91,8 @@ Targets are those of the requirements.
 | AXI AR, AW, W and R transfers per cycle | none | 1.00 each | `meas_axi_ports` |
 | 256 adds on 4 hot lines, folding against strict | none | 387 and 14,026 cycles | `meas_modes` |
 
-`make coverage` measured 99.9% of the RTL's lines (1,377 of 1,379) and 99.8%
-of its branches (938 of 940) over every test list, against 90%, and hit all
+`make coverage` measured 99.9% of the RTL's lines (1,425 of 1,427) and 99.8%
+of its branches (953 of 955) over every test list, against 90%, and hit all
 96 cover points of the test plan.
 `make formal` proves 76 properties in 16 tasks at reduced sizes, 75 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
@@ -185,6 +185,8 @@ The Known Issues document in `doc/` holds, in short:
   with a few writes to spare;
 - mutant M22 is proved equivalent at reduced size only, and the protocol
   models were last run on the previous revision;
+- the retained line cache is built, tested and proved alone, at 4 entries
+  in the proof, and no pipeline instantiates it yet;
 - limits stated in the specification: poison against proportional errors,
   the buffer margin above a 123-cycle read, write-backs without credits and
   the wait with every write-pending slot busy.
