@@ -170,30 +170,30 @@ module snd_retain_cache (
 
   // A take and a write in one cycle touch different entries. The take is
   // applied first and the write second, so the written entry ends at rank 0
-  // and the taken one at rank 1. An entry between moves down once for each
-  // touched entry that was behind it. The ranks of the hit are found without
-  // lk_take, which comes late, and gate only the last step.
+  // and the taken one at rank 1. Any other entry ages by one rank for each
+  // touched entry older than itself. The rank of the hit is found without
+  // lk_take, which comes late, and lk_take gates only the last step.
   wire [RETAIN_W-1:0] ret_hit_rank = rank_of(ret_lk_hit_v, ret_rank_q);
   wire [RETAIN_W-1:0] ret_written_rank = rank_of(ret_written, ret_rank_q);
 
   reg [RANKS_W-1:0] ret_rank_next;
   reg [RETAIN_W-1:0] ret_rank;
-  reg ret_behind_take;
-  reg ret_behind_write;
+  reg ret_older_take;
+  reg ret_older_write;
 
   integer r;
   always @(*) begin
     for (r = 0; r < RETAIN_LINES; r = r + 1) begin
-      ret_rank         = ret_rank_q[r*RETAIN_W+:RETAIN_W];
-      ret_behind_take  = lk_take && (ret_rank < ret_hit_rank);
-      ret_behind_write = ret_store_wr_en && (ret_rank < ret_written_rank);
+      ret_rank        = ret_rank_q[r*RETAIN_W+:RETAIN_W];
+      ret_older_take  = lk_take && (ret_rank < ret_hit_rank);
+      ret_older_write = ret_store_wr_en && (ret_rank < ret_written_rank);
       if (ret_written[r]) begin
         ret_rank_next[r*RETAIN_W+:RETAIN_W] = {RETAIN_W{1'b0}};
       end else if (lk_take && ret_lk_hit_v[r]) begin
         ret_rank_next[r*RETAIN_W+:RETAIN_W] = {{(RETAIN_W - 1) {1'b0}}, ret_store_wr_en};
       end else begin
-        ret_rank_next[r*RETAIN_W+:RETAIN_W] = ret_rank + {{(RETAIN_W - 1) {1'b0}}, ret_behind_take} +
-            {{(RETAIN_W - 1) {1'b0}}, ret_behind_write};
+        ret_rank_next[r*RETAIN_W+:RETAIN_W] = ret_rank + {{(RETAIN_W - 1) {1'b0}}, ret_older_take} +
+            {{(RETAIN_W - 1) {1'b0}}, ret_older_write};
       end
     end
   end

@@ -196,6 +196,8 @@ The Known Issues document in `doc/` holds, in short:
   scheduler ID must be as wide as the entry and write-pending indices;
 - mutant M22 is proved equivalent at reduced size only, and the protocol
   models were last run on the previous revision;
+- the retained line cache is built, tested and proved alone, at 4 entries
+  in the proof, and no pipeline instantiates it yet;
 - limits stated in the specification: poison against proportional errors,
   the buffer margin above a 123-cycle read, write-backs without credits and
   the wait with every write-pending slot busy.
