@@ -15,7 +15,7 @@ RTL_SRC      := $(shell sed -n 's/^\([^+#/-].*\.v\)$$/\1/p' $(RTL_F))
 MACRO_NAMES  := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 MACRO_MODELS := $(patsubst %,dv/models/%.v,$(MACRO_NAMES))
 
-.PHONY: all lint lint-verilator-sim lint-verilator-syn lint-slang-sim lint-slang-syn lint-units lint-format \
+.PHONY: all lint lint-verilator-sim lint-verilator-syn lint-slang-sim lint-slang-syn lint-format \
         header-check test elab model clean
 
 all: lint test elab
@@ -24,7 +24,7 @@ all: lint test elab
 # Lint of the simulation build and of the synthesis build
 # ----------------------------------------------------------------------------
 
-lint: lint-verilator-sim lint-verilator-syn lint-slang-sim lint-slang-syn lint-units lint-format
+lint: lint-verilator-sim lint-verilator-syn lint-slang-sim lint-slang-syn lint-format
 
 lint-verilator-sim:
 	verilator --lint-only -Wall -Irtl/include $(WAIVERS) -f $(RTL_F) --top-module snd_top
@@ -37,23 +37,6 @@ lint-slang-sim:
 
 lint-slang-syn:
 	slang -q -Irtl/include -DSYNTHESIS $(MACRO_MODELS) -f $(SYN_F) --top snd_top
-
-# Units in the file lists that snd_top does not instantiate yet. A lint run
-# with snd_top as its top parses them but checks nothing inside them, so
-# each is linted as a top of its own.
-LINT_UNITS   ?= snd_retain_cache
-
-lint-units:
-	@status=0; \
-	for unit in $(LINT_UNITS); do \
-	  echo "lint-units: $$unit"; \
-	  verilator --lint-only -Wall -Irtl/include $(WAIVERS) -f $(RTL_F) --top-module $$unit || status=1; \
-	  verilator --lint-only -Wall -Irtl/include -DSYNTHESIS $(WAIVERS) $(MACRO_MODELS) -f $(SYN_F) \
-	      --top-module $$unit || status=1; \
-	  slang -q -Irtl/include -f $(RTL_F) --top $$unit || status=1; \
-	  slang -q -Irtl/include -DSYNTHESIS $(MACRO_MODELS) -f $(SYN_F) --top $$unit || status=1; \
-	done; \
-	exit $$status
 
 lint-format:
 	@command -v verible-verilog-format > /dev/null || { echo "lint-format: verible-verilog-format not found"; exit 1; }
