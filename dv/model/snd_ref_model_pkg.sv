@@ -260,6 +260,7 @@ package snd_ref_model_pkg;
     bit        clean_anchor;
     int        write_cmds;
     int        read_cmds;
+    int        served_reads;
     longint    last_dram_cycle;
 
     function lval_t current();
@@ -343,6 +344,7 @@ package snd_ref_model_pkg;
     int        n_wb;
     int        n_ue_fills;
     int        n_scrub;
+    int        n_served;
     longint    last_progress;
 
     function new();
@@ -527,6 +529,26 @@ package snd_ref_model_pkg;
       note($sformatf("read command line %h", line));
       lr.last_dram_cycle = cycle;
       return clean;
+    endfunction
+
+    // A read served by the retained line cache starts a residency with no
+    // read command. The next DRAM read then no longer starts at the anchor,
+    // so no uncorrectable error is injected into it.
+    function void read_served(bit [33:0] line);
+      line_rec lr = get(line);
+      lr.clean_anchor = 0;
+      lr.served_reads++;
+      n_served++;
+      last_progress = cycle;
+      note($sformatf("served read line %h", line));
+
+      // The cache holds the codeword the engine last wrote. An uncorrectable
+      // error put into the DRAM copy since then, which only a patrol read of
+      // a retained line can see, leaves the two copies apart, and the model
+      // follows the DRAM copy alone.
+      if (dram.is_corrupt(line))
+        fail($sformatf({"line %h served by the cache while its DRAM copy holds an uncorrectable ",
+                        "error put there after the engine last wrote it"}, line));
     endfunction
 
     // An uncorrectable fill replaces the anchor and every request since is

@@ -25,6 +25,7 @@ task automatic run_test(string name);
     int delay;
     if ($value$plusargs("WB_DELAY=%d", delay) && delay != 64) set_wb_delay(delay);
   end
+  retain_from_args();
   test_go = 1;
   @(posedge clk);
   if (!test_claimed) begin

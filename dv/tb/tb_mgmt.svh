@@ -118,6 +118,7 @@ function automatic void mgmt_reset();
   walk_prev_pos    = 0;
   walk_prev_limit  = 0;
   walk_prev_base   = 0;
+  retain_reset();
 endfunction
 
 function automatic bit [15:0] sat16(bit [15:0] v);
@@ -159,10 +160,7 @@ function automatic bit [31:0] rm_read(bit [11:0] addr, output bit mapped);
     end
     REG_UE_COUNT0:      return 32'(rm_ue[0]);
     REG_UE_COUNT1:      return 32'(rm_ue[1]);
-    default: begin
-      mapped = 0;
-      return 32'd0;
-    end
+    default:            return retain_rm_read(addr, mapped);
   endcase
 endfunction
 
@@ -214,7 +212,7 @@ function automatic void rm_write(bit [11:0] addr, bit [31:0] data, bit [3:0] str
     REG_LOG_POP:        if (any && rm_log.size() > 0) void'(rm_log.pop_front());
     REG_UE_COUNT0:      if (any) rm_ue[0] = 0;
     REG_UE_COUNT1:      if (any) rm_ue[1] = 0;
-    default: ;
+    default:            retain_rm_write(addr, data, strb);
   endcase
 endfunction
 
@@ -367,6 +365,7 @@ function automatic void mgmt_sample();
   end
 
   rm_events(threshold);
+  retain_rm_events();
 endfunction
 
 // Register contents as the model holds them now

@@ -27,6 +27,7 @@ task automatic finish_test();
   drain(wb_delay_now);
   void'(model.final_check());
   if (monitor_acc) err_final();
+  retain_final();
 
   // Runs meant to fill the write-pending table show 128 writes outstanding
   if ($test$plusargs("TABLE_FULL") && sched[0].wr_out_most < 128 && sched[1].wr_out_most < 128)

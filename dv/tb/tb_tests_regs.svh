@@ -39,6 +39,11 @@ function automatic void reg_map_build();
   reg_map.push_back('{REG_LOG_POP, "LOG_POP", 32'h0});
   reg_map.push_back('{REG_LOG_DATA0, "LOG_DATA0", 32'h0});
   reg_map.push_back('{REG_LOG_DATA1, "LOG_DATA1", 32'h0});
+  reg_map.push_back('{REG_RETAIN_CTRL, "RETAIN_CTRL", RETAIN_CTRL_FIELDS});
+  reg_map.push_back('{REG_RETAIN_LOOKUP0, "RETAIN_LOOKUP0", 32'h0});
+  reg_map.push_back('{REG_RETAIN_HIT0, "RETAIN_HIT0", 32'h0});
+  reg_map.push_back('{REG_RETAIN_LOOKUP1, "RETAIN_LOOKUP1", 32'h0});
+  reg_map.push_back('{REG_RETAIN_HIT1, "RETAIN_HIT1", 32'h0});
   for (int i = 0; i < 20; i++)
     reg_map.push_back('{REG_CE_COUNT + 12'(4 * i), $sformatf("CE_COUNT%0d_%0d", i / 10, i % 10), 32'h0});
   reg_map.push_back('{REG_UE_COUNT0, "UE_COUNT0", 32'h0});
@@ -60,6 +65,7 @@ task automatic check_reset_values(string when);
   want[REG_WB_DELAY]     = 32'h40;
   want[REG_PATROL_IVL]   = 32'h1000;
   want[REG_CE_THRESHOLD] = 32'hffff;
+  want[REG_RETAIN_CTRL]  = RETAIN_CTRL_RESET;
   foreach (reg_map[i]) begin
     bit [31:0] w = want.exists(reg_map[i].addr) ? want[reg_map[i].addr] : 32'd0;
     apb_read(reg_map[i].addr, d, e);

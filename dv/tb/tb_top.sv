@@ -246,6 +246,7 @@ module tb_top;
   `include "tb_axi.svh"
   `include "tb_amo.svh"
   `include "tb_apb.svh"
+  `include "tb_retain.svh"
   `include "tb_mgmt.svh"
   `include "tb_sched.svh"
 
@@ -286,6 +287,7 @@ module tb_top;
     end else begin
       if (monitor_acc) acc_sample();
       if (monitor_acc) err_sample();
+      retain_sample();
       mgmt_sample();
       sched_sample();
       if (after_reset >= 0) check_first_cycle();
@@ -315,6 +317,7 @@ module tb_top;
     reset_req  = 1;
     while (resets_done == done_before || !rst_n) @(posedge clk);
     @(posedge clk);
+    if (retain_args) retain_setup(1, retain_args_min_ops);
   endtask
 
   function automatic void enter_reset();
