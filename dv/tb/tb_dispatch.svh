@@ -133,5 +133,14 @@ endtask
 `SND_TEST("proto_dr3",           t_proto_dr3())
 `SND_TEST("proto_forward",       t_proto_forward())
 `SND_TEST("proto_r6",            t_proto_r6())
+`SND_TEST("retain_hit_again",    t_retain_hit_again())
+`SND_TEST("retain_write_through", t_retain_write_through())
+`SND_TEST("retain_replace",      t_retain_replace())
+`SND_TEST("retain_return_wait",  t_retain_return_wait())
+`SND_TEST("retain_patrol",       t_retain_patrol())
+`SND_TEST("retain_reset",        t_retain_reset())
+`SND_TEST("retain_enable_toggle", t_retain_enable_toggle())
+`SND_TEST("meas_retain_hit",     t_meas_retain_hit())
+`SND_TEST("meas_retain_rate",    t_meas_retain_rate())
 
 `undef SND_TEST
