@@ -323,6 +323,10 @@ task automatic write_residency(bit [39:0] l, int kind);
   endcase
   wait_idle();
   settle(l, writes, 1);
+
+  // A request that missed the first write-back makes a second residency
+  wait_cycles(30);
+  while (sched[idx[0]].line_busy.exists(idx)) @(posedge clk);
   if (reads_of(idx) != reads)
     fail($sformatf("residency kind %0d of line %h went to DRAM", kind, idx));
   if (kind == 2 && lookups_of(idx) != lookups)
@@ -929,7 +933,10 @@ task automatic clear_race(bit [39:0] l, int offset, int to_apb, int to_lookup);
   axi_burst    r = rd_line(l);
   t0 = cycle;
   fork
-    retain_setup(0, 2);
+    begin
+      if (delay < 0) wait_cycles(-delay);
+      retain_setup(0, 2);
+    end
     begin
       if (delay > 0) wait_cycles(delay);
       axi_read(r);
