@@ -322,6 +322,7 @@ package snd_ref_model_pkg;
   class snd_ref_model;
     dram_model dram;
     line_rec   lines[bit [33:0]];
+    lval_t     transient_good[bit [33:0]];
 
     // Per pipeline, in source order
     beat_ref   exp_rd0[$];
@@ -564,6 +565,31 @@ package snd_ref_model_pkg;
         lr.vals[i] = v;
       end
       note($sformatf("UE fill of line %h, %0d requests replayed", line, lr.reqs.size()));
+    endfunction
+
+    // An error in one returned codeword only. The line is taken as the fill
+    // gave it until the test ends that residency.
+    function void fill_transient(bit [33:0] line, lval_t raw, lval_t good);
+      fill_ue(line, raw);
+      transient_good[line] = good;
+    endfunction
+
+    // The residency that saw a transient error is over, so the next read of
+    // the line returns what DRAM held before it
+    function void transient_over(bit [33:0] line);
+      line_rec lr = get(line);
+      if (!transient_good.exists(line)) begin
+        fail($sformatf("line %h had no transient error to end", line));
+        return;
+      end
+      if (dram.value(line) != transient_good[line])
+        fail($sformatf("DRAM line %h changed during the residency of its transient error (poison %0d)",
+                       line, dram.value(line).poison));
+      lr.anchor = transient_good[line];
+      lr.vals.delete();
+      lr.reqs.delete();
+      lr.clean_anchor = 1;
+      transient_good.delete(line);
     endfunction
 
     function void write_command(bit [33:0] line, cw_t cw);

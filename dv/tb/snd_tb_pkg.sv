@@ -49,6 +49,7 @@ package snd_tb_pkg;
     int           pm_device = 0;
     int           pm_two = 0;
     int           force_err[bit [33:0]];
+    int           transient_err[bit [33:0]];
     cw_t          force_pattern[bit [33:0]];
     longint       due_at[bit [33:0]];
     int           err_device_only = -1;
@@ -192,6 +193,11 @@ package snd_tb_pkg;
       lval_t want = model.dram.value(line);
       int    kind = ERR_NONE;
       bit    forced = 0;
+      if (transient_err.exists(line)) begin
+        kind = transient_err[line];
+        transient_err.delete(line);
+        return read_transient(line, stored, want, kind, epoch_known);
+      end
       if (force_pattern.exists(line)) begin
         cw_t pattern = force_pattern[line];
         force_pattern.delete(line);
@@ -236,6 +242,37 @@ package snd_tb_pkg;
       end
       n_skipped++;
       if (forced) fail($sformatf("could not inject error kind %0d into line %h", kind, line));
+      return stored;
+    endfunction
+
+    // An error of the given kind in the one codeword returned, which leaves
+    // the DRAM content as it was. Only the residency of this read sees it.
+    function cw_t read_transient(bit [33:0] line, cw_t stored, lval_t want, int kind,
+                                 bit epoch_known);
+      for (int attempt = 0; attempt < 64; attempt++) begin
+        cw_t   bad = stored ^ make_error(kind);
+        int    status;
+        int    device;
+        bit    marked;
+        line_t data;
+        lval_t raw;
+        decode(bad, mark_on(sub), mark_dev[sub], status, data, device, marked);
+        raw.data   = data;
+        raw.poison = (status == DEC_UE || status == DEC_POISON);
+        if (raw == want) continue;
+        if (!epoch_known) begin
+          fail($sformatf("could not inject a transient error into line %h: its fill epoch is unknown",
+                         line));
+          return stored;
+        end
+        model.fill_transient(line, raw, want);
+        n_injected[kind]++;
+        n_ue_injected++;
+        note($sformatf("sub %0d line %h read with a transient error kind %0d, decodes %0d", sub, line,
+                       kind, status));
+        return bad;
+      end
+      fail($sformatf("could not inject a transient error kind %0d into line %h", kind, line));
       return stored;
     endfunction
 

@@ -133,5 +133,9 @@ endtask
 `SND_TEST("proto_dr3",           t_proto_dr3())
 `SND_TEST("proto_forward",       t_proto_forward())
 `SND_TEST("proto_r6",            t_proto_r6())
+`SND_TEST("retain_rc1",          t_retain_rc1())
+`SND_TEST("retain_rc2",          t_retain_rc2())
+`SND_TEST("retain_rc4",          t_retain_rc4())
+`SND_TEST("retain_rc5",          t_retain_rc5())
 
 `undef SND_TEST

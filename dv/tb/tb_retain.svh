@@ -254,6 +254,8 @@ task automatic retain_final();
   int unsigned lookups[2];
   int unsigned hits[2];
   if (!retain_used) return;
+  if (retain_args && ret_lookups[0] + ret_lookups[1] == 0)
+    fail("the retained line cache was enabled and saw no lookup");
   retain_counters(lookups, hits);
   for (int p = 0; p < 2; p++) begin
     longint want_lookups = ret_lookups[p] - ret_lookups_at_reset[p];

@@ -42,6 +42,13 @@ function automatic int pool_size(int dflt);
   return n;
 endfunction
 
+// Hot lines of the random pools, the test's own number unless +HOT_SET is given
+function automatic int hot_set(int dflt);
+  int n = dflt;
+  void'($value$plusargs("HOT_SET=%d", n));
+  return n;
+endfunction
+
 function automatic bit [39:0] fresh_line(int pipe);
   bit [39:0] a = {$urandom(), $urandom()};
   a[5:0] = 0;
@@ -97,7 +104,7 @@ function automatic line_pool mixed_pool(int hot, int many);
   line_pool p = new();
   line_pool h = new();
   p.spread(many, 0);
-  h.block(fresh_line(0), hot);
+  h.block(fresh_line(0), hot_set(hot));
   foreach (h.lines[i]) begin
     p.lines.push_back(h.lines[i]);
     p.lines.push_back(h.lines[i]);
@@ -273,7 +280,7 @@ endtask
 
 task automatic t_rand_amo_hot();
   line_pool p = new();
-  p.block(fresh_line(0), 4);
+  p.block(fresh_line(0), hot_set(4));
   rsp_ready_pct = 80;
   run_random(n_ops, p, 0, 0);
   finish_test();

@@ -488,6 +488,7 @@ module tb_top;
   `include "tb_tests_model.svh"
   `include "tb_tests_poison_mark.svh"
   `include "tb_tests_mutants.svh"
+  `include "tb_tests_retain_review.svh"
   `include "tb_dispatch.svh"
 
   function automatic void summary();

@@ -795,6 +795,16 @@ module snd_pipe_tb;
 
   // Cycle of every write command, for the RMW rate
   int wr_cmd_cycle[$];
+
+  // Retained line cache lookups and hits
+  int ret_lookups = 0;
+  int ret_hits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ret_lookup_valid === 1'b1) ret_lookups++;
+    if (rst_n && ret_hit_valid === 1'b1) ret_hits++;
+  end
+
   always @(posedge clk) begin
     if (rst_n && sch_wr_cmd_valid) wr_cmd_cycle.push_back(cyc);
   end
@@ -851,6 +861,13 @@ module snd_pipe_tb;
     $display("MEASURE rmw_rate buffer hold: mean %0.1f cycles, longest %0d, over %0d buffers", real'(hold_sum) /
              real'((hold_n == 0) ? 1 : hold_n), hold_max, hold_n);
     if (rate < 0.5) fail("RMW rate below 0.5 lines per cycle");
+
+    // Every line is touched once, so the cache looks each read up and serves none
+    if (cfg_retain_enable) begin
+      $display("MEASURE rmw_rate retained line cache: %0d lookups, %0d hits", ret_lookups, ret_hits);
+      if (ret_lookups == 0) fail("the retained line cache was enabled and saw no lookup");
+      if (ret_hits != 0) fail($sformatf("%0d reads of lines touched once were served by the cache", ret_hits));
+    end
   endtask
 
   // A dirty IDLE line's write-back, with ops at every offset around it
@@ -1172,6 +1189,8 @@ module snd_pipe_tb;
     void'($value$plusargs("gap=%d", gap_pct));
     void'($value$plusargs("watchdog=%d", watchdog));
     if ($test$plusargs("strict")) cfg_strict <= 1;
+    if ($test$plusargs("retain")) cfg_retain_enable <= 1;
+    if ($value$plusargs("retain_min_ops=%d", seed)) cfg_retain_min_ops <= 8'(seed);
     if ($value$plusargs("wb_delay=%d", seed)) cfg_wb_delay <= 16'(seed);
     if ($value$plusargs("ce=%d", seed)) u_dram.ce_pct = seed;
     if ($value$plusargs("lat=%d", seed)) begin
