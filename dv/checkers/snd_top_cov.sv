@@ -2,7 +2,9 @@
 // snd_top_cov.sv : cover points of the engine ports
 // ============================================================================
 
-module snd_top_cov (
+module snd_top_cov
+  import snd_ecc_model_pkg::*;
+(
     input logic         clk,
     input logic         rst_n,
 
@@ -46,13 +48,36 @@ module snd_top_cov (
     input logic         apb_psel,
     input logic         apb_penable,
     input logic         apb_pwrite,
+    input logic [ 11:0] apb_paddr,
+    input logic [ 31:0] apb_pwdata,
     input logic [  3:0] apb_pstrb,
     input logic         apb_pslverr,
     input logic         irq,
 
     // Pipeline responses
     input logic         rsp0_valid,
-    input logic         rsp1_valid
+    input logic         rsp1_valid,
+
+    // Scheduler commands and returns, by subchannel
+    input logic [  1:0] rd_cmd_valid,
+    input logic [ 32:0] rd_cmd_addr0,
+    input logic [ 32:0] rd_cmd_addr1,
+    input logic [  1:0] wr_cmd_valid,
+    input logic [ 32:0] wr_cmd_addr0,
+    input logic [ 32:0] wr_cmd_addr1,
+    input logic [639:0] wr_cmd_data0,
+    input logic [639:0] wr_cmd_data1,
+    input logic [  1:0] rd_data_valid,
+
+    // Accept interfaces and retained line cache observation points
+    input logic [  1:0] acc_valid,
+    input logic [  2:0] acc_kind0,
+    input logic [  2:0] acc_kind1,
+    input logic [ 32:0] acc_line0,
+    input logic [ 32:0] acc_line1,
+    input logic [  1:0] ret_hit_valid,
+    input logic [ 32:0] ret_line0,
+    input logic [ 32:0] ret_line1
 );
 
   localparam logic [1:0] BURST_FIXED = 2'd0;
@@ -190,5 +215,117 @@ module snd_top_cov (
       (aw_take || ar_take || amo_take || apb_psel));
   c_reset_mid_traffic : cover property (@(posedge clk)
       rst_n && (axi_arvalid || axi_awvalid || amo_req_valid || axi_rvalid || amo_rsp_valid) ##1 !rst_n);
+
+  // --------------------------------------------------------------------------
+  // Retained line cache
+  // --------------------------------------------------------------------------
+
+  localparam logic [11:0] REG_RETAIN_CTRL = 12'h070;
+  localparam logic [2:0] KIND_SCRUB = 3'd4;
+
+  // ENABLE as written, whether it was ever set since reset, and whether a
+  // read was served since it was last set. Entries are only invalidated by a
+  // clear of ENABLE or by reset, so a served read proves a valid entry.
+  logic retain_on_q;
+  logic retain_was_on_q;
+  logic retain_served_q;
+  logic [1:0] hit_q;
+  logic [1:0] hit_qq;
+
+  wire ctrl_write = apb_psel && apb_penable && apb_pwrite && apb_paddr == REG_RETAIN_CTRL && apb_pstrb[0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retain_on_q     <= 1'b0;
+      retain_was_on_q <= 1'b0;
+      retain_served_q <= 1'b0;
+      hit_q           <= '0;
+      hit_qq          <= '0;
+    end else begin
+      if (ctrl_write) retain_on_q <= apb_pwdata[0];
+      if (ctrl_write && apb_pwdata[0]) retain_was_on_q <= 1'b1;
+      if (ctrl_write) retain_served_q <= 1'b0;
+      else if (ret_hit_valid != '0) retain_served_q <= 1'b1;
+      hit_q  <= ret_hit_valid;
+      hit_qq <= hit_q;
+    end
+  end
+
+  // Per line of each subchannel: whether its last read was served, whether
+  // its last DRAM command was a read, the kinds accepted since its last read
+  // and whether ENABLE stayed set since its last served read
+  bit       served_last[bit [33:0]];
+  bit       read_last[bit [33:0]];
+  bit [4:0] kinds_since[bit [33:0]];
+  logic     retain_write_seen;
+  logic     patrol_retained_seen;
+  logic     poison_retained_seen;
+
+  function automatic bit poisoned(logic [639:0] cw);
+    int    status;
+    int    device;
+    bit    marked;
+    line_t data;
+    snd_ecc_model_pkg::decode(cw, 0, 0, status, data, device, marked);
+    return status == DEC_POISON;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    bit [33:0] acc_key;
+    bit [33:0] hit_key;
+    bit [33:0] rd_key;
+    bit [33:0] wr_key;
+    if (!rst_n) begin
+      served_last.delete();
+      read_last.delete();
+      kinds_since.delete();
+      retain_write_seen    <= 1'b0;
+      patrol_retained_seen <= 1'b0;
+      poison_retained_seen <= 1'b0;
+    end else begin
+      retain_write_seen    <= 1'b0;
+      patrol_retained_seen <= 1'b0;
+      poison_retained_seen <= 1'b0;
+      if (ctrl_write && !apb_pwdata[0]) served_last.delete();
+      for (int sub = 0; sub < 2; sub++) begin
+        acc_key = {(sub == 1) ? acc_line1 : acc_line0, sub[0]};
+        hit_key = {(sub == 1) ? ret_line1 : ret_line0, sub[0]};
+        rd_key  = {(sub == 1) ? rd_cmd_addr1 : rd_cmd_addr0, sub[0]};
+        wr_key  = {(sub == 1) ? wr_cmd_addr1 : wr_cmd_addr0, sub[0]};
+        if (acc_valid[sub])
+          kinds_since[acc_key] = (kinds_since.exists(acc_key) ? kinds_since[acc_key] : 5'd0) |
+              (5'd1 << ((sub == 1) ? acc_kind1 : acc_kind0));
+        if (ret_hit_valid[sub]) begin
+          if (read_last.exists(hit_key) && read_last[hit_key]) retain_write_seen <= 1'b1;
+          served_last[hit_key] = 1'b1;
+          kinds_since.delete(hit_key);
+        end
+        if (rd_cmd_valid[sub]) begin
+          if (served_last.exists(rd_key) && served_last[rd_key] && retain_on_q &&
+              kinds_since.exists(rd_key) && kinds_since[rd_key] == (5'd1 << KIND_SCRUB))
+            patrol_retained_seen <= 1'b1;
+          served_last[rd_key] = 1'b0;
+          read_last[rd_key]   = 1'b1;
+          kinds_since.delete(rd_key);
+        end
+        if (wr_cmd_valid[sub]) begin
+          if (served_last.exists(wr_key) && served_last[wr_key] && retain_on_q &&
+              poisoned((sub == 1) ? wr_cmd_data1 : wr_cmd_data0))
+            poison_retained_seen <= 1'b1;
+          read_last[wr_key] = 1'b0;
+        end
+      end
+    end
+  end
+
+  c_ret_served : cover property (@(posedge clk) rst_n && ret_hit_valid != '0);
+  c_ret_served_wait : cover property (@(posedge clk) rst_n && ((hit_q | hit_qq) & rd_data_valid) != '0);
+  c_ret_retain_write : cover property (@(posedge clk) rst_n && retain_write_seen);
+  c_ret_disable_valid : cover property (@(posedge clk) rst_n && ctrl_write && !apb_pwdata[0] && retain_on_q &&
+      retain_served_q);
+  c_ret_lookup_disabled : cover property (@(posedge clk) rst_n && rd_cmd_valid != '0 && !retain_on_q &&
+      retain_was_on_q);
+  c_ret_patrol_retained : cover property (@(posedge clk) rst_n && patrol_retained_seen);
+  c_ret_poison_retained : cover property (@(posedge clk) rst_n && poison_retained_seen);
 
 endmodule

@@ -195,7 +195,7 @@ function automatic void retain_sample();
       k.line = ret_line[p];
       k.id   = ret_id[p];
       k.at   = cycle;
-      foreach (ret_misses[p][i])
+      for (int i = 0; i < ret_misses[p].size(); i++)
         if (ret_misses[p][i].line == k.line)
           fail($sformatf("pipe %0d line %h looked up again while its read of cycle %0d is unsent", p,
                          l, ret_misses[p][i].at));
@@ -228,7 +228,7 @@ function automatic void retain_sample();
       if (ret_last_hit[p].exists(a) && cycle - ret_last_hit[p][a] <= RETAIN_SAME_RESIDENCY)
         fail($sformatf("pipe %0d line %h read from DRAM %0d cycles after the cache served it", p,
                        {a, p[0]}, cycle - ret_last_hit[p][a]));
-      foreach (ret_misses[p][i]) begin
+      for (int i = 0; i < ret_misses[p].size(); i++) begin
         if (ret_misses[p][i].line == a) begin
           if (ret_misses[p][i].id != sch_rd_cmd_id[p])
             fail($sformatf("pipe %0d line %h looked up with ID %0d, sent with ID %0d", p, {a, p[0]},

@@ -99,6 +99,37 @@ task automatic t_retain_rc1();
     if (ret_served_of(sub, sl) != 1)
       fail($sformatf("line %h: the read after the hot write-back was not served by the cache", l));
   end
+
+  // A line stored poisoned and written back poisoned by a hot residency is
+  // retained with the poison pattern. Its served read returns it poisoned
+  // with no error event, and its next write-back is poisoned again.
+  for (int sub = 0; sub < 2; sub++) begin
+    bit [39:0] l = fresh_line(sub);
+    bit [32:0] sl = sub_line(l);
+    amo_exp    ops[$];
+    axi_burst  r;
+    axi_burst  w;
+    sched[sub].force_err[l[39:6]] = ERR_TWO_DEVICES;
+    ops.push_back(amo_op(OP_ADD, 3, l + 40'd8, 128'd1));
+    ops.push_back(amo_op(OP_ADD, 3, l + 40'd16, 128'd2));
+    foreach (ops[k]) amo_send(ops[k]);
+    w = wr_bytes(l + 40'd40, 3, gen.rand_line());
+    axi_write(w);
+    foreach (ops[k]) wait_amo(ops[k]);
+    wait_burst(w);
+    wait_writes(l, 1);
+    wait_cycles(300);
+    r = rd_line(l);
+    axi_read(r);
+    w = wr_bytes(l + 40'd48, 3, gen.rand_line());
+    axi_write(w);
+    wait_burst(r);
+    wait_burst(w);
+    if (!r.exp_poison[0]) fail($sformatf("line %h: the read of a line stored poisoned was predicted clean", l));
+    if (ret_served_of(sub, sl) != 1)
+      fail($sformatf("line %h: the read after the poisoned hot write-back was not served by the cache", l));
+    wait_writes(l, 2);
+  end
   finish_test();
 endtask
 
@@ -186,6 +217,28 @@ task automatic t_retain_rc2();
              s, LINES, rate, bound, wr_lat);
     $display("MEASURED DRAM reads of the hot lines after the first pass on pipeline %0d: %0d", s, extra);
   end
+
+  // A patrol read of a retained line goes to DRAM and leaves the entry, so
+  // the next atomic on the line is still served
+  begin
+    bit [39:0] l = lines[0][0];
+    bit [32:0] sl = sub_line(l);
+    int        reads = sched_reads_of(0, sl);
+    int        served;
+    amo_exp    e;
+    set_patrol(l[39:6], l[39:6], 64);
+    patrol_enable(1);
+    while (sched_reads_of(0, sl) == reads) @(posedge clk);
+    patrol_enable(0);
+    wait_cycles(300);
+    reads  = sched_reads_of(0, sl);
+    served = ret_served_of(0, sl);
+    e = amo_op(OP_ADD, 3, l + 40'd24, 128'd9);
+    amo_send(e);
+    wait_amo(e);
+    if (sched_reads_of(0, sl) != reads || ret_served_of(0, sl) != served + 1)
+      fail($sformatf("line %h: the atomic after a patrol read was not served by the cache", l[39:6]));
+  end
   finish_test();
 endtask
 
@@ -196,9 +249,11 @@ endtask
 // A hot residency ends by a write-back or, for a failed CAS, by a retain
 // write. ENABLE is cleared at each cycle offset from the line's data return,
 // so the clear lands before, in and after the cycle in which the cache takes
-// the line. The line is then changed with the cache off, the cache is turned
-// on again, and the line is read. The cache starts empty, so the read must go
-// to DRAM, and a stale entry would show as old data.
+// the line. A second line has just been served, so the cache holds valid
+// entries at the clear. The first line is then changed with the cache off,
+// the cache is turned on again, and both lines are read. The cache starts
+// empty, so both reads must go to DRAM, and a stale entry would show as old
+// data.
 task automatic t_retain_rc4();
   set_fixed_latency(60, 40);
   set_wb_delay(0);
@@ -207,12 +262,28 @@ task automatic t_retain_rc4();
       int        sub = off % 2;
       bit [39:0] l = fresh_line(sub);
       bit [32:0] sl = sub_line(l);
+      bit [39:0] warm = 40'h23_0000_0000 + 40'(64 * sub);
       lval_t     v = model.get(l[39:6]).current();
       amo_exp    e1;
       amo_exp    e2;
+      amo_exp    ew;
       axi_burst  r;
       int        served;
+      int        warm_writes = wr_count_of(warm);
+      int        warm_served = ret_served_of(sub, sub_line(warm));
       retain_setup(1, 1);
+
+      // A line the cache serves, so that entries are valid at the clear
+      for (int k = 0; k < 2; k++) begin
+        ew = amo_op(OP_ADD, 3, warm + 40'(8 * k), 128'(off + 1));
+        amo_send(ew);
+        wait_amo(ew);
+        wait_writes(warm, warm_writes + k + 1);
+      end
+      if (ret_served_of(sub, sub_line(warm)) != warm_served + 1)
+        fail($sformatf("line %h: the second atomic after the hot write-back was not served by the cache",
+                       warm[39:6]));
+
       if (kind == 0) e1 = amo_op(OP_ADD, 3, l + 40'd16, 128'(off + 1));
       else e1 = amo_op(OP_CAS, 3, l + 40'd16, ~128'(v.data[128+:64]), 128'h77);
       amo_send(e1);
@@ -227,14 +298,16 @@ task automatic t_retain_rc4();
       wait_amo(e2);
       wait_writes(l, (kind == 0) ? 2 : 1);
 
-      // On again, and read
+      // On again, and both lines read
       retain_setup(1, 1);
-      served = ret_served_of(sub, sl);
+      served      = ret_served_of(sub, sl);
+      warm_served = ret_served_of(sub, sub_line(warm));
       r = rd_line(l);
       axi_read(r);
-      wait_burst(r);
-      if (ret_served_of(sub, sl) != served)
-        fail($sformatf("%s, clear %0d cycles after the data: the read after ENABLE was set again was served by the cache",
+      axi_read(rd_line(warm));
+      wait_idle();
+      if (ret_served_of(sub, sl) != served || ret_served_of(sub, sub_line(warm)) != warm_served)
+        fail($sformatf("%s, clear %0d cycles after the data: a read after ENABLE was set again was served by the cache",
                        kind ? "retain write" : "write-back", off));
       wait_cycles(100);
     end
