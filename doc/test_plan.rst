@@ -21,6 +21,20 @@ plusargs. ``make test`` runs every list in the simulator. ``make coverage``
 runs the same lines in Verilator with coverage and reports the figures of
 section 6.
 
+The retained line cache is disabled after reset, as in the engine. A top-level
+line with ``+RETAIN=1`` enables it in the common setup of every test, and again
+after each reset the test applies, with MIN_OPS from ``+RETAIN_MIN_OPS``
+(2 when not given). ``+HOT_SET`` sets the number of hot lines of the random
+pools. The testbench takes the served reads from the observation point of
+each pipeline (Interface Specification, section 14.6). A served read starts
+a residency without a read command, is predicted CLEAN or POISON from the
+codeword last written for its line, and expects no error event. In every
+cycle the testbench checks that no served read and no read command start one
+residency, that a served read finds no DRAM operation of its line and no
+DRAM read of its ID outstanding, and that every lookup that missed reaches
+the scheduler with its line and ID. A test that enabled the cache compares
+RETAIN_LOOKUPn and RETAIN_HITn with the monitor at its end.
+
 2 Coverage Measurement
 ======================
 
@@ -82,6 +96,19 @@ bound modules: ``snd_top_cov`` at the ports of ``snd_top`` and
 the coverage build. The coverage run reads the count of every cover point
 named in this document from the merged data, and a point that is missing or
 never hit fails the run.
+
+The points of the retained line cache (``c_ret_*``) are taken in
+``snd_top_cov`` from the scheduler ports, the APB writes of RETAIN_CTRL, the
+accept interfaces and the cache observation points, without signals inside
+the cache. Three of them are therefore defined from what the ports show:
+
+* ``c_ret_served_wait`` is a read data return of a pipeline one or two
+  cycles after a served read of the same pipeline was looked up.
+* ``c_ret_retain_write`` is a served read of a line whose last DRAM command
+  was a read, so that the cache can only have taken the line by a retain
+  write.
+* ``c_ret_patrol_retained`` and ``c_ret_poison_retained`` take a line as
+  retained when its last read was served and ENABLE has stayed set since.
 
 2.4 Formal proofs
 -----------------
@@ -256,6 +283,31 @@ point. Random tests hit most points as well.
      - 13
      - ``reset_mid``, ``regs_reset``
      - ``c_reset_mid_traffic``, ``c_reset_first_cycle``
+   * - Reads looked up in the retained line cache, served and missed
+     - 14.2
+     - ``retain_rc2``, ``retain_rc3``
+     - ``c_ret_served``, ``c_ret_miss``
+   * - A served codeword that meets a read data return
+     - 14.2
+     - ``rand_mixed_retain``
+     - ``c_ret_served_wait``
+   * - Retain write of a hot clean line, then a served read with no write
+       command
+     - 14.3
+     - ``retain_rc5``
+     - ``c_ret_retain_write``
+   * - ENABLE cleared while entries are valid, and reads while it is clear
+     - 14.5
+     - ``retain_rc4``
+     - ``c_ret_disable_valid``, ``c_ret_lookup_disabled``
+   * - Patrol read of a retained line
+     - 14.4
+     - ``retain_rc2``
+     - ``c_ret_patrol_retained``
+   * - A poisoned line written back while retained
+     - 14.4
+     - ``retain_rc1``
+     - ``c_ret_poison_retained``
 
 4 Corner Cases
 ==============
@@ -377,6 +429,30 @@ case it describes, listed below with a test that reaches it.
      - A READY line enters a context and gives up its buffer
      - ``rmw_fadd``
      - ``c_pipe_ready_load``
+   * - RC-1
+     - A transient uncorrectable error on the fill of two atomics, the line
+       clean, hot and poisoned and then read again from DRAM. A line stored
+       poisoned, retained and written back poisoned again.
+     - ``retain_rc1``
+     - ``c_pipe_fill_ue``, ``c_ret_poison_retained``
+   * - RC-2
+     - Sixteen hot lines per pipeline served after each write-back
+     - ``retain_rc2``
+     - ``c_ret_served``
+   * - RC-3
+     - The RMW rate with the cache enabled, every lookup a miss
+     - ``retain_rc3``, ``retain_rc3_reads``, ``retain_rc3_pwrite``,
+       ``pipe_rmw_mixed_retain``
+     - ``c_ret_miss``
+   * - RC-4
+     - ENABLE cleared at each cycle offset around hot write-backs and retain
+       writes, then set again and the lines read
+     - ``retain_rc4``
+     - ``c_ret_disable_valid``, ``c_ret_lookup_disabled``
+   * - RC-5
+     - Failing CAS ops queued on hot lines in strict mode with MIN_OPS 1
+     - ``retain_rc5``
+     - ``c_ret_retain_write``, ``c_pipe_strict_end``
 
 6 Results
 =========

@@ -75,6 +75,7 @@ module snd_top_cov
     input logic [  2:0] acc_kind1,
     input logic [ 32:0] acc_line0,
     input logic [ 32:0] acc_line1,
+    input logic [  1:0] ret_lookup_valid,
     input logic [  1:0] ret_hit_valid,
     input logic [ 32:0] ret_line0,
     input logic [ 32:0] ret_line1
@@ -319,6 +320,7 @@ module snd_top_cov
   end
 
   c_ret_served : cover property (@(posedge clk) rst_n && ret_hit_valid != '0);
+  c_ret_miss : cover property (@(posedge clk) rst_n && (ret_lookup_valid & ~ret_hit_valid) != '0);
   c_ret_served_wait : cover property (@(posedge clk) rst_n && ((hit_q | hit_qq) & rd_data_valid) != '0);
   c_ret_retain_write : cover property (@(posedge clk) rst_n && retain_write_seen);
   c_ret_disable_valid : cover property (@(posedge clk) rst_n && ctrl_write && !apb_pwdata[0] && retain_on_q &&
