@@ -21,10 +21,10 @@ localparam bit [31:0] RETAIN_CTRL_RESET = 32'h0000_0200;
 localparam bit [31:0] RETAIN_CTRL_FIELDS = 32'h0000_ff01;
 
 // A read command this soon after a served read of its line belongs to the
-// same residency, and a lookup that missed must reach the scheduler within
-// the longest wait of a served codeword ahead of it
+// same residency. A lookup that missed may still wait for served codewords
+// and read credits, so its command is only looked for within a long bound.
 localparam int RETAIN_SAME_RESIDENCY = 4;
-localparam int RETAIN_MISS_TO_COMMAND = 160;
+localparam int RETAIN_MISS_TO_COMMAND = 2000;
 
 typedef struct {
   bit [32:0] line;

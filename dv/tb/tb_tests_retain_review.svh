@@ -28,7 +28,15 @@ function automatic void expect_clean_writes(bit [39:0] addr, string what);
 endfunction
 
 task automatic wait_writes(bit [39:0] addr, int n);
-  while (wr_count_of(addr) < n) @(posedge clk);
+  longint t0 = cycle;
+  while (wr_count_of(addr) < n) begin
+    if (cycle - t0 > 5000) begin
+      fail($sformatf("line %h: %0d write commands after 5000 cycles, expected %0d", addr[39:6],
+                     wr_count_of(addr), n));
+      return;
+    end
+    @(posedge clk);
+  end
 endtask
 
 // ============================================================================
@@ -228,8 +236,9 @@ task automatic t_retain_rc2();
     amo_exp    e;
     set_patrol(l[39:6], l[39:6], 64);
     patrol_enable(1);
-    while (sched_reads_of(0, sl) == reads) @(posedge clk);
+    for (int t = 0; t < 2000 && sched_reads_of(0, sl) == reads; t++) @(posedge clk);
     patrol_enable(0);
+    if (sched_reads_of(0, sl) == reads) fail($sformatf("line %h: no patrol read in 2000 cycles", l[39:6]));
     wait_cycles(300);
     reads  = sched_reads_of(0, sl);
     served = ret_served_of(0, sl);
