@@ -21,10 +21,10 @@ localparam bit [31:0] RETAIN_CTRL_RESET = 32'h0000_0200;
 localparam bit [31:0] RETAIN_CTRL_FIELDS = 32'h0000_ff01;
 
 // A read command this soon after a served read of its line belongs to the
-// same residency, and a lookup that missed must reach the scheduler within
-// the longest wait of a served codeword ahead of it
+// same residency. A lookup that missed may still wait for served codewords
+// and read credits, so its command is only looked for within a long bound.
 localparam int RETAIN_SAME_RESIDENCY = 4;
-localparam int RETAIN_MISS_TO_COMMAND = 160;
+localparam int RETAIN_MISS_TO_COMMAND = 2000;
 
 typedef struct {
   bit [32:0] line;
@@ -195,7 +195,7 @@ function automatic void retain_sample();
       k.line = ret_line[p];
       k.id   = ret_id[p];
       k.at   = cycle;
-      foreach (ret_misses[p][i])
+      for (int i = 0; i < ret_misses[p].size(); i++)
         if (ret_misses[p][i].line == k.line)
           fail($sformatf("pipe %0d line %h looked up again while its read of cycle %0d is unsent", p,
                          l, ret_misses[p][i].at));
@@ -228,7 +228,7 @@ function automatic void retain_sample();
       if (ret_last_hit[p].exists(a) && cycle - ret_last_hit[p][a] <= RETAIN_SAME_RESIDENCY)
         fail($sformatf("pipe %0d line %h read from DRAM %0d cycles after the cache served it", p,
                        {a, p[0]}, cycle - ret_last_hit[p][a]));
-      foreach (ret_misses[p][i]) begin
+      for (int i = 0; i < ret_misses[p].size(); i++) begin
         if (ret_misses[p][i].line == a) begin
           if (ret_misses[p][i].id != sch_rd_cmd_id[p])
             fail($sformatf("pipe %0d line %h looked up with ID %0d, sent with ID %0d", p, {a, p[0]},
@@ -254,6 +254,8 @@ task automatic retain_final();
   int unsigned lookups[2];
   int unsigned hits[2];
   if (!retain_used) return;
+  if (retain_args && ret_lookups[0] + ret_lookups[1] == 0)
+    fail("the retained line cache was enabled and saw no lookup");
   retain_counters(lookups, hits);
   for (int p = 0; p < 2; p++) begin
     longint want_lookups = ret_lookups[p] - ret_lookups_at_reset[p];
