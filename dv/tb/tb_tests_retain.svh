@@ -448,8 +448,9 @@ task automatic lru_check(bit [39:0] all[$], string when);
 endtask
 
 // Same-cycle race of a victim's read and the write that replaces it. Rounds
-// start the victim's read at cycle offsets around the write command of the
-// replacing line, whose cache write comes a fixed few cycles before it.
+// start the victim's read at cycle offsets from the replacing line's read
+// data return, so that its lookup falls before, in and after the cycle of
+// the cache write.
 bit [39:0] race_victim;
 
 task automatic race_read(int delay);
@@ -463,12 +464,10 @@ task automatic t_retain_replace();
   bit [33:0] victim;
   bit        evicted;
   longint    t0;
+  longint    to_fill;
   longint    to_write;
   longint    to_lookup;
   axi_burst  r;
-  int        last_served = -1000;
-  int        first_missed = 1000;
-  int        served_after_miss = 0;
   set_fixed_latency(60, 40);
   set_wb_delay(0);
   retain_setup(1, 2);
@@ -488,14 +487,16 @@ task automatic t_retain_replace();
   read_expect(all[3], SERVED, "read of a held line", r);
   lru_use(all[3][39:6]);
 
-  // Three more hot lines replace three, and the time from the ops of a
-  // dirty hot line to its write command is taken from the last one
+  // Three more hot lines replace three. The times from the ops of a hot
+  // line to its read data return and to its write command are taken from
+  // the last one.
   for (int i = 0; i < 3; i++) begin
     bit [39:0] l = fresh_line(0);
     bit [33:0] gone;
     all.push_back(l);
     t0 = cycle;
     make_hot(l, 1);
+    to_fill  = rd_data_cycle[l[39:6]] - t0;
     to_write = wr_cmd_cycle[l[39:6]] - t0;
     gone = lru_write(l[39:6], evicted);
     $display("hot line %h replaces line %h", l[39:6], gone);
@@ -507,59 +508,75 @@ task automatic t_retain_replace();
   read_expect(all[$], SERVED, "calibration read", r);
   lru_use(all[$][39:6]);
   to_lookup = first_lookup_cycle(all[$][39:6], t0) - t0;
-  $display("calibration: %0d cycles from ops to write command, %0d from read to lookup", to_write,
-           to_lookup);
+  $display("calibration: %0d cycles from ops to read data return, %0d to write command, %0d from read to lookup",
+           to_fill, to_write, to_lookup);
   if (to_lookup < 0) begin
     fail("the calibration read was not looked up, so the race cannot be timed");
     finish_test();
     return;
   end
 
-  // The victim's read at offsets -10 to +3 from the replacing write command
-  for (int offset = -10; offset <= 3; offset++) begin
-    longint      delay = to_write + offset - to_lookup;
-    lookup_rec_t lr;
-    bit          hit;
-    int          at;
-    race_victim = {lru[0], 6'd0};
-    victim      = lru[0];
-    n           = fresh_line(0);
-    all.push_back(n);
-    t0 = cycle;
-    fork
-      begin
-        if (delay < 0) wait_cycles(int'(-delay));
-        make_hot(n, 1);
+  // The victim's read swept over the cycles after the replacing line's read
+  // data return, for a replacing write-back and for a replacing retain write
+  for (int dirty = 1; dirty >= 0; dirty--) begin
+    int last_served = -1000;
+    int first_missed = 1000;
+    int served_after_miss = 0;
+    for (int offset = 0; offset <= 20; offset++) begin
+      longint      delay = to_fill + offset - to_lookup;
+      lookup_rec_t lr;
+      bit          hit;
+      int          at;
+      race_victim = {lru[0], 6'd0};
+      victim      = lru[0];
+      n           = fresh_line(0);
+      all.push_back(n);
+      t0 = cycle;
+      fork
+        begin
+          if (delay < 0) wait_cycles(int'(-delay));
+          make_hot(n, dirty);
+        end
+        race_read((delay > 0) ? int'(delay) : 0);
+      join
+      wait_idle();
+      if (!lookup_after(victim, t0, lr)) begin
+        fail($sformatf("offset %0d: no lookup of the victim %h", offset, victim));
+        continue;
       end
-      race_read((delay > 0) ? int'(delay) : 0);
-    join
-    wait_idle();
-    if (!lookup_after(victim, t0, lr)) begin
-      fail($sformatf("offset %0d: no lookup of the victim %h", offset, victim));
-      continue;
-    end
-    hit = lr.hit;
-    at  = int'(lr.cycle - wr_cmd_cycle[n[39:6]]);
-    $display("race: victim %h looked up %0d cycles from the write command of %h, %s", victim, at,
-             n[39:6], hit ? "served" : "sent to DRAM");
-    if (hit) begin
-      lru_use(victim);
-      if (at > last_served) last_served = at;
-      if (first_missed < at) served_after_miss++;
-    end else if (at < first_missed) begin
-      first_missed = at;
-    end
-    if (lru_write(n[39:6], evicted) != victim && !hit)
-      fail($sformatf("offset %0d: the victim %h missed, but the prediction replaces another line", at, victim));
+      hit = lr.hit;
+      at  = int'(lr.cycle - rd_data_cycle[n[39:6]]);
+      if (dirty)
+        $display("race: victim %h looked up %0d cycles after the fill and %0d from the write command of %h, %s",
+                 victim, at, lr.cycle - wr_cmd_cycle[n[39:6]], n[39:6], hit ? "served" : "sent to DRAM");
+      else
+        $display("race: victim %h looked up %0d cycles after the fill of %h, which ends clean, %s",
+                 victim, at, n[39:6], hit ? "served" : "sent to DRAM");
+      if (hit) begin
+        lru_use(victim);
+        if (at > last_served) last_served = at;
+        if (first_missed < at) served_after_miss++;
+      end else if (at < first_missed) begin
+        first_missed = at;
+      end
+      if (lru_write(n[39:6], evicted) != victim && !hit)
+        fail($sformatf("offset %0d: the victim %h missed, but the prediction replaces another line", at,
+                       victim));
 
-    // The victim's state at once: held after a served read, replaced after a miss
-    read_expect(race_victim, hit ? SERVED : FROM_DRAM, $sformatf("victim after the race at %0d", at), r);
-    if (hit) lru_use(victim);
+      // The victim's state at once: held after a served read, replaced after a miss
+      read_expect(race_victim, hit ? SERVED : FROM_DRAM, $sformatf("victim after the race at %0d", at), r);
+      if (hit) lru_use(victim);
+    end
+    $display("MEASURED victim read against a replacing %s: served up to %0d cycles after the replacing fill, sent to DRAM from %0d",
+             dirty ? "write-back" : "retain write", last_served, first_missed);
+    if (dirty)
+      $display("MEASURED the same from the replacing write command: served up to %0d cycles, sent to DRAM from %0d",
+               last_served - (to_write - to_fill), first_missed - (to_write - to_fill));
+    if (last_served < 0 || first_missed > 20)
+      fail($sformatf("the sweep did not cross the replacing %s", dirty ? "write-back" : "retain write"));
+    if (served_after_miss > 0)
+      fail($sformatf("%0d victim reads were served later than one that missed", served_after_miss));
   end
-  $display("MEASURED victim read against its replacing write: served up to %0d cycles, sent to DRAM from %0d cycles after the write command",
-           last_served, first_missed);
-  if (served_after_miss > 0)
-    fail($sformatf("%0d victim reads were served later than one that missed", served_after_miss));
   lru_check(all, "end of test");
   finish_test();
 endtask
@@ -570,12 +587,16 @@ endtask
 
 // K atomics to fresh lines of pipeline 0 have their returns forced into K
 // consecutive cycles. A read of a retained line is timed so that its
-// codeword reaches the decoder at offsets across that train. Its wait is its
-// lookup-to-RVALID time less that of a served read in an idle engine.
+// codeword reaches the decoder at offsets across that train, then three
+// reads of retained lines in consecutive cycles. A read's wait is its
+// lookup-to-RVALID time less that of a served read in an idle engine, and
+// each read must be looked up once.
 task automatic t_retain_return_wait();
   int        k_reads = 32;
-  bit [39:0] hot = fresh_line(0);
-  bit [33:0] hot_idx = hot[39:6];
+  bit [39:0] hots[3];
+  bit [39:0] hot;
+  bit [33:0] hot_idx;
+  int        n_reads = 0;
   axi_burst  r;
   longint    t0;
   int        base;
@@ -594,7 +615,12 @@ task automatic t_retain_return_wait();
   set_backpressure(100);
   set_wb_delay(0);
   retain_setup(1, 2);
-  make_hot(hot, 0);
+  foreach (hots[h]) begin
+    hots[h] = fresh_line(0);
+    make_hot(hots[h], 0);
+  end
+  hot     = hots[0];
+  hot_idx = hot[39:6];
 
   // Served read and DRAM read in an idle engine
   t0 = cycle;
@@ -614,65 +640,80 @@ task automatic t_retain_return_wait();
     return;
   end
 
-  for (int offset = -3; offset <= k_reads + 2; offset++) begin
-    bit [39:0]   fills[$];
-    amo_exp      ops[$];
-    longint      t_due = cycle + 100;
-    longint      want_decoder = t_due + 1 + offset;
-    longint      t_call = want_decoder - (base - decode_to_r) - to_lookup;
-    lookup_rec_t lr;
-    int          wait_cycles_seen;
-    int          outstanding;
-    int          in_window;
-    for (int i = 0; i < k_reads; i++) begin
-      bit [39:0] l = fresh_line(0);
-      amo_exp    e = amo_op(OP_ADD, 3, l + 40'd8, 128'd1);
-      fills.push_back(l);
-      sched[0].due_at[l[39:6]] = t_due;
-      amo_send(e);
-      ops.push_back(e);
-    end
-    while (cycle < t_call) @(posedge clk);
-    t0 = cycle;
-    r  = rd_line(hot);
-    axi_read(r);
+  // One served read per round, then three in consecutive cycles
+  for (int phase = 0; phase < 2; phase++) begin
+    int n_served = phase ? 3 : 1;
+    for (int offset = -3; offset <= k_reads + 2; offset += phase ? 3 : 1) begin
+      amo_exp   ops[$];
+      axi_burst reads[$];
+      longint   t_due = cycle + 100;
+      longint   want_decoder = t_due + 1 + offset;
+      longint   t_call = want_decoder - (base - decode_to_r) - to_lookup;
+      for (int i = 0; i < k_reads; i++) begin
+        bit [39:0] l = fresh_line(0);
+        amo_exp    e = amo_op(OP_ADD, 3, l + 40'd8, 128'd1);
+        sched[0].due_at[l[39:6]] = t_due;
+        amo_send(e);
+        ops.push_back(e);
+      end
+      while (cycle < t_call) @(posedge clk);
+      t0 = cycle;
+      for (int h = 0; h < n_served; h++) begin
+        reads.push_back(gen.read_burst(8'(h + 1), hots[h], 0, 6, BURST_INCR));
+        axi_read(reads[h]);
+      end
 
-    // Misses behind it that want read commands while it waits
-    wait_cycles(2);
-    for (int i = 0; i < 4; i++) begin
-      amo_exp e = amo_op(OP_ADD, 3, fresh_line(0) + 40'd16, 128'd2);
-      amo_send(e);
-      ops.push_back(e);
+      // Misses behind them that want read commands while they wait
+      wait_cycles(2);
+      for (int i = 0; i < 4; i++) begin
+        amo_exp e = amo_op(OP_ADD, 3, fresh_line(0) + 40'd16, 128'd2);
+        amo_send(e);
+        ops.push_back(e);
+      end
+      foreach (reads[h]) wait_burst(reads[h]);
+      foreach (ops[i]) wait_amo(ops[i]);
+      wait_idle();
+      wait_cycles(60);
+
+      for (int h = 0; h < n_served; h++) begin
+        bit [33:0]   idx = hots[h][39:6];
+        lookup_rec_t lr;
+        int          lookups = 0;
+        int          waited_here;
+        int          outstanding;
+        int          in_window;
+        for (int i = 0; i < lookup_log[0].size(); i++)
+          if (lookup_log[0][i].line == idx && lookup_log[0][i].cycle >= t0) lookups++;
+        if (!lookup_after(idx, t0, lr) || !lr.hit) begin
+          fail($sformatf("offset %0d: the read of retained line %h was not served", offset, idx));
+          continue;
+        end
+        if (lookups != 1)
+          fail($sformatf("offset %0d: one read of line %h looked up %0d times", offset, idx, lookups));
+        waited_here = int'(reads[h].t_done - lr.cycle) - base;
+        outstanding = reads_outstanding(0, lr.cycle);
+        in_window   = commands_between(0, lr.cycle + base - decode_to_r, reads[h].t_done - decode_to_r);
+        if (verbose)
+          $display("offset %0d read %0d: lookup %0d, returns %0d to %0d, wait %0d, %0d reads outstanding, %0d commands while waiting",
+                   offset, h, lr.cycle, t_due + 1, t_due + k_reads, waited_here, outstanding, in_window);
+        n_reads++;
+        if (waited_here > 0) waited++;
+        if (waited_here > worst_wait) begin
+          worst_wait = waited_here;
+          outstanding_at_worst = outstanding;
+        end
+        if (waited_here - outstanding > worst_margin) worst_margin = waited_here - outstanding;
+        if (waited_here > outstanding || waited_here > 127)
+          fail($sformatf("offset %0d: served codeword of line %h waited %0d cycles with %0d DRAM reads outstanding at its lookup",
+                         offset, idx, waited_here, outstanding));
+        if (in_window > 0)
+          fail($sformatf("offset %0d: %0d read commands sent while the served codeword of line %h waited",
+                         offset, in_window, idx));
+      end
     end
-    wait_burst(r);
-    foreach (ops[i]) wait_amo(ops[i]);
-    wait_idle();
-    wait_cycles(60);
-    if (!lookup_after(hot_idx, t0, lr) || !lr.hit) begin
-      fail($sformatf("offset %0d: the read of the retained line was not served", offset));
-      continue;
-    end
-    wait_cycles_seen = int'(r.t_done - lr.cycle) - base;
-    outstanding      = reads_outstanding(0, lr.cycle);
-    in_window        = commands_between(0, lr.cycle + base - decode_to_r, r.t_done - decode_to_r);
-    if (verbose)
-      $display("offset %0d: lookup %0d, returns %0d to %0d, wait %0d, %0d reads outstanding, %0d commands while waiting",
-               offset, lr.cycle, t_due + 1, t_due + k_reads, wait_cycles_seen, outstanding, in_window);
-    if (wait_cycles_seen > 0) waited++;
-    if (wait_cycles_seen > worst_wait) begin
-      worst_wait = wait_cycles_seen;
-      outstanding_at_worst = outstanding;
-    end
-    if (wait_cycles_seen - outstanding > worst_margin) worst_margin = wait_cycles_seen - outstanding;
-    if (wait_cycles_seen > outstanding || wait_cycles_seen > 127)
-      fail($sformatf("offset %0d: served codeword waited %0d cycles with %0d DRAM reads outstanding at its lookup",
-                     offset, wait_cycles_seen, outstanding));
-    if (in_window > 0)
-      fail($sformatf("offset %0d: %0d read commands sent while the served codeword waited", offset,
-                     in_window));
   end
-  $display("MEASURED served read beside %0d back-to-back read returns: worst wait %0d cycles with %0d DRAM reads outstanding at its lookup, %0d of %0d reads waited",
-           k_reads, worst_wait, outstanding_at_worst, waited, k_reads + 6);
+  $display("MEASURED served reads beside %0d back-to-back read returns: worst wait %0d cycles with %0d DRAM reads outstanding at its lookup, %0d of %0d reads waited",
+           k_reads, worst_wait, outstanding_at_worst, waited, n_reads);
   measured("wait of a served codeword less one cycle per DRAM read outstanding at its lookup, worst",
            real'(worst_margin), "cycles", "<= 0", worst_margin <= 0);
   if (worst_wait == 0) fail("no served codeword waited for a read data return");
@@ -1001,7 +1042,7 @@ task automatic t_retain_enable_toggle();
   end
 
   // A clear met by a read at offsets around it, the line retained each time
-  for (int offset = -3; offset <= 3; offset++) begin
+  for (int offset = -5; offset <= 3; offset++) begin
     retain_setup(1, 2);
     hot = fresh_line(offset & 1);
     make_hot(hot, 0);
