@@ -308,6 +308,41 @@ point. Random tests hit most points as well.
      - 14.4
      - ``retain_rc1``
      - ``c_ret_poison_retained``
+   * - Retained line cache: a line released clean and served again, a turn
+       below MIN_OPS, and the lookup and hit counters
+     - 14.2, 14.3, 14.5
+     - ``retain_hit_again``
+     - None
+   * - Retained line cache: atomics, partial writes and full writes written
+       through, and the DRAM equal to the cache at the end
+     - 14.3
+     - ``retain_write_through``
+     - None
+   * - Retained line cache: replacement in LRU order, and a victim's read
+       in the cycles around the write that replaces it
+     - 14.2, 14.3
+     - ``retain_replace``
+     - None
+   * - Retained line cache: a served codeword behind back-to-back read
+       returns, with no read command while it waits
+     - 14.2
+     - ``retain_return_wait``
+     - None
+   * - Retained line cache: patrol reads of retained lines with a
+       single-device and a two-device error in the DRAM copy
+     - 14.4
+     - ``retain_patrol``
+     - None
+   * - Retained line cache: reset with lines retained and served and DRAM
+       reads in flight, and an access in the first cycle after it
+     - 13, 14.5
+     - ``retain_reset``
+     - None
+   * - Retained line cache: ENABLE cleared and set under random traffic,
+       and reads looked up in the cycles around a clear
+     - 14.5
+     - ``retain_enable_toggle``
+     - None
 
 4 Corner Cases
 ==============
@@ -700,3 +735,53 @@ netlist is held to it only through the port comparison. No test of the list
 runs the patrol scrubber (0 scrub requests in each run), and no test starts
 the engine from a random state. Unknown payload inputs are driven only in
 ``gate_reset_x_payload``.
+
+9 Retained Line Cache Figures
+=============================
+
+The figures of the retained line cache are listed below. Each was printed by
+the test named, run with ``make test TESTS=<test>`` at the seed of its list
+line. The targets are those of the requirements and of the Interface
+Specification, section 14.2.
+
+.. list-table:: Figures of the retained line cache
+   :header-rows: 1
+   :widths: 40 22 18 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - Integer atomic that misses the tracker and hits the cache, from
+       ``acc_valid`` to ``amo_rsp_valid``, no competing returns
+     - 16 cycles
+     - 8 cycles
+     - ``meas_retain_hit``
+   * - DRAM reads of 16 hot lines per pipeline after their first read, in
+       12 rounds of two adds per line with WB_DELAY 0
+     - 0
+     - 0
+     - ``meas_retain_rate``
+   * - Rate of those lines per pipeline at W = 120, against
+       N / (W + 12) = 0.121 lines per cycle
+     - None
+     - 0.120, one residency every 133.0 cycles per line
+     - ``meas_retain_rate``
+   * - Wait of a served codeword behind 32 back-to-back read returns, less
+       one cycle per DRAM read outstanding at its lookup, worst of 77
+       served reads
+     - 0 cycles or less
+     - 0 cycles, a wait of 32 cycles behind 32 reads
+     - ``retain_return_wait``
+   * - Lookup of a victim's read after the read data return of the line
+       that replaces it, by a write-back or by a retain write, last served
+       and first sent to DRAM
+     - None
+     - Served up to 7 cycles, sent to DRAM from 8, in both cases (1 cycle
+       before the write command)
+     - ``retain_replace``
+
+The rate is not a target. A line takes 13 cycles from its write completion
+to its next write command, one more than the 12 of N / (W + 12) in the
+Soundings-AMO Design Review, RC-2, so the rate is 0.7% below that figure.
+``meas_retain_rate`` prints it and does not fail on it.
