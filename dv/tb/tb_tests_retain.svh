@@ -271,6 +271,34 @@ task automatic t_retain_hit_again();
     want_lookups[p] += 2;
   end
 
+  // With MIN_OPS 0 one op makes a turn hot, but a lone read and the
+  // write-back of a lone read's correction never enter a context, so they
+  // never allocate. MIN_OPS 1 is checked with one op as well.
+  retain_setup(1, 0);
+  for (int p = 0; p < 2; p++) begin
+    bit [39:0] lone = fresh_line(p);
+    bit [39:0] fixed = fresh_line(p);
+    bit [39:0] one = fresh_line(p);
+    read_expect(lone, FROM_DRAM, "lone read at MIN_OPS 0", r);
+    read_expect(lone, FROM_DRAM, "read after a lone read at MIN_OPS 0", r);
+    sched[p].force_err[fixed[39:6]] = ERR_DEVICE;
+    read_expect(fixed, FROM_DRAM, "corrected lone read at MIN_OPS 0", r);
+    settle(fixed, 0, 1);
+    read_expect(fixed, FROM_DRAM, "read after a lone read's correction was written back, MIN_OPS 0", r);
+    make_hot(one, 0, 1);
+    read_expect(one, SERVED, "read after a turn of one op at MIN_OPS 0", r);
+    want_lookups[p] += 6;
+    want_hits[p]++;
+  end
+  retain_setup(1, 1);
+  for (int p = 0; p < 2; p++) begin
+    bit [39:0] one = fresh_line(p);
+    make_hot(one, 0, 1);
+    read_expect(one, SERVED, "read after a turn of one op at MIN_OPS 1", r);
+    want_lookups[p] += 2;
+    want_hits[p]++;
+  end
+
   wait_idle();
   begin
     int unsigned lookups[2];
@@ -361,7 +389,13 @@ task automatic t_retain_write_through();
     lines.push_back(l);
     make_hot(l, 1);
   end
+  // Marks from round 4 on, set while no read is outstanding. A served
+  // codeword decodes CLEAN under a mark as well.
   for (int round = 0; round < 8; round++) begin
+    if (round == 4) begin
+      set_mark(0, 3, 1);
+      set_mark(1, 9, 1);
+    end
     foreach (lines[i]) write_residency(lines[i], (round + i) % 4);
   end
 
@@ -821,6 +855,32 @@ task automatic t_retain_patrol();
     amo_expect(amo_op(OP_CAS, 3, ue_line + 40'd24, ~128'(v.data[255:192]), 128'd0), SERVED,
                "failed compare on a retained line whose DRAM copy is uncorrectable");
   end
+
+  // A scrub is not counted toward MIN_OPS: a failed compare and a scrub in
+  // one turn leave the line unretained, two compares and a scrub retain it
+  set_fixed_latency(300, 40);
+  for (int k = 1; k <= 2; k++) begin
+    bit [39:0] l = fresh_line(0);
+    bit [33:0] idx = l[39:6];
+    lval_t     v = model.get(idx).current();
+    amo_exp    ops[$];
+    for (int i = 0; i < k; i++) begin
+      amo_exp e = amo_op(OP_CAS, 3, l + 40'(8 * i), ~128'(v.data >> (64 * i)), 128'd9);
+      amo_send(e);
+      ops.push_back(e);
+    end
+    while (!sched[0].line_busy.exists(idx)) @(posedge clk);
+    set_patrol(idx, idx, 1);
+    patrol_enable(1);
+    while (!scrub_accepted.exists(idx)) @(posedge clk);
+    patrol_enable(0);
+    if (rd_data_cycle.exists(idx)) fail($sformatf("the scrub of line %h came after its fill", idx));
+    foreach (ops[i]) wait_amo(ops[i]);
+    settle(l, 0, 0);
+    read_expect(l, (k == 2) ? SERVED : FROM_DRAM,
+                $sformatf("read after a turn of %0d compare%s and a scrub at MIN_OPS 2", k, (k == 2) ? "s" : ""), r);
+  end
+  set_fixed_latency(60, 40);
 
   // With the cache disabled the DRAM copy is read, and is uncorrectable. The
   // model's line takes the raw data, as a fill of it will deliver.
