@@ -308,13 +308,15 @@ point. Random tests hit most points as well.
      - 14.4
      - ``retain_rc1``
      - ``c_ret_poison_retained``
-   * - Retained line cache: a line released clean and served again, a turn
-       below MIN_OPS, and the lookup and hit counters
+   * - Retained line cache: a line released clean and served again, turns
+       below MIN_OPS, lone reads and a corrected lone read at MIN_OPS 0,
+       one-op turns at MIN_OPS 0 and 1, and the lookup and hit counters
      - 14.2, 14.3, 14.5
      - ``retain_hit_again``
      - None
    * - Retained line cache: atomics, partial writes and full writes written
-       through, and the DRAM equal to the cache at the end
+       through, served reads under device marks, and the DRAM equal to the
+       cache at the end
      - 14.3
      - ``retain_write_through``
      - None
@@ -323,13 +325,15 @@ point. Random tests hit most points as well.
      - 14.2, 14.3
      - ``retain_replace``
      - None
-   * - Retained line cache: a served codeword behind back-to-back read
-       returns, with no read command while it waits
+   * - Retained line cache: served codewords behind back-to-back read
+       returns, one or three at a time, each looked up once, with no read
+       command while they wait
      - 14.2
      - ``retain_return_wait``
      - None
    * - Retained line cache: patrol reads of retained lines with a
-       single-device and a two-device error in the DRAM copy
+       single-device and a two-device error in the DRAM copy, and a scrub
+       in a turn, which does not count toward MIN_OPS
      - 14.4
      - ``retain_patrol``
      - None
