@@ -105,10 +105,13 @@ the cache. Three of them are therefore defined from what the ports show:
 * ``c_ret_served_wait`` is a read data return of a pipeline one or two
   cycles after a served read of the same pipeline was looked up.
 * ``c_ret_retain_write`` is a served read of a line whose last DRAM command
-  was a read, so that the cache can only have taken the line by a retain
-  write.
+  was a read other than a patrol read, so that the cache can only have taken
+  the line by a retain write.
 * ``c_ret_patrol_retained`` and ``c_ret_poison_retained`` take a line as
-  retained when its last read was served and ENABLE has stayed set since.
+  retained when its last read other than a patrol read was served and
+  ENABLE has stayed set since.
+* A read is taken as a patrol read when every request accepted for its line
+  since the line's previous read was a scrub.
 
 2.4 Formal proofs
 -----------------

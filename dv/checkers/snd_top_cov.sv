@@ -252,9 +252,9 @@ module snd_top_cov
     end
   end
 
-  // Per line of each subchannel: whether its last read was served, whether
-  // its last DRAM command was a read, the kinds accepted since its last read
-  // and whether ENABLE stayed set since its last served read
+  // Per line of each subchannel: whether its last read other than a patrol
+  // read was served, whether its last DRAM command other than a patrol read
+  // was a read, and the kinds accepted since its last read
   bit       served_last[bit [33:0]];
   bit       read_last[bit [33:0]];
   bit [4:0] kinds_since[bit [33:0]];
@@ -301,12 +301,14 @@ module snd_top_cov
           served_last[hit_key] = 1'b1;
           kinds_since.delete(hit_key);
         end
+        // A patrol read leaves the cache as it was
         if (rd_cmd_valid[sub]) begin
-          if (served_last.exists(rd_key) && served_last[rd_key] && retain_on_q &&
-              kinds_since.exists(rd_key) && kinds_since[rd_key] == (5'd1 << KIND_SCRUB))
-            patrol_retained_seen <= 1'b1;
-          served_last[rd_key] = 1'b0;
-          read_last[rd_key]   = 1'b1;
+          if (kinds_since.exists(rd_key) && kinds_since[rd_key] == (5'd1 << KIND_SCRUB)) begin
+            if (served_last.exists(rd_key) && served_last[rd_key] && retain_on_q) patrol_retained_seen <= 1'b1;
+          end else begin
+            served_last[rd_key] = 1'b0;
+            read_last[rd_key]   = 1'b1;
+          end
           kinds_since.delete(rd_key);
         end
         if (wr_cmd_valid[sub]) begin
