@@ -758,12 +758,13 @@ endtask
 // Patrol reads of retained lines with DRAM faults
 // ============================================================================
 
-// Sixteen clean hot lines fill the cache of pipeline 0. The DRAM copy of the
-// oldest gets a single-device error and that of another a two-device error,
-// and the patrol reads both. The corrected line is written back, which also
-// writes its entry, so a new hot line then replaces the second oldest. The
-// uncorrectable line keeps its entry and is served clean until the cache is
-// disabled, after which its DRAM read is uncorrectable.
+// Sixteen clean hot lines fill the cache of pipeline 0 and are each served
+// once. The DRAM copy of the oldest gets a single-device error and that of
+// another a two-device error, and the patrol reads both. The corrected line
+// is written back, which also writes its entry, so a new hot line then
+// replaces the second oldest. The uncorrectable line keeps its entry and is
+// served clean until the cache is disabled, after which its DRAM read is
+// uncorrectable.
 task automatic patrol_one(bit [33:0] idx);
   int events = n_err_events;
   set_patrol(idx, idx, 40);
@@ -797,6 +798,8 @@ task automatic t_retain_patrol();
     make_hot(l, 0);
     void'(lru_write(l[39:6], evicted));
   end
+  // Every line served once, oldest first, which keeps the order
+  lru_check(all, "before the faults");
   ce_line = all[0];
   ue_line = all[5];
   ce_idx  = ce_line[39:6];
