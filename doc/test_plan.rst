@@ -21,6 +21,20 @@ plusargs. ``make test`` runs every list in the simulator. ``make coverage``
 runs the same lines in Verilator with coverage and reports the figures of
 section 6.
 
+The retained line cache is disabled after reset, as in the engine. A top-level
+line with ``+RETAIN=1`` enables it in the common setup of every test, and again
+after each reset the test applies, with MIN_OPS from ``+RETAIN_MIN_OPS``
+(2 when not given). ``+HOT_SET`` sets the number of hot lines of the random
+pools. The testbench takes the served reads from the observation point of
+each pipeline (Interface Specification, section 14.6). A served read starts
+a residency without a read command, is predicted CLEAN or POISON from the
+codeword last written for its line, and expects no error event. In every
+cycle the testbench checks that no served read and no read command start one
+residency, that a served read finds no DRAM operation of its line and no
+DRAM read of its ID outstanding, and that every lookup that missed reaches
+the scheduler with its line and ID. A test that enabled the cache compares
+RETAIN_LOOKUPn and RETAIN_HITn with the monitor at its end.
+
 2 Coverage Measurement
 ======================
 
@@ -82,6 +96,22 @@ bound modules: ``snd_top_cov`` at the ports of ``snd_top`` and
 the coverage build. The coverage run reads the count of every cover point
 named in this document from the merged data, and a point that is missing or
 never hit fails the run.
+
+The points of the retained line cache (``c_ret_*``) are taken in
+``snd_top_cov`` from the scheduler ports, the APB writes of RETAIN_CTRL, the
+accept interfaces and the cache observation points, without signals inside
+the cache. Three of them are therefore defined from what the ports show:
+
+* ``c_ret_served_wait`` is a read data return of a pipeline one or two
+  cycles after a served read of the same pipeline was looked up.
+* ``c_ret_retain_write`` is a served read of a line whose last DRAM command
+  was a read other than a patrol read, so that the cache can only have taken
+  the line by a retain write.
+* ``c_ret_patrol_retained`` and ``c_ret_poison_retained`` take a line as
+  retained when its last read other than a patrol read was served and
+  ENABLE has stayed set since.
+* A read is taken as a patrol read when every request accepted for its line
+  since the line's previous read was a scrub.
 
 2.4 Formal proofs
 -----------------
@@ -262,6 +292,70 @@ point. Random tests hit most points as well.
      - 13
      - ``reset_mid``, ``regs_reset``
      - ``c_reset_mid_traffic``, ``c_reset_first_cycle``
+   * - Reads looked up in the retained line cache, served and missed
+     - 14.2
+     - ``retain_rc2``, ``retain_rc3``
+     - ``c_ret_served``, ``c_ret_miss``
+   * - A served codeword that meets a read data return
+     - 14.2
+     - ``rand_mixed_retain``
+     - ``c_ret_served_wait``
+   * - Retain write of a hot clean line, then a served read with no write
+       command
+     - 14.3
+     - ``retain_rc5``
+     - ``c_ret_retain_write``
+   * - ENABLE cleared while entries are valid, and reads while it is clear
+     - 14.5
+     - ``retain_rc4``
+     - ``c_ret_disable_valid``, ``c_ret_lookup_disabled``
+   * - Patrol read of a retained line
+     - 14.4
+     - ``retain_rc2``
+     - ``c_ret_patrol_retained``
+   * - A poisoned line written back while retained
+     - 14.4
+     - ``retain_rc1``
+     - ``c_ret_poison_retained``
+   * - Retained line cache: a line released clean and served again, turns
+       below MIN_OPS, lone reads and a corrected lone read at MIN_OPS 0,
+       one-op turns at MIN_OPS 0 and 1, and the lookup and hit counters
+     - 14.2, 14.3, 14.5
+     - ``retain_hit_again``
+     - None
+   * - Retained line cache: atomics, partial writes and full writes written
+       through, served reads under device marks, and the DRAM equal to the
+       cache at the end
+     - 14.3
+     - ``retain_write_through``
+     - None
+   * - Retained line cache: replacement in LRU order, and a victim's read
+       in the cycles around the write that replaces it
+     - 14.2, 14.3
+     - ``retain_replace``
+     - None
+   * - Retained line cache: served codewords behind back-to-back read
+       returns, one or three at a time, each looked up once, with no read
+       command while they wait
+     - 14.2
+     - ``retain_return_wait``
+     - None
+   * - Retained line cache: patrol reads of retained lines with a
+       single-device and a two-device error in the DRAM copy, and a scrub
+       in a turn, which does not count toward MIN_OPS
+     - 14.4
+     - ``retain_patrol``
+     - None
+   * - Retained line cache: reset with lines retained and served and DRAM
+       reads in flight, and an access in the first cycle after it
+     - 13, 14.5
+     - ``retain_reset``
+     - None
+   * - Retained line cache: ENABLE cleared and set under random traffic,
+       and reads looked up in the cycles around a clear
+     - 14.5
+     - ``retain_enable_toggle``
+     - None
 
 4 Corner Cases
 ==============
@@ -393,6 +487,30 @@ case it describes, listed below with a test that reaches it.
      - A READY line enters a context and gives up its buffer
      - ``rmw_fadd``
      - ``c_pipe_ready_load``
+   * - RC-1
+     - A transient uncorrectable error on the fill of two atomics, the line
+       clean, hot and poisoned and then read again from DRAM. A line stored
+       poisoned, retained and written back poisoned again.
+     - ``retain_rc1``
+     - ``c_pipe_fill_ue``, ``c_ret_poison_retained``
+   * - RC-2
+     - Sixteen hot lines per pipeline served after each write-back
+     - ``retain_rc2``
+     - ``c_ret_served``
+   * - RC-3
+     - The RMW rate with the cache enabled, every lookup a miss
+     - ``retain_rc3``, ``retain_rc3_reads``, ``retain_rc3_pwrite``,
+       ``pipe_rmw_mixed_retain``
+     - ``c_ret_miss``
+   * - RC-4
+     - ENABLE cleared at each cycle offset around hot write-backs and retain
+       writes, then set again and the lines read
+     - ``retain_rc4``
+     - ``c_ret_disable_valid``, ``c_ret_lookup_disabled``
+   * - RC-5
+     - Failing CAS ops queued on hot lines in strict mode with MIN_OPS 1
+     - ``retain_rc5``
+     - ``c_ret_retain_write``, ``c_pipe_strict_end``
 
 6 Results
 =========
@@ -642,3 +760,53 @@ netlist is held to it only through the port comparison. No test of the list
 runs the patrol scrubber (0 scrub requests in each run), and no test starts
 the engine from a random state. Unknown payload inputs are driven only in
 ``gate_reset_x_payload``.
+
+9 Retained Line Cache Figures
+=============================
+
+The figures of the retained line cache are listed below. Each was printed by
+the test named, run with ``make test TESTS=<test>`` at the seed of its list
+line. The targets are those of the requirements and of the Interface
+Specification, section 14.2.
+
+.. list-table:: Figures of the retained line cache
+   :header-rows: 1
+   :widths: 40 22 18 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - Integer atomic that misses the tracker and hits the cache, from
+       ``acc_valid`` to ``amo_rsp_valid``, no competing returns
+     - 16 cycles
+     - 8 cycles
+     - ``meas_retain_hit``
+   * - DRAM reads of 16 hot lines per pipeline after their first read, in
+       12 rounds of two adds per line with WB_DELAY 0
+     - 0
+     - 0
+     - ``meas_retain_rate``
+   * - Rate of those lines per pipeline at W = 120, against
+       N / (W + 12) = 0.121 lines per cycle
+     - None
+     - 0.120, one residency every 133.0 cycles per line
+     - ``meas_retain_rate``
+   * - Wait of a served codeword behind 32 back-to-back read returns, less
+       one cycle per DRAM read outstanding at its lookup, worst of 77
+       served reads
+     - 0 cycles or less
+     - 0 cycles, a wait of 32 cycles behind 32 reads
+     - ``retain_return_wait``
+   * - Lookup of a victim's read after the read data return of the line
+       that replaces it, by a write-back or by a retain write, last served
+       and first sent to DRAM
+     - None
+     - Served up to 7 cycles, sent to DRAM from 8, in both cases (1 cycle
+       before the write command)
+     - ``retain_replace``
+
+The rate is not a target. A line takes 13 cycles from its write completion
+to its next write command, one more than the 12 of N / (W + 12) in the
+Soundings-AMO Design Review, RC-2, so the rate is 0.7% below that figure.
+``meas_retain_rate`` prints it and does not fail on it.

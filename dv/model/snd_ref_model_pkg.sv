@@ -260,6 +260,7 @@ package snd_ref_model_pkg;
     bit        clean_anchor;
     int        write_cmds;
     int        read_cmds;
+    int        served_reads;
     longint    last_dram_cycle;
 
     function lval_t current();
@@ -321,6 +322,7 @@ package snd_ref_model_pkg;
   class snd_ref_model;
     dram_model dram;
     line_rec   lines[bit [33:0]];
+    lval_t     transient_good[bit [33:0]];
 
     // Per pipeline, in source order
     beat_ref   exp_rd0[$];
@@ -343,6 +345,7 @@ package snd_ref_model_pkg;
     int        n_wb;
     int        n_ue_fills;
     int        n_scrub;
+    int        n_served;
     longint    last_progress;
 
     function new();
@@ -529,6 +532,26 @@ package snd_ref_model_pkg;
       return clean;
     endfunction
 
+    // A read served by the retained line cache starts a residency with no
+    // read command. The next DRAM read then no longer starts at the anchor,
+    // so no uncorrectable error is injected into it.
+    function void read_served(bit [33:0] line);
+      line_rec lr = get(line);
+      lr.clean_anchor = 0;
+      lr.served_reads++;
+      n_served++;
+      last_progress = cycle;
+      note($sformatf("served read line %h", line));
+
+      // The cache holds the codeword the engine last wrote. An uncorrectable
+      // error put into the DRAM copy since then, which only a patrol read of
+      // a retained line can see, leaves the two copies apart, and the model
+      // follows the DRAM copy alone.
+      if (dram.is_corrupt(line))
+        fail($sformatf({"line %h served by the cache while its DRAM copy holds an uncorrectable ",
+                        "error put there after the engine last wrote it"}, line));
+    endfunction
+
     // An uncorrectable fill replaces the anchor and every request since is
     // applied again on top of it.
     function void fill_ue(bit [33:0] line, lval_t raw);
@@ -542,6 +565,31 @@ package snd_ref_model_pkg;
         lr.vals[i] = v;
       end
       note($sformatf("UE fill of line %h, %0d requests replayed", line, lr.reqs.size()));
+    endfunction
+
+    // An error in one returned codeword only. The line is taken as the fill
+    // gave it until the test ends that residency.
+    function void fill_transient(bit [33:0] line, lval_t raw, lval_t good);
+      fill_ue(line, raw);
+      transient_good[line] = good;
+    endfunction
+
+    // The residency that saw a transient error is over, so the next read of
+    // the line returns what DRAM held before it
+    function void transient_over(bit [33:0] line);
+      line_rec lr = get(line);
+      if (!transient_good.exists(line)) begin
+        fail($sformatf("line %h had no transient error to end", line));
+        return;
+      end
+      if (dram.value(line) != transient_good[line])
+        fail($sformatf("DRAM line %h changed during the residency of its transient error (poison %0d)",
+                       line, dram.value(line).poison));
+      lr.anchor = transient_good[line];
+      lr.vals.delete();
+      lr.reqs.delete();
+      lr.clean_anchor = 1;
+      transient_good.delete(line);
     endfunction
 
     function void write_command(bit [33:0] line, cw_t cw);

@@ -27,6 +27,7 @@ task automatic finish_test();
   drain(wb_delay_now);
   void'(model.final_check());
   if (monitor_acc) err_final();
+  retain_final();
 
   // Runs meant to fill the write-pending table show 128 writes outstanding
   // on each subchannel, and never more
@@ -39,6 +40,13 @@ endtask
 function automatic int pool_size(int dflt);
   int n = dflt;
   void'($value$plusargs("POOL=%d", n));
+  return n;
+endfunction
+
+// Hot lines of the random pools, the test's own number unless +HOT_SET is given
+function automatic int hot_set(int dflt);
+  int n = dflt;
+  void'($value$plusargs("HOT_SET=%d", n));
   return n;
 endfunction
 
@@ -97,7 +105,7 @@ function automatic line_pool mixed_pool(int hot, int many);
   line_pool p = new();
   line_pool h = new();
   p.spread(many, 0);
-  h.block(fresh_line(0), hot);
+  h.block(fresh_line(0), hot_set(hot));
   foreach (h.lines[i]) begin
     p.lines.push_back(h.lines[i]);
     p.lines.push_back(h.lines[i]);
@@ -273,7 +281,7 @@ endtask
 
 task automatic t_rand_amo_hot();
   line_pool p = new();
-  p.block(fresh_line(0), 4);
+  p.block(fresh_line(0), hot_set(4));
   rsp_ready_pct = 80;
   run_random(n_ops, p, 0, 0);
   finish_test();
