@@ -100,7 +100,7 @@ never hit fails the run.
 The points of the retained line cache (``c_ret_*``) are taken in
 ``snd_top_cov`` from the scheduler ports, the APB writes of RETAIN_CTRL, the
 accept interfaces and the cache observation points, without signals inside
-the cache. Three of them are therefore defined from what the ports show:
+the cache, so some of them are defined from what the ports show:
 
 * ``c_ret_served_wait`` is a read data return of a pipeline one or two
   cycles after a served read of the same pipeline was looked up.
