@@ -15,7 +15,7 @@ int wb_delay_now = 64;
 task automatic apb_access(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
                           output bit [31:0] rdata, output bit err);
   int waits = 0;
-  @(posedge clk);
+  @(cycle_done);
   apb_psel    <= 1;
   apb_penable <= 0;
   apb_pwrite  <= write;
@@ -23,20 +23,20 @@ task automatic apb_access(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0
   apb_pwdata  <= wdata;
   apb_pstrb   <= write ? strb : 4'b0000;
   apb_pprot   <= 3'($urandom());
-  @(posedge clk);
+  @(cycle_done);
   apb_penable <= 1;
-  @(posedge clk);
-  while (!apb_pready) begin
+  @(cycle_done);
+  while (!apb_pready_seen) begin
     waits++;
     if (waits == 1) fail($sformatf("APB access to %h took a wait state", addr));
     if (waits > 100) begin
       fail($sformatf("APB access to %h never completed", addr));
       break;
     end
-    @(posedge clk);
+    @(cycle_done);
   end
-  rdata = apb_prdata;
-  err   = apb_pslverr;
+  rdata = apb_prdata_seen;
+  err   = apb_pslverr_seen;
   apb_psel    <= 0;
   apb_penable <= 0;
 endtask

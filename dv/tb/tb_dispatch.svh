@@ -26,7 +26,7 @@ task automatic run_test(string name);
     if ($value$plusargs("WB_DELAY=%d", delay) && delay != 64) set_wb_delay(delay);
   end
   test_go = 1;
-  @(posedge clk);
+  @(cycle_done);
   if (!test_claimed) begin
     fail($sformatf("unknown test %s", name));
     return;

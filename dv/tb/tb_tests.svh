@@ -7,20 +7,20 @@
 // ============================================================================
 
 task automatic wait_reset_done();
-  while (in_reset || !rst_n) @(posedge clk);
-  @(posedge clk);
+  while (in_reset || !rst_n) @(cycle_done);
+  @(cycle_done);
 endtask
 
 task automatic wait_burst(axi_burst b);
-  while (b.t_done == 0) @(posedge clk);
+  while (b.t_done == 0) @(cycle_done);
 endtask
 
 task automatic wait_amo(amo_exp e);
-  while (e.t_rsp == 0) @(posedge clk);
+  while (e.t_rsp == 0) @(cycle_done);
 endtask
 
 task automatic wait_idle();
-  while (!traffic_idle()) @(posedge clk);
+  while (!traffic_idle()) @(cycle_done);
 endtask
 
 task automatic finish_test();
@@ -88,7 +88,7 @@ task automatic run_random(int n, line_pool pool, int pct_read, int pct_write);
       amo_send(gen.amo(pool.pick()));
       issued++;
     end
-    if (ar_q.size() >= 2 || aw_q.size() >= 2 || amo_q.size() >= 2) @(posedge clk);
+    if (ar_q.size() >= 2 || aw_q.size() >= 2 || amo_q.size() >= 2) @(cycle_done);
   end
 endtask
 
@@ -505,7 +505,7 @@ task automatic t_pwrite_corrected();
     w1 = wr_bytes(l + 40'd16, 3, gen.rand_line());
     axi_write(w1);
     if (i % 2) begin
-      while (!rd_data_cycle.exists(l[39:6])) @(posedge clk);
+      while (!rd_data_cycle.exists(l[39:6])) @(cycle_done);
     end
     w2 = wr_bytes(l + 40'd40, 2, gen.rand_line());
     axi_write(w2);
@@ -775,7 +775,7 @@ task automatic t_poison_cover();
     sched[i%2].force_err[l[39:6]] = ERR_TWO_DEVICES;
     axi_write(w1);
     if (i >= 2) begin
-      while (!rd_data_cycle.exists(l[39:6])) @(posedge clk);
+      while (!rd_data_cycle.exists(l[39:6])) @(cycle_done);
       wait_cycles(2);
     end
     axi_write(w2);
@@ -850,7 +850,7 @@ task automatic t_tag_full(bit blocked);
   for (int i = 0; i < 1024; i++) amo_send(gen.amo(p.lines[i % 64]));
   t0 = cycle;
   while (cycle - t0 < 10000 && !(amo_idle() && model.amo_out.size() == 1024)) begin
-    @(posedge clk);
+    @(cycle_done);
     if (amo_idle() && t_sent == 0) t_sent = cycle - t0;
     if (model.amo_out.size() > most) most = model.amo_out.size();
   end
@@ -968,7 +968,7 @@ task automatic t_meas_decoder();
   axi_write(w);
   wait_burst(w);
   set_wb_delay(0);
-  while (!wr_cmd_count.exists(lp[39:6])) @(posedge clk);
+  while (!wr_cmd_count.exists(lp[39:6])) @(cycle_done);
   wait_cycles(300);
   set_wb_delay(64);
 
@@ -1020,7 +1020,7 @@ task automatic t_meas_rmw(bit atomics, bit with_reads);
         bit [39:0] l = 40'h10_0000_0000 + 40'(128 * i);
         if (atomics) amo_send(amo_op(OP_ADD, 3, l + 40'd8, 128'd1));
         else axi_write(wr_bytes(l + 40'd8, 3, gen.rand_line()));
-        while (aw_q.size() > 4 || amo_q.size() > 4) @(posedge clk);
+        while (aw_q.size() > 4 || amo_q.size() > 4) @(cycle_done);
       end
       writes_done = 1;
     end
@@ -1029,7 +1029,7 @@ task automatic t_meas_rmw(bit atomics, bit with_reads);
     if (with_reads) begin
       for (int i = 0; !writes_done; i++) begin
         axi_read(rd_line(40'h20_0000_0000 + 40'(128 * i)));
-        while (ar_q.size() > 4 && !writes_done) @(posedge clk);
+        while (ar_q.size() > 4 && !writes_done) @(cycle_done);
       end
     end
   join
@@ -1081,7 +1081,7 @@ task automatic t_meas_axi_ports();
         2: if (i % 16 == 0) axi_read(gen.read_burst(8'(i / 16), base + 40'(64 * i), 15, 6, BURST_INCR));
         default: if (i % 16 == 0) axi_write(gen.write_burst(8'(i / 16), base + 40'(64 * i), 15, 6, BURST_INCR));
       endcase
-      while (aw_q.size() > 4 || ar_q.size() > 4) @(posedge clk);
+      while (aw_q.size() > 4 || ar_q.size() > 4) @(cycle_done);
     end
     wait_idle();
     case (phase)

@@ -111,7 +111,7 @@ task automatic forget_corrupt();
 endtask
 
 task automatic throttle();
-  while (ar_q.size() > 6 || aw_q.size() > 6 || amo_q.size() > 6) @(posedge clk);
+  while (ar_q.size() > 6 || aw_q.size() > 6 || amo_q.size() > 6) @(cycle_done);
 endtask
 
 task automatic set_marks(bit valid0, int dev0, bit valid1, int dev1);

@@ -222,7 +222,7 @@ task automatic t_scrub_collide();
       amo_send(e);
       ops.push_back(e);
       if (k == 18) begin
-        while (amo_q.size() > 0) @(posedge clk);
+        while (amo_q.size() > 0) @(cycle_done);
         patrol_enable(1);
         patrol_enable(0);
       end
@@ -266,23 +266,23 @@ task automatic t_log_irq();
   for (int k = 0; k < 3; k++) begin
     error_read(0, 2, 0);
     wait_cycles(8);
-    if (irq != (k == 2)) fail($sformatf("irq is %b after %0d corrected errors, threshold 3", irq, k + 1));
+    if (irq_seen != (k == 2)) fail($sformatf("irq is %b after %0d corrected errors, threshold 3", irq_seen, k + 1));
   end
   error_read(1, 2, 0);
   reg_rd(REG_IRQ_STATUS, d);
 
   // Cleared, set again by the next event on a device at the threshold
   apb_access(1, REG_IRQ_STATUS, 32'h3, 4'b0010, d, err);
-  if (!irq) fail("IRQ_STATUS cleared by a write without PSTRB[0]");
+  if (!irq_seen) fail("IRQ_STATUS cleared by a write without PSTRB[0]");
   apb_write(REG_IRQ_STATUS, 32'h1);
   wait_cycles(1);
-  if (irq) fail("irq still high after IRQ_STATUS was cleared");
+  if (irq_seen) fail("irq still high after IRQ_STATUS was cleared");
   error_read(0, 7, 0);
   wait_cycles(8);
-  if (irq) fail("irq set by a device below the threshold");
+  if (irq_seen) fail("irq set by a device below the threshold");
   error_read(0, 2, 0);
   wait_cycles(8);
-  if (!irq) fail("irq not set by a fourth error on a device at the threshold");
+  if (!irq_seen) fail("irq not set by a fourth error on a device at the threshold");
 
   // Masked, then a lowered threshold sets nothing until the next event
   apb_write(REG_IRQ_ENABLE, 32'h0);
@@ -290,10 +290,10 @@ task automatic t_log_irq();
   apb_write(REG_IRQ_ENABLE, 32'h1);
   apb_write(REG_CE_THRESHOLD, 32'd1);
   wait_cycles(4);
-  if (irq) fail("lowering the threshold set the interrupt by itself");
+  if (irq_seen) fail("lowering the threshold set the interrupt by itself");
   error_read(1, 9, 0);
   wait_cycles(8);
-  if (!irq) fail("corrected error at threshold 1 did not set the interrupt");
+  if (!irq_seen) fail("corrected error at threshold 1 did not set the interrupt");
 
   // Threshold 0, counters cleared
   apb_write(REG_IRQ_STATUS, 32'h1);
@@ -301,15 +301,15 @@ task automatic t_log_irq();
   apb_write(REG_CE_COUNT + 12'(4 * 2), 32'd0);
   error_read(0, 2, 0);
   wait_cycles(8);
-  if (!irq) fail("corrected error at threshold 0 did not set the interrupt");
+  if (!irq_seen) fail("corrected error at threshold 0 did not set the interrupt");
 
   // The UE cause alone
   apb_write(REG_IRQ_ENABLE, 32'h2);
   wait_cycles(2);
-  if (irq) fail("irq high with only the UE cause enabled and no UE");
+  if (irq_seen) fail("irq high with only the UE cause enabled and no UE");
   error_read(1, 4, 1);
   wait_cycles(8);
-  if (!irq) fail("UE did not set the interrupt");
+  if (!irq_seen) fail("UE did not set the interrupt");
   reg_rd(REG_IRQ_STATUS, d);
   apb_write(REG_IRQ_STATUS, 32'h2);
   apb_write(REG_UE_COUNT1, 32'd0);
@@ -414,7 +414,7 @@ task automatic t_log_clear_race();
     inject(l, (off % 4 == 1) ? ue_pattern(5) : sched[0].device_error(5, 0));
     sched[off % 2].due_at[l[39:6]] = due;
     axi_read(rd_line(l));
-    while (cycle < due + lag - 3 + delta) @(posedge clk);
+    while (cycle < due + lag - 3 + delta) @(cycle_done);
     apb_write(target, 32'h3);
     wait_idle();
     if (off % 10 == 9) begin
@@ -447,7 +447,7 @@ task automatic t_log_saturate();
   apb_write(REG_IRQ_ENABLE, 32'h3);
   for (int i = 0; i < 2 * n; i++) begin
     axi_read(rd_line(40'h20_0000_0000 + 40'(64 * i)));
-    while (ar_q.size() > 8) @(posedge clk);
+    while (ar_q.size() > 8) @(cycle_done);
     if (i % 40000 == 39999) read_counters();
   end
   wait_idle();
@@ -462,7 +462,7 @@ task automatic t_log_saturate();
   if (d != 32'hffff_0010) fail($sformatf("LOG_STATUS reads %h after %0d events", d, 2 * n));
   reg_rd(REG_IRQ_STATUS, d);
   if (d != 32'h3) fail($sformatf("IRQ_STATUS reads %h at the default threshold", d));
-  if (!irq) fail("irq low with both causes set and enabled");
+  if (!irq_seen) fail("irq low with both causes set and enabled");
   apb_write(REG_CE_COUNT + 12'(4 * 6), 32'h1);
   apb_write(REG_UE_COUNT1, 32'h1);
   apb_write(REG_LOG_STATUS, 32'h1);

@@ -10,11 +10,11 @@
 int proto_seen[int];
 
 task automatic wait_burst_acc(axi_burst b);
-  while (b.acc_count == 0) @(posedge clk);
+  while (b.acc_count == 0) @(cycle_done);
 endtask
 
 task automatic wait_amo_acc(amo_exp e);
-  while (e.t_acc == 0) @(posedge clk);
+  while (e.t_acc == 0) @(cycle_done);
 endtask
 
 function automatic void proto_note(longint t_acc, longint t_event);
@@ -49,8 +49,8 @@ task automatic poisoned_line(bit [39:0] l);
   w = wr_bytes(l + 40'd40, 3, gen.rand_line());
   axi_write(w);
   wait_burst(w);
-  while (!wr_cmd_count.exists(l[39:6])) @(posedge clk);
-  while (!sched[sub].wr_done_cycle.exists(l[39:6])) @(posedge clk);
+  while (!wr_cmd_count.exists(l[39:6])) @(cycle_done);
+  while (!sched[sub].wr_done_cycle.exists(l[39:6])) @(cycle_done);
   if (!model.dram.value(l[39:6]).poison) fail($sformatf("line %h was not stored poisoned", l));
 endtask
 
@@ -126,11 +126,11 @@ task automatic t_proto_r3();
       axi_burst  p2 = wr_bytes(l + 40'(round ? 16 : 40), 3, gen.rand_line());
       axi_burst  r = rd_line(l);
       axi_write(p1);
-      while (!rd_cmd_count.exists(idx)) @(posedge clk);
+      while (!rd_cmd_count.exists(idx)) @(cycle_done);
       wait_cycles(lat + off - 1);
       axi_write(p2);
       wait_burst(p2);
-      while (!rd_data_cycle.exists(idx)) @(posedge clk);
+      while (!rd_data_cycle.exists(idx)) @(cycle_done);
       proto_note(p2.t_first_acc, rd_data_cycle[idx]);
       axi_read(r);
       wait_burst(r);
@@ -159,18 +159,18 @@ task automatic t_proto_r4();
       axi_burst  r = rd_line(l);
       amo_send(e1);
       wait_amo(e1);
-      while (!wr_cmd_count.exists(idx)) @(posedge clk);
+      while (!wr_cmd_count.exists(idx)) @(cycle_done);
       wait_cycles(lat + off - 1);
       if (round == 0) begin
         amo_send(e2);
         wait_amo_acc(e2);
-        while (!sched[idx[0]].wr_done_cycle.exists(idx)) @(posedge clk);
+        while (!sched[idx[0]].wr_done_cycle.exists(idx)) @(cycle_done);
         proto_note(e2.t_acc, sched[idx[0]].wr_done_cycle[idx]);
         wait_amo(e2);
       end else begin
         axi_read(r);
         wait_burst_acc(r);
-        while (!sched[idx[0]].wr_done_cycle.exists(idx)) @(posedge clk);
+        while (!sched[idx[0]].wr_done_cycle.exists(idx)) @(cycle_done);
         proto_note(r.t_first_acc, sched[idx[0]].wr_done_cycle[idx]);
         wait_burst(r);
       end
@@ -185,11 +185,11 @@ task automatic t_proto_r4();
     axi_burst  r1 = rd_line(l);
     amo_exp    e = amo_op(OP_ADD, 2, l + 40'd4, 128'd9);
     axi_read(r1);
-    while (!rd_cmd_count.exists(idx)) @(posedge clk);
+    while (!rd_cmd_count.exists(idx)) @(cycle_done);
     wait_cycles(lat + off - 1);
     amo_send(e);
     wait_amo_acc(e);
-    while (!rd_data_cycle.exists(idx)) @(posedge clk);
+    while (!rd_data_cycle.exists(idx)) @(cycle_done);
     proto_note(e.t_acc, rd_data_cycle[idx]);
     wait_amo(e);
     wait_burst(r1);
@@ -218,17 +218,17 @@ task automatic t_proto_r5();
       amo_exp    e = amo_op(OP_ADD, 3, l + 40'd24, 128'd7);
       sched[idx[0]].force_err[idx] = ERR_DEVICE;
       axi_read(r1);
-      while (!rd_cmd_count.exists(idx)) @(posedge clk);
+      while (!rd_cmd_count.exists(idx)) @(cycle_done);
       wait_cycles(lat + off - 1);
       if (off % 2) begin
         axi_read(r2);
         wait_burst_acc(r2);
-        while (!rd_data_cycle.exists(idx)) @(posedge clk);
+        while (!rd_data_cycle.exists(idx)) @(cycle_done);
         proto_note(r2.t_first_acc, rd_data_cycle[idx]);
       end else begin
         amo_send(e);
         wait_amo_acc(e);
-        while (!rd_data_cycle.exists(idx)) @(posedge clk);
+        while (!rd_data_cycle.exists(idx)) @(cycle_done);
         proto_note(e.t_acc, rd_data_cycle[idx]);
       end
     end
@@ -296,7 +296,7 @@ task automatic t_proto_dr2();
     end
     base = model.n_acc[KIND_AMO];
     for (int i = 0; i < 56; i++) amo_send(amo_op(OP_ADD, 3, fresh_line(0) + 40'd16, 128'd1));
-    while (model.n_acc[KIND_AMO] - base < 45 + off) @(posedge clk);
+    while (model.n_acc[KIND_AMO] - base < 45 + off) @(cycle_done);
     axi_read(r);
     wait_burst(r);
     wait_idle();
@@ -353,7 +353,7 @@ task automatic t_proto_forward();
         ops.push_back(e);
         amo_send(e);
       end
-      while (!rd_data_cycle.exists(idx)) @(posedge clk);
+      while (!rd_data_cycle.exists(idx)) @(cycle_done);
       wait_cycles(off);
       amo_send(late);
       wait_amo(late);
@@ -400,7 +400,7 @@ task automatic t_proto_r6();
         t_acc = r.t_first_acc;
       end
       wait_burst(w);
-      while (!sched[sub].wr_done_cycle.exists(idx)) @(posedge clk);
+      while (!sched[sub].wr_done_cycle.exists(idx)) @(cycle_done);
       if (t_acc >= wr_cmd_cycle[idx]) proto_note(t_acc, sched[sub].wr_done_cycle[idx]);
       if (t_acc > wr_cmd_cycle[idx] && rd_cmd_count.exists(idx) &&
           rd_cmd_cycle[idx] <= sched[sub].wr_done_cycle[idx])

@@ -16,12 +16,12 @@ bit       src_flags[bit [33:0]][$];
 
 task automatic src_watcher(bit [33:0] lines[$]);
   while (src_watch) begin
-    @(posedge clk);
+    @(cycle_done);
     foreach (lines[i]) begin
       int p = lines[i][0];
       if (!sched[p].force_err.exists(lines[i])) sched[p].force_err[lines[i]] = ERR_DEVICE;
-      if (err_valid[p] === 1'b1 && {err_line[p], p[0]} == lines[i])
-        src_flags[lines[i]].push_back(err_patrol[p]);
+      if (err_valid_seen[p] === 1'b1 && {err_line_seen[p], p[0]} == lines[i])
+        src_flags[lines[i]].push_back(err_patrol_seen[p]);
     end
   end
 endtask
@@ -66,7 +66,7 @@ task automatic t_patrol_source_reread();
   // One scrub of L2, then two ADDs that read it again
   set_patrol(l2[39:6], l2[39:6], 1000);
   patrol_enable(1);
-  while (!scrub_accepted.exists(l2[39:6])) @(posedge clk);
+  while (!scrub_accepted.exists(l2[39:6])) @(cycle_done);
   patrol_enable(0);
   drain(0);
   e1 = amo_op(OP_ADD, 3, l2, 128'd1);
@@ -78,7 +78,7 @@ task automatic t_patrol_source_reread();
   wait_idle();
   drain(0);
   src_watch = 0;
-  @(posedge clk);
+  @(cycle_done);
 
   // Every record read back through the registers, each checked by the monitor
   log_pop_all();
@@ -119,7 +119,7 @@ task automatic t_hit_entries_full();
   for (int i = 0; i < 80; i++) axi_read(rd_line(40'h64_0000_0000 + 40'(128 * i)));
   for (int i = 0; i < 47; i++) amo_send(amo_op(OP_ADD, 3, 40'h66_0000_0000 + 40'(128 * i), 128'd1));
   t0 = cycle;
-  while (model.n_acc[KIND_READ] + model.n_acc[KIND_AMO] - base < 127 && cycle - t0 < 500) @(posedge clk);
+  while (model.n_acc[KIND_READ] + model.n_acc[KIND_AMO] - base < 127 && cycle - t0 < 500) @(cycle_done);
   $display("entries taken by other lines: %0d of 127",
            model.n_acc[KIND_READ] + model.n_acc[KIND_AMO] - base);
   for (int i = 0; i < 8; i++) begin
@@ -165,7 +165,7 @@ task automatic t_ready_fair();
           amo_send(amo_op(OP_ADD, 3, hot[k%4] + 40'(8 * (k % 8)), 128'd1));
           k++;
         end
-        @(posedge clk);
+        @(cycle_done);
       end
     end
   join_none

@@ -82,12 +82,12 @@ int apb_watch_cycles = 0;
 
 task automatic apb_watcher();
   while (apb_watch) begin
-    @(posedge clk);
+    @(cycle_done);
     if (!rst_n || in_reset) continue;
     apb_watch_cycles++;
-    if (!(apb_psel && apb_penable) && apb_prdata !== 32'd0)
-      fail($sformatf("PRDATA is %h outside an access phase", apb_prdata));
-    if (apb_psel && apb_penable && apb_pready !== 1'b1) fail("PREADY low in an access phase");
+    if (!(apb_psel_seen && apb_penable_seen) && apb_prdata_seen !== 32'd0)
+      fail($sformatf("PRDATA is %h outside an access phase", apb_prdata_seen));
+    if (apb_psel_seen && apb_penable_seen && apb_pready_seen !== 1'b1) fail("PREADY low in an access phase");
   end
 endtask
 
@@ -194,15 +194,15 @@ task automatic t_regs_reset();
     axi_read(rd_line(p.pick()));
     amo_send(gen.amo(p.pick()));
     apply_reset($urandom_range(1, 5));
-    while (!apb_first_done) @(posedge clk);
+    while (!apb_first_done) @(cycle_done);
     if (apb_first_err) fail("PSLVERR on the first APB access after reset");
     if (!apb_first_write && apb_first_rdata != 32'h4)
       fail($sformatf("MODE reads %h in the first access after reset", apb_first_rdata));
 
     if (apb_first_write) wb_delay_now = 300;
     read_all_regs();
-    if (irq) fail("irq high after reset with no new event");
-    while (!done) @(posedge clk);
+    if (irq_seen) fail("irq high after reset with no new event");
+    while (!done) @(cycle_done);
     wait_idle();
   end
   set_wb_delay(64);

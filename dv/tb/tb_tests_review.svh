@@ -164,9 +164,9 @@ task automatic t_rmw_rate(int stream, int credits);
     if (stream == 3) amo_send(amo_op(OP_FADD, 3, l + 40'd8, 128'h3ff8_0000_0000_0000));
     else if (stream == 2 && i % 2) amo_send(amo_op(OP_ADD, 3, l + 40'd8, 128'd3));
     else axi_write(wr_bytes(a, size, gen.rand_line()));
-    while (aw_q.size() > 4 || amo_q.size() > 4) @(posedge clk);
+    while (aw_q.size() > 4 || amo_q.size() > 4) @(cycle_done);
   end
-  while (aw_q.size() > 0 || amo_q.size() > 0) @(posedge clk);
+  while (aw_q.size() > 0 || amo_q.size() > 0) @(cycle_done);
   t_end = cycle;
   wait_idle();
   rate = wb_rate(0, t_start + (t_end - t_start) / 4, t_start + 3 * (t_end - t_start) / 4);
@@ -201,9 +201,9 @@ task automatic t_mixed_read_rmw();
     bit [39:0] l = 40'h12_0000_0000 + 40'(128 * i);
     if (i % 3 == 2) axi_write(wr_bytes(l + 40'd24, 2, gen.rand_line()));
     else axi_read(rd_line(l));
-    while (aw_q.size() > 4 || ar_q.size() > 4) @(posedge clk);
+    while (aw_q.size() > 4 || ar_q.size() > 4) @(cycle_done);
   end
-  while (aw_q.size() > 0 || ar_q.size() > 0) @(posedge clk);
+  while (aw_q.size() > 0 || ar_q.size() > 0) @(cycle_done);
   t_end = cycle;
   wait_idle();
   t0 = t_start + (t_end - t_start) / 4;
@@ -261,8 +261,8 @@ task automatic t_hit_while_hot();
         all.push_back(e);
       end
     end
-    while (!amo_idle()) @(posedge clk);
-    foreach (hot[h]) while (!rd_data_cycle.exists(hot[h][39:6])) @(posedge clk);
+    while (!amo_idle()) @(cycle_done);
+    foreach (hot[h]) while (!rd_data_cycle.exists(hot[h][39:6])) @(cycle_done);
     t_data = cycle;
 
     // Probes spaced so that each is the head of its line's queue
@@ -372,7 +372,7 @@ task automatic t_fold_busy();
     end
     if (phase) begin
       axi_write(wr_bytes(third + 40'd4, 2, gen.rand_line()));
-      while (!rd_data_cycle.exists(target[39:6])) @(posedge clk);
+      while (!rd_data_cycle.exists(target[39:6])) @(cycle_done);
       fork
         begin
           // Writes and reads of the third line during the replay

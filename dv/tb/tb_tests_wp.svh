@@ -47,7 +47,7 @@ endfunction
 task automatic wp_dirty(bit [39:0] l, int k);
   amo_exp e = amo_op(OP_ADD, 3, l + 40'd8, 128'(k + 1));
   amo_send(e);
-  while (!rd_data_cycle.exists(l[39:6])) @(posedge clk);
+  while (!rd_data_cycle.exists(l[39:6])) @(cycle_done);
   wait_cycles(6);
 endtask
 
@@ -94,7 +94,7 @@ wp_case_t wp_cases[$];
 // The cycle of the first write command of a line, once it comes
 task automatic wp_note_first_write(int index);
   bit [33:0] idx = wp_cases[index].line;
-  while (!wr_cmd_count.exists(idx)) @(posedge clk);
+  while (!wr_cmd_count.exists(idx)) @(cycle_done);
   wp_cases[index].t_first_write = wr_cmd_cycle[idx];
 endtask
 
@@ -106,7 +106,7 @@ task automatic wp_kind_sweep(int kind, int offsets);
     amo_exp    first = amo_op(OP_ADD, 3, l + 40'd8, 128'(off + 1));
     wp_case_t  c;
     amo_send(first);
-    while (!rd_data_cycle.exists(l[39:6])) @(posedge clk);
+    while (!rd_data_cycle.exists(l[39:6])) @(cycle_done);
     wait_cycles(off);
     c.line          = l[39:6];
     c.kind          = kind;
@@ -149,7 +149,7 @@ task automatic t_wp_hit(int how);
     join_none
   end
   wait_cycles(1);
-  while (wp_cases.size() < 28 * WP_KINDS) @(posedge clk);
+  while (wp_cases.size() < 28 * WP_KINDS) @(cycle_done);
   wait_cycles(400);
   wp_hold(how, 0);
   finish_test();
@@ -237,7 +237,7 @@ task automatic t_wp_table_full();
   answered = 0;
   accepted_wr = 0;
   while (cycle - t_quiet < 2000) begin
-    @(posedge clk);
+    @(cycle_done);
     if (model.n_amo_rsp != answered || model.n_acc[KIND_PWRITE] != accepted_wr) t_quiet = cycle;
     answered    = model.n_amo_rsp;
     accepted_wr = model.n_acc[KIND_PWRITE];
@@ -329,7 +329,7 @@ task automatic t_wp_reset(bit first_access);
         apply_reset($urandom_range(1, 6));
         wp_hold(how, 0);
         if (first_access) begin
-          while (!apb_first_done) @(posedge clk);
+          while (!apb_first_done) @(cycle_done);
           if (apb_first_err) fail("PSLVERR on the first APB access after reset");
           if (!apb_first_write && apb_first_rdata != 32'h4)
             fail($sformatf("MODE reads %h in the first access after reset", apb_first_rdata));
@@ -438,7 +438,7 @@ task automatic t_wb_early(bit by_buffers);
   $display("%s held by X and %0d lone reads: %0d", by_buffers ? "buffers" : "entries", held - 1, held);
   for (int i = 0; held < total - mark + 1 && i < 100; i++) begin
     amo_send(amo_op(OP_ADD, 3, 40'h70_0000_0000 + 40'(128 * i) + 40'd8, 128'd1));
-    while (1 + model.n_acc[KIND_READ] + model.n_acc[KIND_AMO] - acc_before == held) @(posedge clk);
+    while (1 + model.n_acc[KIND_READ] + model.n_acc[KIND_AMO] - acc_before == held) @(cycle_done);
     held++;
     if (held == total - mark) begin
       wait_cycles(400);
@@ -447,7 +447,7 @@ task automatic t_wb_early(bit by_buffers);
     end
   end
   t_low = cycle;
-  while (!wr_cmd_count.exists(xi) && cycle - t_low < 400) @(posedge clk);
+  while (!wr_cmd_count.exists(xi) && cycle - t_low < 400) @(cycle_done);
   if (!wr_cmd_count.exists(xi))
     fail($sformatf("idle line not written back with %0d of %0d free", total - held, total));
   else
@@ -469,14 +469,14 @@ task automatic t_wp_id_overlap();
     begin
       for (int i = 0; i < n_ops; i++) begin
         axi_write(wr_bytes(40'h10_0000_0000 + 40'(128 * i) + 40'd8, 3, gen.rand_line()));
-        while (aw_q.size() > 4) @(posedge clk);
+        while (aw_q.size() > 4) @(cycle_done);
       end
       writes_done = 1;
     end
     begin
       for (int i = 0; !writes_done; i++) begin
         axi_read(rd_line(40'h20_0000_0000 + 40'(128 * i)));
-        while (ar_q.size() > 4 && !writes_done) @(posedge clk);
+        while (ar_q.size() > 4 && !writes_done) @(cycle_done);
       end
     end
   join
@@ -554,7 +554,7 @@ task automatic t_wp_drain_full();
   wx = wr_full(x, gen.rand_line());
   axi_write(wx);
   wait_burst(wx);
-  while (!wr_cmd_count.exists(x[39:6]) && cycle - wx.t_done < 2000) @(posedge clk);
+  while (!wr_cmd_count.exists(x[39:6]) && cycle - wx.t_done < 2000) @(cycle_done);
   bound = wx.t_done + wb_delay_now + 32;
   if (!wr_cmd_count.exists(x[39:6])) begin
     fail("line X was never written back");
@@ -588,14 +588,14 @@ task automatic t_wp_scrub_pending();
     bit [33:0] idx = l[39:6];
     int        events_before = n_err_events;
     wp_dirty(l, i);
-    while (!wr_cmd_count.exists(idx)) @(posedge clk);
+    while (!wr_cmd_count.exists(idx)) @(cycle_done);
     sched[idx[0]].force_err[idx] = ERR_DEVICE;
     if (i % 2) amo_send(amo_op(OP_ADD, 3, l + 40'd16, 128'd4));
     set_patrol(idx, idx, 40);
     patrol_enable(1);
-    while (!scrub_accepted.exists(idx)) @(posedge clk);
+    while (!scrub_accepted.exists(idx)) @(cycle_done);
     patrol_enable(0);
-    while (n_err_events == events_before) @(posedge clk);
+    while (n_err_events == events_before) @(cycle_done);
     if (rd_cmd_cycle[idx] < sched[idx[0]].wr_done_cycle[idx])
       fail($sformatf("line %h read again before its write completed", idx));
     events++;

@@ -241,6 +241,23 @@ module tb_top;
   int           readies_checked = 0;
   bit           reset_noise = 0;
 
+  // Tests wait on cycle_done, which the cycle loop raises once its own work
+  // at an edge is done. Processes woken by the edge itself run before or
+  // after the loop as the simulator chooses, and then see other cycle counts
+  // and monitor state. The tests read the ports through the copies below,
+  // taken by the loop before the edge's updates, and drive them with
+  // nonblocking assignments.
+  event         cycle_done;
+  logic         irq_seen = 0;
+  logic         apb_psel_seen = 0;
+  logic         apb_penable_seen = 0;
+  logic         apb_pready_seen = 0;
+  logic [ 31:0] apb_prdata_seen = 0;
+  logic         apb_pslverr_seen = 0;
+  logic         err_valid_seen [2] = '{0, 0};
+  logic [ 32:0] err_line_seen  [2] = '{0, 0};
+  logic         err_patrol_seen[2] = '{0, 0};
+
   `include "tb_acc.svh"
   `include "tb_err.svh"
   `include "tb_axi.svh"
@@ -253,8 +270,24 @@ module tb_top;
   // Cycle loop
   // ==========================================================================
 
+  // Ports as the tests see them
+  function automatic void sample_for_tests();
+    irq_seen         = irq;
+    apb_psel_seen    = apb_psel;
+    apb_penable_seen = apb_penable;
+    apb_pready_seen  = apb_pready;
+    apb_prdata_seen  = apb_prdata;
+    apb_pslverr_seen = apb_pslverr;
+    for (int p = 0; p < 2; p++) begin
+      err_valid_seen[p]  = err_valid[p];
+      err_line_seen[p]   = err_line[p];
+      err_patrol_seen[p] = err_patrol[p];
+    end
+  endfunction
+
   always @(posedge clk) begin
     cycle++;
+    sample_for_tests();
     if (!rst_n) begin
       if (!in_reset) enter_reset();
       in_reset = 1;
@@ -306,6 +339,7 @@ module tb_top;
       end
       watchdog();
     end
+    -> cycle_done;
   end
 
   // Reset request from a test, held for the given number of cycles
@@ -313,8 +347,8 @@ module tb_top;
     int done_before = resets_done;
     reset_hold = cycles;
     reset_req  = 1;
-    while (resets_done == done_before || !rst_n) @(posedge clk);
-    @(posedge clk);
+    while (resets_done == done_before || !rst_n) @(cycle_done);
+    @(cycle_done);
   endtask
 
   function automatic void enter_reset();
@@ -458,16 +492,16 @@ module tb_top;
   endfunction
 
   task automatic wait_cycles(int n);
-    repeat (n) @(posedge clk);
+    repeat (n) @(cycle_done);
   endtask
 
   // Wait until every request is answered, then for idle write-backs
   task automatic drain(int wb_delay = 64);
     longint quiet;
-    while (!traffic_idle()) @(posedge clk);
+    while (!traffic_idle()) @(cycle_done);
     quiet = cycle;
     while (cycle - quiet < wb_delay + 400) begin
-      @(posedge clk);
+      @(cycle_done);
       if (!sched[0].idle() || !sched[1].idle() || sched_activity() > quiet) quiet = cycle;
     end
   endtask
