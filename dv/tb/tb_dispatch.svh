@@ -132,5 +132,6 @@ endtask
 `SND_TEST("proto_dr3",           t_proto_dr3())
 `SND_TEST("proto_forward",       t_proto_forward())
 `SND_TEST("proto_r6",            t_proto_r6())
+`SND_TEST("cycle_stamps",        t_cycle_stamps())
 
 `undef SND_TEST

@@ -519,6 +519,7 @@ module tb_top;
   `include "tb_tests_model.svh"
   `include "tb_tests_poison_mark.svh"
   `include "tb_tests_mutants.svh"
+  `include "tb_tests_stamps.svh"
   `include "tb_dispatch.svh"
 
   function automatic void summary();
