@@ -207,11 +207,22 @@ FORMAL_TIMEOUT     ?= 900
 
 .PHONY: coverage formal
 
+# The coverage build must give the same cycle stamps as the simulator. One
+# test with fixed stimulus runs in the simulator and its stamp lines are
+# compared with those of its run in the coverage build.
+STAMP_TEST         ?= cycle_stamps
+STAMP_LOG           = $(COV_BUILD)/logs/$(STAMP_TEST).log
+
 coverage:
+	rm -f $(STAMP_LOG)
+	status=0; \
 	COV_VERILATOR='$(VERILATOR)' COV_VFLAGS='$(COV_VFLAGS)' COV_OPT='$(COV_OPT)' \
 	    COV_MERGE='$(VERILATOR_COVERAGE)' COV_BUILD='$(COV_BUILD)' COV_JOBS='$(COV_JOBS)' \
 	    COV_TARGET='$(COV_TARGET)' COV_EXCLUDE='$(COV_EXCLUDE)' COV_PLAN='$(COV_PLAN)' TESTS='$(TESTS)' \
-	    python3 scripts/run_coverage.py $(TEST_LIST)
+	    python3 scripts/run_coverage.py $(TEST_LIST) || status=1; \
+	SIM_CMD='$(SIM) $(SIM_FLAGS)' SIM_ARGS='$(SIM_ARGS)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' \
+	    BUILD='$(COV_BUILD)/stamps' python3 scripts/compare_stamps.py $(STAMP_TEST) $(STAMP_LOG) $(TEST_LIST) || status=1; \
+	exit $$status
 
 formal:
 	FORMAL_BUILD='$(FORMAL_BUILD)' FORMAL_JOBS='$(FORMAL_JOBS)' FORMAL_TIMEOUT='$(FORMAL_TIMEOUT)' \
