@@ -393,3 +393,46 @@ the documents named and has a directed top-level test.
        Interface 7.3).
      - ``proto_r6``
      - Passes
+
+5 Testbench Findings
+====================
+
+The finding below is of the top-level testbench, not of the engine. It was
+found because the coverage build printed cycle stamps one lower than
+``make test`` with the same operation counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 7 24 25 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - DR-20
+     - The cycle loop counts cycles with a blocking increment at the rising
+       edge and updates the monitors there, and the tests waited on the
+       same edge, so each simulator chose whether a test ran before or
+       after the loop. A test could see the count and the monitors of the
+       previous edge, and its requests could reach the ports a cycle early
+       or late. ``meas_decoder`` printed 1,649 cycles in the simulator and
+       1,648 in the coverage build. In ``fold_busy`` the simulator presented
+       the first read of the forked traffic one cycle late, so that the
+       write after it was accepted first, and measured 100 cycles over k+8
+       where the coverage build measured 98.
+     - medium
+     - The loop raises ``cycle_done`` after its work at each edge. Tests
+       wait on it instead of the edge, read the APB, interrupt and error
+       event ports through copies that the loop takes, and drive with
+       nonblocking assignments (Test Plan 2.5). Both builds now give 98
+       cycles in ``fold_busy``. ``meas_modes`` gives 14,025 cycles in
+       strict mode instead of 14,026. Its traffic is the same up to the
+       write-backs after the folding phase, which start one cycle sooner,
+       after the MODE write that the test now presents one cycle sooner.
+     - ``cycle_stamps``: fixed lines, IDs, tags and latencies, with register
+       accesses, atomics, AXI traffic and a port read by the test. ``make
+       coverage`` runs it in both builds and fails unless the 22 stamp lines
+       are equal.
+     - Passes

@@ -101,10 +101,7 @@ The runs named were made on 2026-12-20, on the RTL of this revision.
    * - Testbench in the coverage build
      - Verilator gives a ``fork ... join_none`` process its own copy of an
        automatic variable that the process only reads, so a loop stopped by
-       such a flag never stops there. The tests now use static flags. Cycle
-       stamps of the coverage build are one cycle lower than those of
-       ``make test`` with the same operation counts, and the cause has not
-       been looked into.
+       such a flag never stops there. The tests now use static flags.
 
 3 Limits
 ========

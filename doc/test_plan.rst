@@ -111,6 +111,27 @@ accept, fill, context and write-back decisions of the hazard tracker (whose
 obligations are assumed and checked in simulation) and a bound on the wait
 for a context. The Formal Proofs document, section 5, gives the reasons.
 
+2.5 Cycle stamps
+----------------
+
+The coverage build and the simulator must see the same cycles in a test.
+The cycle loop of ``tb_top`` samples the ports and runs the monitors at each
+rising edge, then raises the event ``cycle_done``. The tests wait on that
+event rather than on the edge, read the ports only through the values that
+the loop sampled, and drive them with nonblocking assignments. A test that
+waited on the edge itself ran before or after the loop as the simulator
+chose, and so read a cycle count and monitor state that differed by one
+cycle between the two builds.
+
+``make coverage`` checks this with ``cycle_stamps``, whose lines, IDs, tags
+and latencies are fixed, so that no draw of the random stream decides a
+cycle. The random streams of the two simulators differ, so a test that
+draws its latencies or addresses cannot be compared. After the coverage run
+the test runs again in the simulator. The check fails unless both runs pass
+and print the same stamp lines: the test's own (``STAMP``), the reference
+model's under ``+VERBOSE`` and the cycle count of the summary. It also fails
+when the coverage run did not run the test.
+
 3 Features
 ==========
 

@@ -144,7 +144,9 @@ against the RTL and runs every test listed in `dv/lists/`. `make elab` reads
 the whole design in synthesis and refuses latches, combinational loops and
 undriven or multiply driven nets. `make coverage` runs the test lists in
 Verilator and fails below 90% of lines or branches or on a cover point of
-the Test Plan that is not hit. `make formal` runs the SymbiYosys proofs
+the Test Plan that is not hit. It also runs `cycle_stamps` in the simulator
+and fails when its cycle stamps differ from those of the Verilator run.
+`make formal` runs the SymbiYosys proofs
 of `dv/formal/`, listed in the Formal Proofs document. `make mutants` runs the mutant
 table of deliberate one-line faults, each applied to a copy of the RTL
 (Mutant Table document). CI (`.ci/run`) runs these six targets.
