@@ -79,7 +79,7 @@ Targets are those of the requirements.
 | Integer atomic hit, handshake to response | 6 cycles | 6 cycles | `meas_hit_latency` |
 | Hit beside 1 to 3 hot lines replaying | bound of the specification, section 12.2 | 2 cycles inside | `hit_while_hot` |
 | k-th folded add of 64 on one word, from the line's data | k+8 cycles | 3 cycles inside k+8 | `meas_fold` |
-| The same beside hot lines, reads and writes in both pipelines | bound of the specification, section 12.2 | 4 cycles inside (100 over k+8) | `fold_busy` |
+| The same beside hot lines, reads and writes in both pipelines | bound of the specification, section 12.2 | 4 cycles inside (98 over k+8) | `fold_busy` |
 | Dependent FP adds to one word | one every 3 cycles | one every 3.00 cycles | `meas_fadd_chain` |
 | Lone read, scheduler data to RVALID, clean, corrected, UE and poison | same for all | 7 cycles for all | `meas_decoder` |
 | RMW lines per cycle per pipeline, partial writes, R = W = 120 | 0.5 | 0.51 | `meas_rmw_pwrite`, `rmw_narrow_writes` |
@@ -89,7 +89,7 @@ Targets are those of the requirements.
 | RMW lines per cycle per pipeline, lone reads beside | 0.5 | 0.50 | `meas_rmw_reads`, `pipe_rmw_mixed` |
 | Reads and RMW lines per cycle, one pipeline, 2:1 mix | none | 0.92 | `mixed_read_rmw` |
 | AXI AR, AW, W and R transfers per cycle | none | 1.00 each | `meas_axi_ports` |
-| 256 adds on 4 hot lines, folding against strict | none | 387 and 14,026 cycles | `meas_modes` |
+| 256 adds on 4 hot lines, folding against strict | none | 387 and 14,025 cycles | `meas_modes` |
 
 `make coverage` measured 99.9% of the RTL's lines (1,377 of 1,379) and 99.8%
 of its branches (938 of 940) over every test list, against 90%, and hit all
