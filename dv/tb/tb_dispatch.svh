@@ -27,7 +27,7 @@ task automatic run_test(string name);
   end
   retain_from_args();
   test_go = 1;
-  @(posedge clk);
+  @(cycle_done);
   if (!test_claimed) begin
     fail($sformatf("unknown test %s", name));
     return;
@@ -146,5 +146,6 @@ endtask
 `SND_TEST("retain_enable_toggle", t_retain_enable_toggle())
 `SND_TEST("meas_retain_hit",     t_meas_retain_hit())
 `SND_TEST("meas_retain_rate",    t_meas_retain_rate())
+`SND_TEST("cycle_stamps",        t_cycle_stamps())
 
 `undef SND_TEST
