@@ -1660,8 +1660,10 @@ in its lookup cycle:
 * the entry holding the line is not written in the same cycle.
 
 A served read spends no read credit and sends no read command. Its codeword
-enters the decoder with the read's entry ID, exactly like a read data return,
-and goes through the same three decode cycles. Every other read, and every
+enters the decoder with the read's entry ID and goes through the same three
+decode cycles as a read data return, with the same outcomes. The decoded line
+then waits in its line buffer for a context, as a line does whose fill finds
+no context free, and a lone AXI read's line goes to its reorder buffer slot. Every other read, and every
 patrol read, is sent to the scheduler as in section 7. A patrol read never
 changes the cache.
 
