@@ -4,10 +4,12 @@
 # ============================================================================
 """Draws lines once and appends rows to the mutant table.
 
-Usage: draw_mutants.py TABLE COUNT SEED [CONTROL]
+Usage: draw_mutants.py [--files FILE,FILE...] TABLE COUNT SEED [CONTROL]
 
 CONTROL is the number of control lines in the draw, half of COUNT by
 default, so that a later draw can restore the balance of the table.
+--files keeps only the candidate lines of the unit files it lists, so that a
+draw can be taken on new RTL. The draw itself is unchanged.
 
 Each row names the test that should catch it: the unit's own test from
 TESTS_BY_FILE, or the default for the file's folder.
@@ -35,7 +37,8 @@ TESTS_BY_FILE = {
     "rtl/amo/snd_fp_add.v": "fp_add_gaps",
     "rtl/amo/snd_amo_port.v": "amo_port_random",
     "rtl/amo/snd_resp_return.v": "resp_return_random",
-    "rtl/pipe/snd_sched_if.v": "sched_if_credits",
+    "rtl/pipe/snd_sched_if.v": "pipe_random_retain",
+    "rtl/pipe/snd_retain_cache.v": "retain_cache_random",
     "rtl/mgmt/snd_regs.v": "regs_apb",
     "rtl/mgmt/snd_scrubber.v": "scrubber_random",
     "rtl/mgmt/snd_error_log.v": "error_log_random",
@@ -73,13 +76,15 @@ STATEMENT = re.compile(r"^\s*(assign\b|[A-Za-z_][\w\[\]:+\-. ]*(<=|=)[^=])")
 CONDITION = re.compile(r"^\s*(end\s+)?(else\s+)?if\s*\(")
 
 
-def candidates():
+def candidates(only=None):
     rows = []
     for unit_dir in UNIT_DIRS:
         for name in sorted(os.listdir(unit_dir)):
             if not name.endswith(".v"):
                 continue
             path = os.path.join(unit_dir, name)
+            if only is not None and path not in only:
+                continue
             with open(path) as handle:
                 for number, text in enumerate(handle, 1):
                     code = text.split("//", 1)[0]
@@ -146,8 +151,20 @@ def shuf(lines, count, seed):
 def main():
     from run_mutants import Place, locate, read_table, rtl_files, strict_key, unique_context
 
-    table, count, seed = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-    control = int(sys.argv[4]) if len(sys.argv) > 4 else count // 2
+    argv = sys.argv[1:]
+    only = None
+    if "--files" in argv:
+        at = argv.index("--files")
+        if at + 1 >= len(argv):
+            raise SystemExit("--files needs a comma-separated list of unit RTL files")
+        only = [os.path.normpath(path) for path in argv[at + 1].split(",") if path]
+        del argv[at:at + 2]
+        units = {os.path.join(unit_dir, name) for unit_dir in UNIT_DIRS for name in os.listdir(unit_dir)}
+        unknown = [path for path in only if path not in units]
+        if unknown or not only:
+            raise SystemExit(f"--files: not unit RTL files: {' '.join(unknown) or 'none given'}")
+    table, count, seed = argv[0], int(argv[1]), argv[2]
+    control = int(argv[3]) if len(argv) > 3 else count // 2
     rows, _ = read_table(table) if os.path.exists(table) else ([], [])
     ids = [int(row["id"][1:]) for row in rows]
     if os.path.exists(table):
@@ -161,7 +178,7 @@ def main():
         if problem:
             raise SystemExit(f"{row['id']}: {problem}; relocate the table before a draw")
         taken.add((place.path, place.line))
-    pool = [c for c in candidates() if (c[0], c[1]) not in taken]
+    pool = [c for c in candidates(only) if (c[0], c[1]) not in taken]
 
     picked = []
     for kind in ("control", "data"):
@@ -193,7 +210,9 @@ def main():
                 fields.append(context)
             handle.write("\t".join(fields) + "\n")
             next_id += 1
-    print(f"draw: {len(picked)} rows appended, seed {seed}, {control} control and {count - control} data asked")
+    scope = ",".join(only) if only else "every unit file"
+    print(f"draw: {len(picked)} rows appended, seed {seed}, {control} control and {count - control} data asked, "
+          f"on {scope}")
 
 
 if __name__ == "__main__":
