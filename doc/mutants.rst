@@ -77,6 +77,20 @@ match is replaced. The line of every row, located where it now stands, is
 never drawn again. New rows take the ids after the highest id in the file,
 rows left as comments included, and later draws only add rows.
 
+A draw can be limited to some unit files with ``--files``, followed by a
+comma-separated list of their paths. The candidates of every other file are
+left out before the draw, and nothing else changes: the same ``shuf`` source
+keyed by the seed, the same operator list and the same class rule. A path
+that is not a unit RTL file stops the draw. Note that the limit is by file,
+not by line, so a draw on a changed file can also pick lines that the change
+did not touch.
+
+Each row names the test listed for its file in the script, or else the
+default test of its folder. Rows of the retained line cache name
+``retain_cache_random``. Rows of the scheduler interface name
+``pipe_random_retain``, a line pipeline test with the cache on, from the
+third draw on, while M09 keeps ``sched_if_credits``.
+
 The fixed operator list is given below, in the order it is tried.
 
 ==================  ===========  ===========
@@ -99,18 +113,33 @@ bitor-to-bitand     ``|``        ``&``
 xor-to-or           ``^``        ``|``
 ==================  ===========  ===========
 
-The table holds two draws, listed below.
+The table holds three draws, listed below.
 
 =====  ==========  =====================  =========================  ==========
 Draw   Rows        Seed                   Class                      Command
 =====  ==========  =====================  =========================  ==========
 1      M01 to M30  not recorded           15 control, 15 data        ``draw_mutants.py TABLE 30 SEED``
 2      M31 to M33  ``soundings-draw-2``   2 control, 1 data          ``draw_mutants.py TABLE 3 soundings-draw-2 2``
+3      M34 to M41  ``soundings-draw-3``   4 control, 4 data          ``draw_mutants.py --files FILES TABLE 8 soundings-draw-3``
 =====  ==========  =====================  =========================  ==========
 
 Three rows of the first draw had left the table (section 5), two control and
 one data, so the second draw asked for two control lines and one data line.
-The table again holds 30 rows, 15 of each class.
+
+The third draw was taken on the retained line cache, with ``FILES`` set to
+``rtl/pipe/snd_retain_cache.v,rtl/pipe/snd_sched_if.v``, and its rows were
+committed before any of them ran. The other files that the cache changed
+(``snd_pipe.v``, ``snd_seq_context.v``, ``snd_replay_seq.v`` and
+``snd_regs.v``) were left out, because more than four fifths of their
+candidate lines predate the cache. The table now holds 38 rows, 19 of each
+class.
+
+The three rows of the cache unit (M37, M38 and M40) are on new logic. The
+five rows of the scheduler interface fell on lines that the cache left
+unchanged: the read credit test and count (M36 and M41), which served reads
+now pass by, and the write queue push and credit count (M34, M35 and M39).
+No row of this draw is on the lookup, serve or served codeword queue lines
+of the scheduler interface (section 8).
 
 3 Locating a Row
 ================
@@ -164,8 +193,9 @@ occurs more than once and has no context gets one. Nothing runs.
 4 Results
 =========
 
-The results below were printed by ``make mutants BUILD=build/mut JOBS=4``
-on the frozen RTL of this revision, after ``make mutants-relocate``. File
+The results below were printed by ``make mutants JOBS=3`` on the RTL of
+this revision, with the retained line cache in both pipelines. Every row was
+located at its line in its named file, so none moved. File
 paths are relative to ``rtl/``, and runs of spaces in the old and new text are
 shown as one space. The table file holds the exact text, with the line
 numbers, contexts and notes.
@@ -360,17 +390,85 @@ numbers, contexts and notes.
      - ``wire alu_less_signed = (alu_old_sign | alu_operand_sign) ? alu_old_sign : alu_less_unsigned;``
      - ``amo_alu_vectors``
      - killed
+   * - M34
+     - ``pipe/snd_sched_if.v``
+     - ``assign sif_wr_push = wr_valid && !sif_wr_bypass;``
+     - ``assign sif_wr_push = wr_valid || !sif_wr_bypass;``
+     - ``pipe_random_retain``
+     - killed
+   * - M35
+     - ``pipe/snd_sched_if.v``
+     - ``end else if (sch_wr_credit && !sif_wr_issue) begin``
+     - ``end else if (sch_wr_credit || !sif_wr_issue) begin``
+     - ``pipe_random_retain``
+     - killed
+   * - M36
+     - ``pipe/snd_sched_if.v``
+     - ``assign sif_rd_credit_held = (sif_rd_credit_q != {CREDIT_W{1'b0}});``
+     - ``assign sif_rd_credit_held = (sif_rd_credit_q == {CREDIT_W{1'b0}});``
+     - ``pipe_random_retain``
+     - killed
+   * - M37
+     - ``pipe/snd_retain_cache.v``
+     - ``wire ret_lk_enabled = lk_valid && cfg_enable;``
+     - ``wire ret_lk_enabled = lk_valid || cfg_enable;``
+     - ``retain_cache_random``
+     - killed
+   * - M38
+     - ``pipe/snd_retain_cache.v``
+     - ``rank_of = {RETAIN_W{1'b0}};``
+     - ``rank_of = {RETAIN_W{1'b1}};``
+     - ``retain_cache_random``
+     - killed
+   * - M39
+     - ``pipe/snd_sched_if.v``
+     - ``sif_wr_credit_q <= sif_wr_credit_q + 1'b1;``
+     - ``sif_wr_credit_q <= sif_wr_credit_q - 1'b1;``
+     - ``pipe_random_retain``
+     - killed
+   * - M40
+     - ``pipe/snd_retain_cache.v``
+     - ``index_of = index_of | i[RETAIN_W-1:0];``
+     - ``index_of = index_of & i[RETAIN_W-1:0];``
+     - ``retain_cache_random``
+     - killed
+   * - M41
+     - ``pipe/snd_sched_if.v``
+     - ``sif_rd_credit_q <= sif_rd_credit_q + 1'b1;``
+     - ``sif_rd_credit_q <= sif_rd_credit_q - 1'b1;``
+     - ``pipe_random_retain``
+     - killed
 
-Of the 30 mutants, 28 were killed by their test and 2 survived and are
+Of the 38 mutants, 36 were killed by their test and 2 survived and are
 proved equivalent (sections 6.2 and 6.3). No row is open and none is waived.
-Two kills come from the cycle watchdog of the pipeline unit testbench (M03
-and M30), and the rest from failed checks. The target printed
+Six kills come from the cycle watchdog of a testbench (M01, M03, M30, M31,
+M36 and M39), one from a failed assertion of the scheduler interface checker
+(M35, write credit counter against its shadow), and the rest from failed
+checks. The target printed ``mutants: 36 killed, 2 proved equivalent, 0
+open, 0 failed (none), 0 not yet run, 1017 s`` and exited 0, with 3 rows at
+a time on a shared 8-core machine. The proofs took 564 s (M19) and 376 s
+(M22) of that time.
+
+The eight rows of the third draw were first run on their own, after the
+table was committed, with ``make mutants MUTANTS='M34 M35 M36 M37 M38 M39
+M40 M41' JOBS=3``. The target printed ``mutants: 8 killed, 0 proved
+equivalent, 0 open, 0 failed (none), 0 not yet run, 60 s`` and exited 0, so
+the draw left no survivor. On the unmutated RTL, ``retain_cache_random``,
+the other three tests of ``dv/lists/retain.list``, ``pipe_random_retain``
+and ``sched_if_credits`` passed.
+
+The run of the 30 earlier rows on the frozen RTL of an earlier revision is kept
+below. Of those 30 mutants, 28 were killed by their test and 2 survived and
+are proved equivalent. Two kills came from the cycle watchdog of the
+pipeline unit testbench (M03 and M30), and the rest from failed checks. The
+target, ``make mutants BUILD=build/mut JOBS=4`` after ``make
+mutants-relocate``, printed
 ``mutants: 28 killed, 2 proved equivalent, 0 open, 0 failed (none), 0 not
 yet run, 414 s`` and exited 0 after 6 minutes 54 seconds of wall clock, with
 4 rows at a time on a shared 8-core machine. The proofs took 264 s (M19) and
 66 s (M22) of that time.
 
-Before the freeze, the open survivors and the three new rows were also run
+Before the freeze, the open survivors and the three rows of the second draw were also run
 on their own (``MUTANTS``) with the same results. On the unmutated frozen
 RTL, every test of ``dv/lists/mutants.list`` and every test named by a row
 passed.
@@ -621,6 +719,11 @@ The following limits are known.
   simulation only (section 6.3).
 * The seed of the first draw is not recorded, so that draw cannot be
   repeated from the repository.
+* No row is on the lookup, serve and served codeword queue logic of the
+  scheduler interface, nor on the cache logic of ``snd_pipe.v``,
+  ``snd_seq_context.v``, ``snd_replay_seq.v`` and ``snd_regs.v``. The third
+  draw was limited by file, and its five rows in the scheduler interface
+  fell on lines older than the cache.
 * The directed tests and ``snd_tracker_alloc_chk`` name internal signals of
   the tracker (``tk_bank_has``, ``tk_alloc_lone_ok``, ``tk_alloc_buf``,
   ``tk_ctx_free``, ``trk_entry_free``, ``u_table.ent_state_q``). A change of
