@@ -102,8 +102,8 @@ of its branches (949 of 951) over every test list, against 90%, and hit all
 96 cover points of the test plan.
 `make formal` proves 74 properties in 15 tasks at reduced sizes, 73 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
-`make mutants` runs 30 deliberate one-line faults, each on a copy of the
-RTL: 28 are killed by their tests and 2 are proved equivalent, none waived.
+`make mutants` runs 38 deliberate one-line faults, each on a copy of the
+RTL: 36 are killed by their tests and 2 are proved equivalent, none waived.
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
 (`make synth-units`). The whole engine at full size, with the retained line
