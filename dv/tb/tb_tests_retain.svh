@@ -183,11 +183,11 @@ task automatic settle(bit [39:0] l, int writes, bit dirty);
   bit [33:0] idx = l[39:6];
   longint    t0 = cycle;
   if (dirty) begin
-    while (writes_of(idx) == writes && cycle - t0 < wb_delay_now + 300) @(posedge clk);
+    while (writes_of(idx) == writes && cycle - t0 < wb_delay_now + 300) @(cycle_done);
     if (writes_of(idx) == writes) fail($sformatf("dirty line %h was never written back", idx));
   end
   wait_cycles(4);
-  while (sched[idx[0]].line_busy.exists(idx)) @(posedge clk);
+  while (sched[idx[0]].line_busy.exists(idx)) @(cycle_done);
   wait_cycles(8);
 endtask
 
@@ -354,7 +354,7 @@ task automatic write_residency(bit [39:0] l, int kind);
 
   // A request that missed the first write-back makes a second residency
   wait_cycles(30);
-  while (sched[idx[0]].line_busy.exists(idx)) @(posedge clk);
+  while (sched[idx[0]].line_busy.exists(idx)) @(cycle_done);
   if (reads_of(idx) != reads)
     fail($sformatf("residency kind %0d of line %h went to DRAM", kind, idx));
   if (kind == 2 && lookups_of(idx) != lookups)
@@ -690,7 +690,7 @@ task automatic t_retain_return_wait();
         amo_send(e);
         ops.push_back(e);
       end
-      while (cycle < t_call) @(posedge clk);
+      while (cycle < t_call) @(cycle_done);
       t0 = cycle;
       for (int h = 0; h < n_served; h++) begin
         reads.push_back(gen.read_burst(8'(h + 1), hots[h], 0, 6, BURST_INCR));
@@ -769,12 +769,12 @@ task automatic patrol_one(bit [33:0] idx);
   int events = n_err_events;
   set_patrol(idx, idx, 40);
   patrol_enable(1);
-  while (!scrub_accepted.exists(idx)) @(posedge clk);
+  while (!scrub_accepted.exists(idx)) @(cycle_done);
   patrol_enable(0);
-  while (n_err_events == events) @(posedge clk);
+  while (n_err_events == events) @(cycle_done);
   wait_idle();
   wait_cycles(20);
-  while (sched[idx[0]].line_busy.exists(idx)) @(posedge clk);
+  while (sched[idx[0]].line_busy.exists(idx)) @(cycle_done);
   wait_cycles(8);
 endtask
 
@@ -872,10 +872,10 @@ task automatic t_retain_patrol();
       amo_send(e);
       ops.push_back(e);
     end
-    while (!sched[0].line_busy.exists(idx)) @(posedge clk);
+    while (!sched[0].line_busy.exists(idx)) @(cycle_done);
     set_patrol(idx, idx, 1);
     patrol_enable(1);
-    while (!scrub_accepted.exists(idx)) @(posedge clk);
+    while (!scrub_accepted.exists(idx)) @(cycle_done);
     patrol_enable(0);
     if (rd_data_cycle.exists(idx)) fail($sformatf("the scrub of line %h came after its fill", idx));
     foreach (ops[i]) wait_amo(ops[i]);
@@ -941,7 +941,7 @@ task automatic reset_traffic(bit [39:0] hot[$], line_pool spread);
       default: amo_send(amo_op(OP_ADD, 3, hot[$urandom_range(0, hot.size() - 1)] + 40'(8 * $urandom_range(0, 7)), 128'd1));
     endcase
     wait_cycles($urandom_range(0, 3));
-    while (ar_q.size() > 4 || amo_q.size() > 4) @(posedge clk);
+    while (ar_q.size() > 4 || amo_q.size() > 4) @(cycle_done);
   end
 endtask
 
@@ -968,7 +968,7 @@ task automatic t_retain_reset();
     wait_cycles($urandom_range(20, 200));
     t0 = cycle;
     while (cycle - t0 < 3000) begin
-      @(posedge clk);
+      @(cycle_done);
       if (served_in_flight() && dram_read_in_flight(0) && dram_read_in_flight(1)) begin
         in_flight = 1;
         break;
@@ -989,7 +989,7 @@ task automatic t_retain_reset();
     $display("reset %0d in cycle %0d, %sserved codeword in flight, %0d and %0d DRAM operations outstanding",
              round, cycle, in_flight ? "" : "no ", sched[0].line_busy.size(), sched[1].line_busy.size());
     apply_reset($urandom_range(1, 5));
-    while (!apb_first_done) @(posedge clk);
+    while (!apb_first_done) @(cycle_done);
     if (apb_first_err || apb_first_rdata != 32'h200)
       fail($sformatf("RETAIN_CTRL reads %h in the first access after reset", apb_first_rdata));
     set_wb_delay(8);
@@ -1189,7 +1189,7 @@ task automatic t_meas_retain_rate();
     for (int i = 0; i < n; i++) begin
       for (int p = 0; p < 2; p++) begin
         bit [39:0] l = lines[p][i];
-        while (writes_of(l[39:6]) < round) @(posedge clk);
+        while (writes_of(l[39:6]) < round) @(cycle_done);
         amo_send(amo_op(OP_ADD, 3, l + 40'd8, 128'(round + 1)));
         amo_send(amo_op(OP_ADD, 3, l + 40'd16, 128'(round + 1)));
       end

@@ -35,7 +35,7 @@ task automatic wait_writes(bit [39:0] addr, int n);
                      wr_count_of(addr), n));
       return;
     end
-    @(posedge clk);
+    @(cycle_done);
   end
 endtask
 
@@ -200,7 +200,7 @@ task automatic t_retain_rc2();
         done[s][i]++;
       end
     for (int s = 0; s < 2; s++) writes_at[s].push_back(sched[s].n_wr);
-    @(posedge clk);
+    @(cycle_done);
   end
   for (int s = 0; s < 2; s++) for (int i = 0; i < LINES; i++) wait_amo(last[s][i]);
   t_end = cycle;
@@ -236,7 +236,7 @@ task automatic t_retain_rc2();
     amo_exp    e;
     set_patrol(l[39:6], l[39:6], 64);
     patrol_enable(1);
-    for (int t = 0; t < 2000 && sched_reads_of(0, sl) == reads; t++) @(posedge clk);
+    for (int t = 0; t < 2000 && sched_reads_of(0, sl) == reads; t++) @(cycle_done);
     patrol_enable(0);
     if (sched_reads_of(0, sl) == reads) fail($sformatf("line %h: no patrol read in 2000 cycles", l[39:6]));
     wait_cycles(300);
@@ -296,7 +296,7 @@ task automatic t_retain_rc4();
       if (kind == 0) e1 = amo_op(OP_ADD, 3, l + 40'd16, 128'(off + 1));
       else e1 = amo_op(OP_CAS, 3, l + 40'd16, ~128'(v.data[128+:64]), 128'h77);
       amo_send(e1);
-      while (!rd_data_cycle.exists(l[39:6])) @(posedge clk);
+      while (!rd_data_cycle.exists(l[39:6])) @(cycle_done);
       wait_cycles(off);
       retain_setup(0, 1);
       wait_amo(e1);
@@ -376,7 +376,7 @@ task automatic t_retain_rc5();
   t0 = cycle;
   while (cycle - t0 < 2500 && (rc5_amo_accepted(0) - acc_before[0] < 512 ||
                                rc5_amo_accepted(1) - acc_before[1] < 512))
-    @(posedge clk);
+    @(cycle_done);
   for (int s = 0; s < 2; s++) begin
     int n = rc5_amo_accepted(s) - acc_before[s];
     $display("retain: pipe %0d accepted %0d of 512 atomics behind held fills", s, n);
