@@ -35,18 +35,13 @@ longint      write_log  [bit [33:0]][$];
 // Access cycle of the latest write of RETAIN_CTRL.ENABLE
 longint      enable_write_at = -1;
 
-// Sampled on the falling edge, so that c is the cycle the engine is in and
-// nothing races the cycle loop
-always @(negedge clk) begin
-  if (rst_n !== 1'b1) begin
-    command_log[0].delete();
-    command_log[1].delete();
-    return_log[0].delete();
-    return_log[1].delete();
-  end else begin
-    cache_sample(cycle + 1);
-  end
-end
+// Called by the cycle loop, in reset and out of it
+function automatic void cache_log_reset();
+  command_log[0].delete();
+  command_log[1].delete();
+  return_log[0].delete();
+  return_log[1].delete();
+endfunction
 
 function automatic void cache_sample(longint c);
   if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == REG_RETAIN_CTRL &&

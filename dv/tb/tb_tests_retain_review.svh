@@ -392,10 +392,11 @@ endtask
 // Atomics accepted by one pipeline's tracker so far
 int rc5_acc[2] = '{0, 0};
 
-always @(posedge clk) begin
-  if (rst_n && acc_valid[0] === 1'b1 && acc_kind[0] == 3'(KIND_AMO)) rc5_acc[0]++;
-  if (rst_n && acc_valid[1] === 1'b1 && acc_kind[1] == 3'(KIND_AMO)) rc5_acc[1]++;
-end
+// Called by the cycle loop out of reset
+function automatic void rc5_sample();
+  if (acc_valid[0] === 1'b1 && acc_kind[0] == 3'(KIND_AMO)) rc5_acc[0]++;
+  if (acc_valid[1] === 1'b1 && acc_kind[1] == 3'(KIND_AMO)) rc5_acc[1]++;
+endfunction
 
 function automatic int rc5_amo_accepted(int sub);
   return rc5_acc[sub];
