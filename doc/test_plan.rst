@@ -159,6 +159,14 @@ waited on the edge itself ran before or after the loop as the simulator
 chose, and so read a cycle count and monitor state that differed by one
 cycle between the two builds.
 
+A monitor that a test needs is a function called by the cycle loop, not a
+process of its own. In the simulator each static process of ``tb_top``
+takes its random seed in the order of declaration, so a process declared
+ahead of the tests changes what every random test draws at its list seed.
+Two such monitors of the retained line cache tests moved the strict figure
+of ``meas_modes`` from 14,025 to 14,218 cycles until they were moved into
+the loop.
+
 ``make coverage`` checks this with ``cycle_stamps``, whose lines, IDs, tags
 and latencies are fixed, so that no draw of the random stream decides a
 cycle. The random streams of the two simulators differ, so a test that
