@@ -1709,18 +1709,22 @@ ENABLE set, the line is then also passed to the encoder as a retain write.
 Its codeword goes into the cache only (written as above, allocating an entry
 because the residency was hot), and no write-pending slot, write credit or
 write command is used. The tracker entry is freed in the same cycle as
-without the cache. A retain write is dropped when a write-back enters the
-encoder in the same cycle, so it never delays a write-back and no bound of
+without the cache. A retain write enters the encoder in
+the cycle after the context ends, and is dropped when a write-back enters the
+encoder in that cycle, so it never delays a write-back and no bound of
 section 12 changes. A clean line with requests still queued (strict mode) is
 released and read again with no retain write, and a poisoned clean line is
 never retained clean, because its poison may come from a transient error of
 one read of good DRAM data.
 
-The cache takes its writes in encoder order. A residency's write-back or
-retain write leaves the encoder before the read of any later residency of
-the same line is looked up, because that read is sent only after the write
-completes or after the line is released. A read served from the cache
-therefore always returns the line as the engine last wrote it.
+The cache takes its writes in encoder order. A residency's write-back leaves
+the encoder before the read of any later residency of the same line is looked
+up, because that read is sent only after the write completes. A retain write
+can reach the cache a cycle or two after a later read of its line is looked
+up, but it carries the data that DRAM and any entry of the line already hold,
+and it leaves the encoder ahead of any write-back of a later residency. A read
+served from the cache therefore always returns the line as the engine last
+wrote it.
 
 14.4 Errors, poison and marks
 -----------------------------

@@ -117,6 +117,38 @@ the RTL of release 1.0, unless the row says otherwise.
    * - Retained line cache proof
      - The proof of ``snd_retain_cache`` runs at 4 entries, and at 8 and 16
        entries ``abc pdr`` had not finished after 900 s.
+   * - Mutant rows of the retained line cache
+     - The draw of M34 to M41 was limited to ``snd_retain_cache.v`` and
+       ``snd_sched_if.v`` by file, not by line. Three rows landed on new
+       logic of the cache. The five rows in the scheduler interface landed on
+       lines that the cache did not change, so its lookup, serve and served
+       codeword queue lines have no row, and neither has the cache logic in
+       the pipeline, the sequencer contexts and the registers (Mutant Table,
+       section 8).
+   * - Cover points of the retained line cache
+     - Four of the nine cover points of the cache are taken at the ports and
+       observation points, not inside the cache: a served codeword that
+       waits is taken as a read data return one or two cycles after a hit,
+       and a retain write, a patrol read of a retained line and a poisoned
+       codeword written while the line is retained are inferred from the
+       traffic (Test Plan).
+   * - Reference model and retained lines that DRAM lost
+     - When a patrol read finds a retained line uncorrectable, the cache and
+       DRAM hold different data (Interface Specification, section 14.4). The
+       reference model cannot predict the reads that follow and stops the
+       test with a message that says so. ``retain_patrol`` builds this case
+       and sets the expected data of the later DRAM read by hand. No random
+       test builds it. The model also keeps an uncorrectable error injected
+       for a line's next DRAM read away from reads that the cache serves; no
+       test on its list seed reaches that case, so the rule rests on
+       reasoning only.
+   * - Turnover of hot lines in the cache
+     - A hot line hit again after each write-back turns over once per
+       write completion plus 13 cycles, one cycle more than the 12 of the
+       budget N / (W + 12) of the plan. ``meas_retain_rate`` measured 0.120
+       lines per cycle per pipeline against 0.121 for 16 lines at W = 120.
+       The budget is the plan's, not a target of the requirements, so the
+       test prints the figure and does not fail on it.
    * - Testbench in the coverage build
      - Verilator gives a ``fork ... join_none`` process its own copy of an
        automatic variable that the process only reads, so a loop stopped by
@@ -148,6 +180,14 @@ it.
        sent. With no write credit, at most 4 codewords and the lines of the
        four contexts wait per pipeline, and queued ops stop until credits
        return (section 6.3).
+   * - Device faults under a retained line
+     - A read served by the retained line cache shows no DRAM error, so a
+       device fault in the DRAM copy of a retained line is seen only by
+       patrol scrub or after the line leaves the cache (section 14.4).
+   * - Retain writes
+     - A retain write is dropped when a write-back enters the encoder in the
+       cycle after the context ends, so a hot clean line is not always
+       retained (section 14.3).
    * - Latency with every write-pending slot busy
      - A line that fills while all 128 slots of its pipeline are busy waits
        for the oldest write completion. Section 12.2 bounds the wait by that
