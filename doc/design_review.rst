@@ -417,22 +417,29 @@ behaviour at the ports.
      - medium
      - The next read command is picked a cycle ahead, so that its line and
        entry ID leave the entry table from registers (Pipeline Design).
-     - ``make synth``. Assertions of the scheduler interface checker that a
-       read command is never sent twice, never lost and never sent for an
-       entry that no longer wants it. The rate tests ``rmw_fadd``,
-       ``meas_rmw_reads``, ``pipe_rmw_mixed`` and ``meas_rmw_pwrite``.
-     - TBD
+     - ``make synth``: 7 ps to spare with the read pick registered and the FP
+       adder's stage-2 add split, 9 ps with the retained line cache. The
+       checks ``a_rd_wanted``, ``a_rd_offered``, ``a_rd_kept`` and
+       ``a_rd_once`` of ``snd_entry_table_chk``, and the proofs
+       ``f_et_read_wanted`` and ``f_et_read_offered``. The logs of the
+       latency and rate tests are unchanged, so no cycle was added to a
+       DRAM read (``rmw_fadd``, ``meas_rmw_reads``, ``pipe_rmw_mixed``,
+       ``meas_rmw_pwrite``).
+     - Passes
    * - CR-2
      - The hazard tracker, entry table and context load name their signals
        by letter and digit, so a reader must decode each before reading the
        accept decision.
      - low
      - Signals and the ports between these modules named in whole words
-       with stage suffixes. The unread ``busy`` output of the write-pending
-       table removed.
-     - Equivalence of the renamed units with release 1.0, and every test,
-       proof and mutant row unchanged.
-     - TBD
+       with stage suffixes. The ``busy`` output of the write-pending table
+       stays, because its proofs read it.
+     - ``make equiv-release`` proved the renamed tracker and write-pending
+       table equal to release 1.0 at the reduced sizes of ``make pnr``, and
+       the write-pending table at full size. Every test, proof and mutant
+       row passes unchanged.
+     - Passes at reduced size. The full-size tracker proof ended without an
+       answer (Known Issues).
    * - CR-3
      - The scheduler interface holds the scheduler ID in registers of
        ``ENTRY_W`` bits, which is right only while ``SCH_ID_W``, ``ENTRY_W``
@@ -440,8 +447,10 @@ behaviour at the ports.
      - low
      - Every ID field is sized from ``SCH_ID_W``, and elaboration stops when
        the entry or write-pending index does not fit in it.
-     - A reduced build with a scheduler ID wider than the entry index.
-     - TBD
+     - Elaboration stops with ``SCH_ID_W`` of 4. The random top-level tests
+       on reduced builds with ``SCH_ID_W`` of 7 and 6 and 5-bit indices, and
+       at full size with ``SCH_ID_W`` of 8 (Known Issues).
+     - Passes
    * - CR-4
      - The cycle loop counts cycles with a blocking increment at the rising
        edge and updates the monitors there, and the tests waited on the
@@ -515,7 +524,7 @@ column says.
      - ``retain_rc1``: a transient uncorrectable error on a hot line's fill,
        then reads, atomics and a partial write to the line with the cache
        on.
-     - TBD
+     - Passes
    * - RC-2
      - Sixteen hot lines that fit the cache are hit again after their
        write-backs. Each new residency still waits for the last write
@@ -524,8 +533,12 @@ column says.
      - The budget is no DRAM read after the first, at a rate bounded by
        N / (W + 12) lines per cycle for N lines and a W-cycle write
        completion (Design).
-     - ``retain_rc2`` and ``meas_retain_rate``.
-     - TBD
+     - ``retain_rc2``: no DRAM read of 32 hot lines after the first pass,
+       0.225 and 0.221 lines per cycle against N / (W + 12) = 0.222 at
+       W = 60. ``meas_retain_rate``: no DRAM read after the first round,
+       0.120 lines per cycle per pipeline against 0.121 for 16 lines at
+       W = 120.
+     - Passes
    * - RC-3
      - A lookup stage behind the read command register makes the buffer
        hold 126 + n cycles, so 0.5 lines per cycle holds only up to two ops
@@ -533,9 +546,12 @@ column says.
      - medium
      - The tags are compared in the cycle that loads the read command
        register, so a miss adds no cycle (Interface 14.2).
-     - ``rmw_fadd``, ``meas_rmw_reads``, ``pipe_rmw_mixed`` and
-       ``meas_rmw_pwrite`` run again with the cache enabled and no hits.
-     - TBD
+     - ``retain_rc3``, ``retain_rc3_reads`` and ``retain_rc3_pwrite`` run
+       ``rmw_fadd``, ``meas_rmw_reads`` and ``meas_rmw_pwrite`` with the cache
+       enabled and MIN_OPS 1, so every line is hot and nothing hits, and
+       ``pipe_rmw_mixed_retain`` runs ``pipe_rmw_mixed`` so. Each keeps
+       0.5 lines per cycle on the same cycles as with the cache off.
+     - Passes
    * - RC-4
      - A hot line's codeword is in the encoder when the enable is cleared.
        It leaves the encoder and takes an entry. Later writes of the line
@@ -547,7 +563,7 @@ column says.
      - ``retain_rc4``: the enable cleared at each cycle offset around hot
        write-backs, then set again and the lines read.
        ``retain_enable_toggle``.
-     - TBD
+     - Passes
    * - RC-5
      - In strict mode a clean hot line with a second op queued is retained
        and its entry freed at once. The queued op is never answered and its
@@ -557,4 +573,4 @@ column says.
        with ops queued is released and read again (Interface 14.3).
      - ``retain_rc5``: strict mode with failing CAS ops queued on a hot
        line, cache on.
-     - TBD
+     - Passes
