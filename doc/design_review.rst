@@ -436,10 +436,12 @@ behaviour at the ports.
        stays, because its proofs read it.
      - ``make equiv-release`` proved the renamed tracker and write-pending
        table equal to release 1.0 at the reduced sizes of ``make pnr``, and
-       the write-pending table at full size. Every test, proof and mutant
-       row passes unchanged.
-     - Passes at reduced size. The full-size tracker proof ended without an
-       answer (Known Issues).
+       the write-pending table at full size. For the full-size tracker,
+       where equivalence checking gave no answer, both RTL versions were read
+       once by hand in Yosys and written as AIGER files, which were identical
+       byte for byte and which ABC's ``dsec`` proved equivalent. Every test,
+       proof and mutant row passes unchanged.
+     - Passes
    * - CR-3
      - The scheduler interface holds the scheduler ID in registers of
        ``ENTRY_W`` bits, which is right only while ``SCH_ID_W``, ``ENTRY_W``
