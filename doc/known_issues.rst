@@ -107,6 +107,15 @@ the RTL of release 1.0, unless the row says otherwise.
        ``rumur``. The last run passed all six models in 462 s, on the
        previous revision. The models leave out what the Protocol Models
        document lists in sections 2 and 3.
+   * - Equivalence of the renamed tracker with release 1.0
+     - ``make equiv-release`` proves the hazard tracker and the
+       write-pending table equal to release 1.0 at the reduced sizes of
+       ``make pnr``, and the write-pending table at full size. On the
+       full-size tracker, equivalence checking found no relation between
+       the renamed registers within 1,800 s and gave no answer (Tools
+       document). The full-size evidence is a run outside the make targets:
+       Yosys wrote both RTL versions as identical AIGER files, which ABC's
+       ``dsec`` proved equivalent.
    * - Equivalence of mutant M22
      - M22 survives its test and is proved equivalent on an 8-entry build of
        the entry table, which ``make mutants`` runs. A 32-entry build was
