@@ -98,6 +98,23 @@ The runs named were made on 2026-12-20, on the RTL of this revision.
        answer and is not proved. The proof assumes three facts about how the
        tracker uses the table, which are asserted in simulation but not
        proved (Mutants document, section 6.3).
+   * - Cycle stamps of the two builds
+     - ``make coverage`` compares the stamps of one directed test,
+       ``cycle_stamps``. A test that draws its latencies, addresses or tags
+       cannot be compared, because the random streams of the simulator and
+       of Verilator differ. In the ``make test`` and ``make coverage`` runs
+       of 2026-12-21, 73 of the 212 top-level tests that print a cycle
+       count printed the same count in both builds. Every measured figure of
+       the README was the same in both except the strict-mode count of
+       ``meas_modes`` (14,025 and 12,870 cycles), whose hot lines are
+       picked at random.
+   * - Unit testbenches in the two builds
+     - The unit testbenches were not changed. They count cycles with
+       nonblocking increments, but their stimulus processes and monitors
+       still wait on the same clock edge, and no check compares their
+       stamps. 27 of the 92 unit tests printed the same output in both
+       builds, ``pipe_rmw_mixed`` among them, and the others draw from the
+       random stream.
    * - Testbench in the coverage build
      - Verilator gives a ``fork ... join_none`` process its own copy of an
        automatic variable that the process only reads, so a loop stopped by

@@ -183,6 +183,8 @@ The Known Issues document in `doc/` holds, in short:
   scheduler ID must be as wide as the entry and write-pending indices;
 - the stimulus of `rand_mixed_wl` reaches its full write-pending table only
   with a few writes to spare;
+- the cycle stamps of the two simulators are compared on one directed test,
+  because their random streams differ, and not in the unit testbenches;
 - mutant M22 is proved equivalent at reduced size only, and the protocol
   models were last run on the previous revision;
 - limits stated in the specification: poison against proportional errors,
