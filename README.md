@@ -196,6 +196,8 @@ The Known Issues document in `doc/` holds, in short:
   simulation runs the netlist of synthesis without delays;
 - the reduced engine is simulated outside any make target, and the
   scheduler ID must be as wide as the entry and write-pending indices;
+- the cycle stamps of the two simulators are compared on one directed test,
+  because their random streams differ, and not in the unit testbenches;
 - mutant M22 is proved equivalent at reduced size only, and the protocol
   models were last run on the previous revision;
 - the retained line cache is built, tested and proved alone, at 4 entries
