@@ -538,8 +538,9 @@ column says.
      - ``retain_rc2``: no DRAM read of 32 hot lines after the first pass,
        0.225 and 0.221 lines per cycle against N / (W + 12) = 0.222 at
        W = 60. ``meas_retain_rate``: no DRAM read after the first round,
-       0.120 lines per cycle per pipeline against 0.121 for 16 lines at
-       W = 120.
+       0.117 lines per cycle per pipeline against 0.121 for 16 lines at
+       W = 120, 17 cycles over W per turnover where the budget allows 12
+       (Known Issues).
      - Passes
    * - RC-3
      - A lookup stage behind the read command register makes the buffer

@@ -152,12 +152,13 @@ the RTL of release 1.0, unless the row says otherwise.
        test on its list seed reaches that case, so the rule rests on
        reasoning only.
    * - Turnover of hot lines in the cache
-     - A hot line hit again after each write-back turns over once per
-       write completion plus 13 cycles, one cycle more than the 12 of the
-       budget N / (W + 12) of the plan. ``meas_retain_rate`` measured 0.120
-       lines per cycle per pipeline against 0.121 for 16 lines at W = 120.
-       The budget is the plan's, not a target of the requirements, so the
-       test prints the figure and does not fail on it.
+     - A hot line hit again after each write-back turns over once every
+       137 cycles at a 120-cycle write completion, 17 cycles more than W,
+       where the budget N / (W + 12) of the plan allows 12.
+       ``meas_retain_rate`` measured 0.117 lines per cycle per pipeline
+       against 0.121 for 16 lines. The budget is the plan's, not a target
+       of the requirements, so the test prints the figure and does not fail
+       on it.
    * - Cycle stamps of the two builds
      - ``make coverage`` compares the stamps of one directed test,
        ``cycle_stamps``. A test that draws its latencies, addresses or tags

@@ -86,8 +86,6 @@ Targets are those of the requirements.
 | The same beside hot lines, reads and writes in both pipelines | bound of the specification, section 12.2 | 4 cycles inside (98 over k+8) | `fold_busy` |
 | Dependent FP adds to one word | one every 3 cycles | one every 3.00 cycles | `meas_fadd_chain` |
 | Lone read, scheduler data to RVALID, clean, corrected, UE and poison | same for all | 7 cycles for all | `meas_decoder` |
-| Atomic that misses the tracker and is served by the retained line cache, acceptance to the pipeline's `rsp_valid` | 15 cycles (16 to `amo_rsp_valid`) | 11 cycles | `pipe_retain_latency` |
-| RMW lines per cycle per pipeline, cache on and no hits, atomics, partial writes, lone reads beside | 0.5 | 0.504, 0.504, 0.500 | `pipe_rmw_amo_retain`, `pipe_rmw_pwrite_retain`, `pipe_rmw_mixed_retain` |
 | RMW lines per cycle per pipeline, partial writes, R = W = 120 | 0.5 | 0.51 | `meas_rmw_pwrite`, `rmw_narrow_writes` |
 | RMW lines per cycle per pipeline, integer atomics | 0.5 | 0.51 | `meas_rmw_amo` |
 | RMW lines per cycle per pipeline, partial writes and atomics | 0.5 | 0.51 | `rmw_writes_amo` |
@@ -96,6 +94,24 @@ Targets are those of the requirements.
 | Reads and RMW lines per cycle, one pipeline, 2:1 mix | none | 0.92 | `mixed_read_rmw` |
 | AXI AR, AW, W and R transfers per cycle | none | 1.00 each | `meas_axi_ports` |
 | 256 adds on 4 hot lines, folding against strict | none | 387 and 14,025 cycles | `meas_modes` |
+
+The retained line cache adds the figures below. The first two are budgets of
+its plan, stated in the Interface Specification, section 14.2.
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| Integer atomic that misses the tracker and is served by the cache, acceptance to `amo_rsp_valid` | 16 cycles | 12 cycles | `meas_retain_hit` |
+| Served codeword behind back-to-back scheduler read returns | one cycle per DRAM read outstanding at its lookup | 32 cycles with 32 outstanding | `retain_return_wait` |
+| DRAM reads of 16 hot lines per pipeline after their first, hit again after each write-back | 0 | 0 | `meas_retain_rate` |
+| Lines per cycle per pipeline of those 16 hot lines at W = 120 | N / (W + 12) = 0.121, a budget | 0.117 | `meas_retain_rate` |
+| RMW lines per cycle per pipeline, cache on and no hits: atomics, partial writes, lone reads beside | 0.5 | 0.504, 0.504, 0.500 | `pipe_rmw_amo_retain`, `pipe_rmw_pwrite_retain`, `pipe_rmw_mixed_retain` |
+| RMW lines per cycle per pipeline, cache on and no hits: one FP add per line, lone reads beside, partial writes, R = W = 120 | 0.5 | RC3 | `retain_rc3`, `retain_rc3_reads`, `retain_rc3_pwrite` |
+
+The cache is off after reset, so the first table was measured with it off.
+The pipeline tests of the hit latency, folding, dependent FP adds and the RMW
+rates print the same cycles with the cache enabled and no hits
+(`pipe_hit_latency_retain`, `pipe_fold_retain`, `pipe_fadd_chain_retain` and
+the rate tests above).
 
 `make coverage` measured 99.9% of the RTL's lines (1,421 of 1,423) and 99.8%
 of its branches (949 of 951) over every test list, against 90%, and hit all
