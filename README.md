@@ -206,18 +206,20 @@ the tools document in `tools/`.
 The Known Issues document in `doc/` holds, in short:
 
 - the whole engine meets 320 MHz by the estimate of synthesis with 9 ps to
-  spare, and layout, equivalence and gate-level simulation have not been
-  run since the retained line cache was added;
+  spare, less than the estimate moves between runs of equal logic;
 - layout and equivalence cover the engine at reduced sizes, and gate-level
   simulation runs the netlist of synthesis without delays;
-- the reduced engine is simulated outside any make target, and the
-  scheduler ID must be as wide as the entry and write-pending indices;
+- the renamed hazard tracker is proved equal to release 1.0 by the make
+  target at reduced size only, and at full size by a run outside it;
+- the reduced engine is simulated outside any make target;
 - the cycle stamps of the two simulators are compared on one directed test,
   because their random streams differ, and not in the unit testbenches;
-- mutant M22 is proved equivalent at reduced size only, and the protocol
-  models were last run on the previous revision;
-- the retained line cache is built, tested and proved alone, at 4 entries
-  in the proof, and no pipeline instantiates it yet;
+- mutant M22 is proved equivalent at reduced size only;
+- the proof of the retained line cache runs at 4 entries, its mutant rows
+  cover three lines of new logic, four of its cover points are inferred at
+  the ports, and the reference model cannot follow a retained line whose
+  DRAM copy became uncorrectable;
 - limits stated in the specification: poison against proportional errors,
-  the buffer margin above a 123-cycle read, write-backs without credits and
-  the wait with every write-pending slot busy.
+  the buffer margin above a 123-cycle read, write-backs without credits, the
+  wait with every write-pending slot busy, device faults under a retained
+  line, and retain writes that a write-back displaces.
