@@ -809,7 +809,7 @@ Specification, section 14.2.
    * - Integer atomic that misses the tracker and hits the cache, from
        ``acc_valid`` to ``amo_rsp_valid``, no competing returns
      - 16 cycles
-     - 8 cycles
+     - 12 cycles
      - ``meas_retain_hit``
    * - DRAM reads of 16 hot lines per pipeline after their first read, in
        12 rounds of two adds per line with WB_DELAY 0
@@ -819,7 +819,7 @@ Specification, section 14.2.
    * - Rate of those lines per pipeline at W = 120, against
        N / (W + 12) = 0.121 lines per cycle
      - None
-     - 0.120, one residency every 133.0 cycles per line
+     - 0.117, one residency every 137.0 cycles per line
      - ``meas_retain_rate``
    * - Wait of a served codeword behind 32 back-to-back read returns, less
        one cycle per DRAM read outstanding at its lookup, worst of 77
@@ -835,7 +835,7 @@ Specification, section 14.2.
        before the write command)
      - ``retain_replace``
 
-The rate is not a target. A line takes 13 cycles from its write completion
-to its next write command, one more than the 12 of N / (W + 12) in the
-Soundings-AMO Design Review, RC-2, so the rate is 0.7% below that figure.
+The rate is not a target. A line takes 17 cycles from its write completion
+to its next write command, five more than the 12 of N / (W + 12) in the
+Soundings-AMO Design Review, RC-2, so the rate is 3.6% below that figure.
 ``meas_retain_rate`` prints it and does not fail on it.
