@@ -19,10 +19,16 @@ const
   WP_IDLE     : 1;      -- free slots an IDLE write-back waits for
   WORDS       : 2;
   YIELD_OPS   : 1;      -- ops before a context yields to a waiting line
+  CACHE       : false;  -- retained line cache
 
   -- Rules found by the models. Each false brings back its counterexample.
   RULE_LONE_READ_AHEAD : true;   -- a lone read counts as an op ahead
   RULE_FULL_BEATS_FILL : true;   -- a full write in the buffer beats any poisoned fill
+
+  -- Rules of the cache review. Each false shows the fault the rule fixes.
+  RULE_RC1_NO_POISON   : true;   -- a poisoned clean line is never retained
+  RULE_RC4_ENABLE      : true;   -- ENABLE tested at every write into the cache
+  RULE_RC5_QUEUE_EMPTY : true;   -- no retain write with ops queued
 
 type
   line_t   : 0..LINES-1;
@@ -47,6 +53,7 @@ type
   state_t : enum {E_MISS, E_FILL, E_READY, E_RUN, E_IDLE, E_WB_WAIT, E_REREAD};
   cstate_t: enum {C_FREE, C_RUN, C_ENDING, C_OTHER};
   reason_t: enum {END_EMPTY, END_YIELD, END_STRICT};
+  source_t: enum {SRC_LOOKUP, SRC_DRAM, SRC_CACHE};
 
   request_t : record
     busy     : boolean;
@@ -73,6 +80,8 @@ type
     corrected : boolean;
     ctx       : ctx_t;
     wp        : wp_t;     -- write-pending slot waited on in WB_WAIT
+    hot       : boolean;  -- a turn of the residency was hot
+    patrol    : boolean;  -- first read of an entry a scrub created
   end;
 
   context_t : record
@@ -85,15 +94,36 @@ type
     strict    : boolean;
     issued    : issued_t;
     reason    : reason_t;
+    hot_ok    : boolean;  -- the turn issued an op other than a scrub
   end;
 
   -- DRAM keeps no data of its own. It holds the reference line whenever
   -- current is set, and a fill of a line that is not current is an error.
-  -- A read carries the entry index, which is the line here.
+  -- A read carries the entry index, which is the line here. With the cache
+  -- a read waits for its lookup, then goes to DRAM or is served.
   dram_t : record
     current  : boolean;
     poison   : boolean;
     rd_out   : boolean;
+    source   : source_t;
+    served_poison : boolean;
+  end;
+
+  -- Retained line cache entry of a line, and the codeword of the line on its
+  -- way from the encoder to the cache
+  cache_t : record
+    valid    : boolean;
+    data     : data_t;
+    poison   : boolean;
+  end;
+
+  encoded_t : record
+    busy     : boolean;
+    retain   : boolean;
+    data     : data_t;
+    poison   : boolean;
+    hot      : boolean;
+    enable   : boolean;   -- ENABLE as the line entered the encoder
   end;
 
   -- Write-pending table of the tracker, and the write commands that the
@@ -134,6 +164,9 @@ var
   other_bufs : bufs_t;    -- buffers held by other lines
   other_ready: bufs_t;    -- other lines waiting for a context
   other_slots: slots_t;   -- ops queued for other lines
+  enable     : boolean;   -- RETAIN_CTRL.ENABLE
+  cache      : array[line_t] of cache_t;
+  encoded    : array[line_t] of encoded_t;
 
 -- ----------------------------------------------------------------------------
 -- Values
@@ -341,6 +374,7 @@ procedure issue_read(l: line_t);
 begin
   assert !dram[l].rd_out & !wr_out(l) "second DRAM operation on a line";
   dram[l].rd_out := true;
+  dram[l].source := (CACHE ? SRC_LOOKUP : SRC_DRAM);
 end;
 
 procedure issue_write(l: line_t; d: data_t; p: boolean; s: wp_t);
@@ -377,13 +411,71 @@ begin
 end;
 
 -- Data independence: a quiet line restarts from the initial value in both
--- DRAM and the reference, so old values do not multiply the states
+-- DRAM and the reference, so old values do not multiply the states. A
+-- retained line moves by the same amount, so that it stays equal to the
+-- reference, or unequal.
 procedure normalize(l: line_t);
 begin
-  if ghost[l].count = 0 & !dram[l].rd_out & !wr_out(l)
-     & dram[l].current then
+  if entry[l].state = E_MISS & ghost[l].count = 0 & !dram[l].rd_out
+     & !wr_out(l) & dram[l].current & !encoded[l].busy then
+    if cache[l].valid then
+      for w: word_t do
+        cache[l].data[w] := (cache[l].data[w] + 4 - ghost[l].data[w]) % 4;
+      end;
+    end;
     for w: word_t do ghost[l].data[w] := 0; end;
   end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Retained line cache
+-- ----------------------------------------------------------------------------
+
+procedure drop_entry(l: line_t);
+begin
+  undefine cache[l];
+  cache[l].valid := false;
+end;
+
+procedure clear_encoded(l: line_t);
+begin
+  undefine encoded[l];
+  encoded[l].busy := false;
+end;
+
+-- The codeword leaves the encoder. A line the cache holds is overwritten,
+-- and an absent line is allocated when its residency was hot.
+procedure cache_write(l: line_t);
+var on: boolean;
+begin
+  on := (RULE_RC4_ENABLE ? enable : encoded[l].enable);
+  cover "a codeword leaves the encoder after ENABLE was cleared" encoded[l].enable & !enable; -- cache
+  if on & (cache[l].valid | encoded[l].hot) then
+    cover "a write-through overwrites a retained line" cache[l].valid & !encoded[l].retain; -- cache
+    cover "a hot write-back allocates an entry" !cache[l].valid & !encoded[l].retain; -- cache
+    cover "a retain write allocates an entry" !cache[l].valid & encoded[l].retain; -- cache
+    cache[l].valid := true;
+    cache[l].data := encoded[l].data;
+    cache[l].poison := encoded[l].poison;
+  end;
+  clear_encoded(l);
+  normalize(l);
+end;
+
+-- A write-back or retain write enters the encoder. An earlier codeword of
+-- the line still in the encoder leaves first.
+procedure encode(l: line_t; d: data_t; p: boolean; hot: boolean; retain: boolean);
+begin
+  if encoded[l].busy then
+    cover "two codewords of a line in the encoder" true; -- cache
+    cache_write(l);
+  end;
+  encoded[l].busy := true;
+  encoded[l].retain := retain;
+  encoded[l].data := d;
+  encoded[l].poison := p;
+  encoded[l].hot := hot;
+  encoded[l].enable := enable;
 end;
 
 procedure free_entry(l: line_t);
@@ -411,6 +503,7 @@ procedure line_gone(l: line_t);
 begin
   ghost[l].fill_due := true;
   undefine ghost[l].poison;
+  undefine entry[l].hot;
   entry[l].lone := false;
   undefine entry[l].lone_id;
   undefine entry[l].poison;
@@ -426,6 +519,9 @@ var s: wp_t;
 begin
   s := pick_wp(highest);
   issue_write(l, d, p, s);
+  if CACHE then
+    encode(l, d, p, entry[l].hot, false);
+  end;
   line_gone(l);
   if entry[l].length = 0 then
     free_entry(l);
@@ -459,6 +555,7 @@ begin
   ctx[c].strict := strict;
   ctx[c].issued := 0;
   undefine ctx[c].reason;
+  ctx[c].hot_ok := false;
   entry[l].state := E_RUN;
   entry[l].ctx := c;
   if entry[l].has_buf then
@@ -515,6 +612,8 @@ begin
     dram[l].current := true;
     dram[l].poison := false;
     dram[l].rd_out := false;
+    drop_entry(l);
+    clear_encoded(l);
     for w: word_t do ghost[l].data[w] := 0; end;
     ghost[l].poison := false;
     undefine ghost[l].pend;
@@ -533,6 +632,7 @@ begin
   other_bufs := 0;
   other_ready := 0;
   other_slots := 0;
+  enable := false;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -599,6 +699,12 @@ begin
     entry[l].poison := false;
     entry[l].dirty := false;
     entry[l].corrected := false;
+    if CACHE & k = K_SCRUB then
+      entry[l].patrol := true;
+    end;
+    if !wr_out(l) then
+      entry[l].hot := false;
+    end;
     if wr_out(l) then
       -- the line waits for its write, and every kind is queued
       cover "a request waits for the write pending on its line" true;
@@ -698,11 +804,16 @@ end;
 -- as it enters a context
 ruleset l: line_t; f: fill_t; demand: boolean; strict: boolean do
 rule "fill"
-  dram[l].rd_out & ((f = F_POISON) = dram[l].poison)
+  dram[l].rd_out
+  & (dram[l].source = SRC_DRAM & ((f = F_POISON) = dram[l].poison)
+     | dram[l].source = SRC_CACHE
+       & f = (dram[l].served_poison ? F_POISON : F_CLEAN))
 ==>
 var d, fill: data_t; p, bad: boolean; c: ctx_t; found: boolean;
 begin
   dram[l].rd_out := false;
+  undefine dram[l].source;
+  undefine dram[l].served_poison;
   bad := f = F_UE | f = F_POISON;
 
   if entry[l].state != E_FILL then
@@ -805,10 +916,11 @@ end;
 end;
 
 -- A write completion carries its write-pending slot. It frees the slot and
--- wakes the entry that waits on it.
+-- wakes the entry that waits on it. The codeword of the write has left the
+-- encoder by then.
 ruleset s: wp_t do
 rule "write done"
-  wr_cmd[s].out
+  wr_cmd[s].out & (wr_cmd[s].other | !encoded[wr_cmd[s].line].busy)
 ==>
 var l: line_t;
 begin
@@ -849,6 +961,87 @@ end;
 end;
 
 -- ----------------------------------------------------------------------------
+-- Retained line cache
+-- ----------------------------------------------------------------------------
+
+-- A read is looked up once the codeword of the line's last residency has
+-- left the encoder. A patrol read always goes to DRAM. A served read needs
+-- neither DRAM nor a credit, and its codeword is checked as the store is
+-- read, since the reference line cannot change before the fill.
+ruleset l: line_t do
+rule "read lookup"
+  dram[l].rd_out & dram[l].source = SRC_LOOKUP & !encoded[l].busy
+==>
+begin
+  if enable & cache[l].valid & isundefined(entry[l].patrol) then
+    cover "a read served from the cache" true; -- cache
+    cover "a lone read served from the cache" entry[l].lone; -- cache
+    cover "a POISON line served from the cache" cache[l].poison; -- cache
+    if cache[l].data != ghost[l].data then
+      error "served line differs from the reference";
+    end;
+    if !dram[l].current | cache[l].poison != dram[l].poison then
+      error "served line decodes unlike DRAM";
+    end;
+    dram[l].source := SRC_CACHE;
+    dram[l].served_poison := cache[l].poison;
+  else
+    cover "a patrol read goes to DRAM past a retained line" enable & cache[l].valid; -- cache
+    dram[l].source := SRC_DRAM;
+  end;
+  undefine entry[l].patrol;
+end;
+end;
+
+ruleset l: line_t do
+rule "codeword leaves the encoder"
+  encoded[l].busy
+==>
+begin
+  cache_write(l);
+end;
+end;
+
+-- Best effort: a write-back took the encoder in the same cycle
+ruleset l: line_t do
+rule "retain write dropped"
+  encoded[l].busy & encoded[l].retain
+==>
+begin
+  cover "a retain write dropped" true; -- cache
+  clear_encoded(l);
+  normalize(l);
+end;
+end;
+
+rule "ENABLE set"
+  CACHE & !enable
+==>
+begin
+  enable := true;
+end;
+
+rule "ENABLE cleared"
+  enable
+==>
+begin
+  cover "ENABLE cleared with a line retained" exists l: line_t do cache[l].valid end; -- cache
+  enable := false;
+  for l: line_t do drop_entry(l); end;
+end;
+
+-- Another line takes the entry
+ruleset l: line_t do
+rule "retained line replaced"
+  enable & cache[l].valid
+==>
+begin
+  cover "a retained line replaced by another line" true; -- cache
+  drop_entry(l);
+end;
+end;
+
+-- ----------------------------------------------------------------------------
 -- Tracker
 -- ----------------------------------------------------------------------------
 
@@ -866,6 +1059,7 @@ begin
   entry[l].poison := false;
   entry[l].dirty := false;
   entry[l].corrected := false;
+  entry[l].hot := false;
   entry[l].state := E_FILL;
   issue_read(l);
 end;
@@ -926,10 +1120,24 @@ begin
   undefine entry[l].ctx;
 end;
 
--- A dirty context does not end while the write-pending table is full
-ruleset c: ctx_t; save: boolean do
+-- A clean hot line that leaves with no op queued and no poison is also
+-- passed to the encoder as a retain write
+function retains(c: ctx_t): boolean;
+var l: line_t;
+begin
+  l := ctx[c].line;
+  return CACHE & enable & entry[l].hot & !ctx[c].dirty
+         & (!ctx[c].poison | !RULE_RC1_NO_POISON)
+         & (entry[l].length = 0 | !RULE_RC5_QUEUE_EMPTY);
+end;
+
+-- A dirty context does not end while the write-pending table is full. The
+-- turn is hot or not by MIN_OPS, sampled here, once it issued an op other
+-- than a scrub.
+ruleset c: ctx_t; save: boolean; hot: boolean do
 rule "end request"
   ctx[c].state = C_ENDING & (!save | may_save(c)) & (!ctx[c].dirty | free_wp() > 0)
+  & (!hot | ctx[c].hot_ok)
 ==>
 var l: line_t;
 begin
@@ -945,7 +1153,24 @@ begin
     cover "an end request refused for an op accepted meanwhile" true;
     ctx[c].state := C_RUN;
     undefine ctx[c].reason;
-  elsif entry[l].length = 0 then
+    return;
+  end;
+
+  if hot then
+    entry[l].hot := true;
+  end;
+  if retains(c) then
+    cover "a retain write of a clean hot line" true; -- cache
+    encode(l, ctx[c].data, ctx[c].poison, true, true);
+    if entry[l].length > 0 then
+      line_gone(l);
+      free_entry(l);
+      free_ctx(c);
+      return;
+    end;
+  end;
+
+  if entry[l].length = 0 then
     if !ctx[c].dirty then
       line_gone(l);
       free_entry(l);
@@ -1011,6 +1236,9 @@ begin
     end;
   case K_SCRUB:
     if ctx[c].corrected then ctx[c].dirty := true; end;
+  end;
+  if CACHE & req[r].kind != K_SCRUB then
+    ctx[c].hot_ok := true;
   end;
   req[r].applied := true;
   if ctx[c].issued < YIELD_OPS then
@@ -1222,4 +1450,20 @@ invariant "buffers held only by FILL, READY and IDLE lines"
   forall l: line_t do
     entry[l].has_buf ->
       (entry[l].state = E_FILL | entry[l].state = E_READY | entry[l].state = E_IDLE)
+  end;
+
+-- ----------------------------------------------------------------------------
+-- Retained line cache properties
+-- ----------------------------------------------------------------------------
+
+invariant "no entry valid while the cache is disabled"
+  !enable -> forall l: line_t do !cache[l].valid end;
+
+-- Every retained codeword is the one DRAM holds, or decodes to the same data
+invariant "a retained line holds what DRAM holds"
+  forall l: line_t do
+    (cache[l].valid & entry[l].state = E_MISS & !dram[l].rd_out & !wr_out(l)
+     & !encoded[l].busy) ->
+      (dram[l].current & cache[l].data = ghost[l].data
+       & cache[l].poison = dram[l].poison)
   end;
