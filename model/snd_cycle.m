@@ -11,6 +11,7 @@ const
   DATA_LINES  : 1;      -- lines whose values are tracked
   FULL_LINES  : 1;      -- lines that see every request and fill kind
   OTHER_FEW   : false;  -- other lines see partial writes and adds only
+  FP_ADDS     : true;   -- FP adds among the requests
   REQS        : 2;      -- requests in flight, all lines
   SLOTS       : 2;      -- op pool slots
   BUFFERS     : 1;
@@ -27,6 +28,9 @@ const
   FP_LAT      : 3;      -- FP add issue to result
   STALL_CHECK : false;  -- count cycles without progress
   MAX_STALL   : 12;     -- cycles with a request pending and none applied
+  CACHE       : false;  -- retained line cache
+  WAYS        : 1;      -- cache entries
+  ENABLE_FIXED: false;  -- ENABLE set before the first request, never written
 
   -- Rules found by the models. Each false brings back its counterexample.
   RULE_LONE_READ_AHEAD : true;   -- a lone read counts as an op ahead
@@ -39,6 +43,15 @@ const
   RULE_DR2_REFUSE      : true;   -- no grant beside an accept for the line
   RULE_DR3_RETIRE      : true;   -- a context ends with its ops retired
   RULE_FORWARD         : true;   -- an enqueue reaches a draining context next cycle
+
+  -- Rules of the cache review. Each false shows the fault the rule fixes.
+  RULE_RC1_NO_POISON   : true;   -- a poisoned clean line is never retained
+  RULE_RC4_ENABLE      : true;   -- ENABLE tested at every write into the cache
+  RULE_RC5_QUEUE_EMPTY : true;   -- no retain write with ops queued
+
+  -- Rules of the cache timing
+  RULE_WRITE_MISS      : true;   -- a lookup beside a write of its entry misses
+  RULE_VICTIM_NOT_READ : true;   -- no allocation over the entry being read
 
 type
   line_t   : 0..LINES-1;
@@ -57,11 +70,14 @@ type
   wps_t    : 0..WP_SLOTS;
   lines_t  : 0..LINES;
   stall_t  : 0..MAX_STALL;
+  way_t    : 0..WAYS-1;
+  waits_t  : 0..LINES+1;
 
   kind_t  : enum {K_READ, K_PWRITE, K_FWRITE, K_ADD, K_FADD, K_SCRUB};
   fill_t  : enum {F_CLEAN, F_CORRECTED, F_UE, F_POISON};
   state_t : enum {E_MISS, E_FILL, E_READY, E_RUN, E_IDLE, E_WB_WAIT, E_REREAD};
   end_t   : enum {END_NONE, END_EMPTY, END_YIELD, END_STRICT};
+  enable_t: enum {EN_KEEP, EN_CLEAR, EN_SET};
   decide_t: enum {D_NONE, D_RELEASE, D_WB, D_SAVE_IDLE, D_SAVE_READY, D_REREAD,
                   D_IDLE_WB};
 
@@ -96,6 +112,9 @@ type
     snap_data : data_t;       -- buffer as read for the fill merge
     snap_valid: valid_t;
     snap_full : boolean;
+    from_cache: boolean;      -- the codeword in the decoder was served
+    hot       : boolean;      -- a turn of the residency was hot
+    patrol    : boolean;      -- first read of an entry a scrub created
   end;
 
   context_t : record
@@ -111,6 +130,7 @@ type
     fp_req    : req_t;
     fp_old    : value_t;
     fp_poison : boolean;
+    hot_ok    : boolean;      -- the turn issued an op other than a scrub
   end;
 
   -- A read carries the entry index, which is the line here
@@ -140,6 +160,42 @@ type
     fill_due : boolean;
   end;
 
+  -- Retained line cache. As for DRAM, the store keeps no value, only
+  -- whether its codeword holds the reference line, and the line of the
+  -- codeword, which the model checks against the tag.
+  tag_t : record
+    valid    : boolean;
+    line     : line_t;
+    age      : way_t;     -- 0 is the latest use
+  end;
+
+  store_t : record
+    line     : line_t;
+    current  : boolean;
+    poison   : boolean;
+  end;
+
+  -- Codeword leaving the encoder in the next cycle
+  encoded_t : record
+    busy     : boolean;
+    line     : line_t;
+    data     : data_t;
+    poison   : boolean;
+    hot      : boolean;
+    retain   : boolean;
+    enable   : boolean;   -- ENABLE as the line entered the encoder
+  end;
+
+  -- Served read, from its lookup until its codeword enters the decoder
+  served_t : record
+    busy     : boolean;
+    line     : line_t;
+    way      : way_t;
+    read     : boolean;   -- store read done
+    waited   : waits_t;
+    bound    : waits_t;   -- DRAM reads outstanding in the lookup cycle
+  end;
+
   choice_t : enum {N_NONE, N_READ, N_PWRITE0, N_PWRITE1, N_FWRITE, N_ADD,
                    N_FADD, N_SCRUB};
 
@@ -157,6 +213,13 @@ var
   free_slots : slots_t;
   free_bufs  : bufs_t;
   stall      : stall_t;                   -- cycles without progress
+  enable     : boolean;                   -- RETAIN_CTRL.ENABLE
+  tag        : array[way_t] of tag_t;
+  store      : array[way_t] of store_t;
+  encoded    : encoded_t;
+  served     : served_t;
+  rq         : array[line_t] of line_t;   -- reads waiting for the lookup
+  rq_n       : lines_t;
 
 -- ----------------------------------------------------------------------------
 -- Values and reference memory
@@ -235,6 +298,9 @@ begin
         apply_ref(ghost[l].data, ghost[l].poison, r);
         if ghost[l].data != before then
           dram[l].current := false;
+          for i: way_t do
+            if tag[i].valid & tag[i].line = l then store[i].current := false; end;
+          end;
         end;
         for i: pos_t do
           if i + 1 < ghost[l].count then
@@ -379,10 +445,27 @@ begin
   return found;
 end;
 
+function queued(l: line_t): boolean;
+begin
+  return exists i: line_t do i < rq_n & rq[i] = l end;
+end;
+
+function served_for(l: line_t): boolean;
+begin
+  return served.busy & served.line = l;
+end;
+
+-- With the cache a read waits for its lookup, one per cycle
 procedure issue_read(l: line_t);
 begin
-  assert dram[l].rd_left = 0 & !wr_out(l) "second DRAM operation on a line";
-  dram[l].rd_left := RD_LAT;
+  assert dram[l].rd_left = 0 & !queued(l) & !served_for(l) & !wr_out(l)
+    "second DRAM operation on a line";
+  if CACHE then
+    rq[rq_n] := l;
+    rq_n := rq_n + 1;
+  else
+    dram[l].rd_left := RD_LAT;
+  end;
 end;
 
 procedure issue_write(l: line_t; d: data_t; p: boolean; s: wp_t);
@@ -418,6 +501,7 @@ procedure line_gone(l: line_t);
 begin
   ghost[l].fill_due := true;
   undefine ghost[l].poison;
+  undefine entry[l].hot;
   entry[l].lone := false;
   undefine entry[l].lone_id;
   undefine entry[l].poison;
@@ -425,6 +509,16 @@ begin
   undefine entry[l].corrected;
   undefine entry[l].ctx;
   undefine entry[l].idle_left;
+end;
+
+-- A quiet line restarts from the initial value
+procedure normalize(l: line_t);
+begin
+  if entry[l].state = E_MISS & ghost[l].count = 0 & dram[l].rd_left = 0
+     & !queued(l) & !wr_out(l) & dram[l].current
+     & !(encoded.busy & encoded.line = l) then
+    for w: word_t do ghost[l].data[w] := 0; end;
+  end;
 end;
 
 procedure free_entry(l: line_t);
@@ -439,11 +533,77 @@ begin
   entry[l].has_buf := false;
   entry[l].dec_left := 0;
   entry[l].fresh := false;
-  -- a quiet line restarts from the initial value
-  if ghost[l].count = 0 & dram[l].rd_left = 0 & !wr_out(l)
-     & dram[l].current then
-    for w: word_t do ghost[l].data[w] := 0; end;
+  entry[l].from_cache := false;
+  normalize(l);
+end;
+
+-- ----------------------------------------------------------------------------
+-- Retained line cache
+-- ----------------------------------------------------------------------------
+
+function holds(l: line_t; var h: way_t): boolean;
+var found: boolean;
+begin
+  found := false;
+  for i: way_t do
+    if !found & tag[i].valid & tag[i].line = l then found := true; h := i; end;
   end;
+  return found;
+end;
+
+-- The invalid entry of lowest index, else the least recently used
+function victim(): way_t;
+var v: way_t; found: boolean;
+begin
+  found := false;
+  for i: way_t do
+    if !found & !tag[i].valid then found := true; v := i; end;
+  end;
+  if !found then
+    for i: way_t do
+      if tag[i].age = WAYS-1 then v := i; end;
+    end;
+  end;
+  return v;
+end;
+
+procedure touch(h: way_t);
+begin
+  for i: way_t do
+    if tag[i].age < tag[h].age then tag[i].age := tag[i].age + 1; end;
+  end;
+  tag[h].age := 0;
+end;
+
+procedure drop_way(i: way_t);
+begin
+  tag[i].valid := false;
+  undefine tag[i].line;
+  undefine store[i];
+end;
+
+procedure clear_encoded();
+begin
+  undefine encoded;
+  encoded.busy := false;
+end;
+
+procedure clear_served();
+begin
+  undefine served;
+  served.busy := false;
+end;
+
+procedure encode(l: line_t; d: data_t; p: boolean; hot: boolean; retain: boolean);
+begin
+  assert !encoded.busy "two lines enter the encoder in one cycle";
+  encoded.busy := true;
+  encoded.line := l;
+  encoded.data := d;
+  encoded.poison := p;
+  encoded.hot := hot;
+  encoded.retain := retain;
+  encoded.enable := enable;
 end;
 
 -- The line moves to the write-pending table. The entry is freed at once,
@@ -453,6 +613,9 @@ var s: wp_t;
 begin
   s := pick_wp(highest);
   issue_write(l, d, p, s);
+  if CACHE then
+    encode(l, d, p, entry[l].hot, false);
+  end;
   line_gone(l);
   if entry[l].length = 0 then
     free_entry(l);
@@ -488,6 +651,7 @@ begin
   ctx[c].strict := strict;
   ctx[c].issued := 0;
   ctx[c].fp_left := 0;
+  ctx[c].hot_ok := false;
   entry[l].state := E_RUN;
   entry[l].ctx := c;
 end;
@@ -529,6 +693,7 @@ begin
     entry[l].has_buf := false;
     entry[l].dec_left := 0;
     entry[l].fresh := false;
+    entry[l].from_cache := false;
     dram[l].current := true;
     dram[l].poison := false;
     dram[l].rd_left := 0;
@@ -551,6 +716,16 @@ begin
   free_slots := SLOTS;
   free_bufs := BUFFERS;
   stall := 0;
+  enable := CACHE & ENABLE_FIXED;
+  for i: way_t do
+    undefine tag[i];
+    drop_way(i);
+    tag[i].age := i;
+  end;
+  clear_encoded();
+  clear_served();
+  undefine rq;
+  rq_n := 0;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -789,6 +964,17 @@ begin
   return !(needs_buf & bufs_for_accept() = 0) & !(needs_slot & free_slots = 0);
 end;
 
+-- A clean hot line that leaves with no op queued and no poison is also
+-- passed to the encoder as a retain write
+function retains(c: ctx_t): boolean;
+var l: line_t;
+begin
+  l := ctx[c].line;
+  return CACHE & enable & entry[l].hot & !ctx[c].dirty
+         & (!ctx[c].poison | !RULE_RC1_NO_POISON)
+         & (entry[l].length = 0 | !RULE_RC5_QUEUE_EMPTY);
+end;
+
 function decoding_line(var l: line_t): boolean;
 var found: boolean;
 begin
@@ -805,10 +991,18 @@ end;
 -- sampled.
 -- ----------------------------------------------------------------------------
 
+-- With the cache the inputs also hold a write of RETAIN_CTRL.ENABLE and
+-- whether a context turn that ends is hot (MIN_OPS as sampled), which it can
+-- be once it issued an op other than a scrub.
 ruleset nc: choice_t; nl: line_t; fk: fill_t; strict: boolean;
-        demand: boolean do
+        demand: boolean; hot: boolean; eo: enable_t do
 rule "cycle"
   (nc != N_NONE | nl = 0)
+  & (nc != N_FADD | FP_ADDS)
+  & (!hot | CACHE & exists c: ctx_t do ctx[c].valid & ctx[c].hot_ok end)
+  & (eo = EN_KEEP | CACHE & !ENABLE_FIXED & ((eo = EN_CLEAR) = enable))
+  & (forall l: line_t do (entry[l].dec_left = 1 & entry[l].from_cache)
+       -> (fk = F_CLEAN | fk = F_POISON) end)
   & (nl < FULL_LINES
      | nc = N_NONE | nc = N_PWRITE0 | nc = N_ADD
      | ((nc = N_READ | nc = N_FWRITE) & !OTHER_FEW))
@@ -860,6 +1054,18 @@ var
   scrub      : boolean;
   wd         : data_t;
   wpoison    : boolean;
+  leaving    : encoded_t;                  -- codeword leaving the encoder
+  writes     : boolean;                    -- it is written into the cache
+  through    : boolean;                    -- over the entry of its line
+  wr_way     : way_t;
+  served_in  : boolean;                    -- served codeword enters the decoder
+  waiting    : boolean;                    -- served codeword held by a return
+  hot_now    : boolean;
+  h          : way_t;
+  hit        : boolean;
+  ll         : line_t;                     -- line looked up
+  sl         : line_t;                     -- line of the served codeword
+  outstanding: waits_t;
 begin
   -- ------------------------------------------------------------------
   -- Everything decided from the start of the cycle
@@ -900,6 +1106,54 @@ begin
   ret_any := false;
   for l: line_t do
     if !ret_any & D[l].rd_left = 1 then ret_any := true; ret_l := l; end;
+  end;
+
+  -- the codeword that leaves the encoder, and the entry it writes. ENABLE
+  -- is tested here.
+  leaving := encoded;
+  clear_encoded();
+  writes := false;
+  if leaving.busy & (RULE_RC4_ENABLE ? enable : leaving.enable) then
+    if holds(leaving.line, h) then
+      writes := true;
+      wr_way := h;
+    elsif leaving.hot then
+      wr_way := victim();
+      writes := !(RULE_VICTIM_NOT_READ & served.busy & !served.read
+                  & served.way = wr_way);
+      cover "an allocation skipped over the entry being read" !writes; -- cache
+    end;
+  end;
+
+  -- store read one cycle after the lookup, then the decoder input unless a
+  -- read data return takes it
+  served_in := false;
+  waiting := false;
+  if served.busy then
+    sl := served.line;
+    if !served.read then
+      if writes & wr_way = served.way then
+        error "store entry read and written in one cycle";
+      end;
+      if store[served.way].line != sl then
+        error "served codeword of another line";
+      end;
+      if !store[served.way].current then
+        error "served line differs from the reference";
+      end;
+      if !dram[sl].current | store[served.way].poison != dram[sl].poison then
+        error "served line decodes unlike DRAM";
+      end;
+      served.read := true;
+    end;
+    if ret_any then
+      cover "a served codeword waits behind a read data return" true; -- cache, one cycle reads
+      waiting := true;
+      served.waited := served.waited + 1;
+    else
+      served_in := true;
+      clear_served();
+    end;
   end;
 
   -- free contexts go to the ready list first, then to a fill
@@ -948,7 +1202,7 @@ begin
       case K_READ:
         answer_read(r, cx.data, cx.poison);
       case K_PWRITE:
-        cover "a partial write issued beside an FP add in flight" cx.fp_left > 0;
+        cover "a partial write issued beside an FP add in flight" cx.fp_left > 0; -- fp adds
         cover "a cancelled partial write skipped" req[r].cancel;
         if !req[r].cancel then
           cx.data[req[r].word] := written(r);
@@ -979,6 +1233,9 @@ begin
       if cx.issued < YIELD_OPS then
         cx.issued := cx.issued + 1;
       end;
+      if CACHE & req[r].kind != K_SCRUB then
+        cx.hot_ok := true;
+      end;
       fold(cx.line);
     end;
     rr := (issue_c + 1) % CONTEXTS;
@@ -990,9 +1247,17 @@ begin
   -- ------------------------------------------------------------------
 
   if granted then
+    if pk != D_IDLE_WB then
+      hot_now := entry[pl].hot | (hot & C[pc].hot_ok);
+      entry[pl].hot := hot_now;
+    end;
     switch pk
     case D_RELEASE:
       cover "a clean line released" true;
+      if retains(pc) then
+        cover "a retain write of a clean hot line" true; -- cache
+        encode(pl, ctx[pc].data, ctx[pc].poison, true, true);
+      end;
       line_gone(pl);
       free_entry(pl);
       free_ctx(pc);
@@ -1011,8 +1276,14 @@ begin
       save_line(pc, E_READY);
       free_ctx(pc);
     case D_REREAD:
-      cover "a clean line released to be read again" true;
-      start_reread(pl);
+      if retains(pc) then
+        encode(pl, ctx[pc].data, ctx[pc].poison, true, true);
+        line_gone(pl);
+        free_entry(pl);
+      else
+        cover "a clean line released to be read again" true;
+        start_reread(pl);
+      end;
       free_ctx(pc);
     case D_IDLE_WB:
       cover "an idle line written back after WB_DELAY" entry[pl].idle_left = 0 & free0 >= LOW_MARK; -- two buffers
@@ -1035,6 +1306,7 @@ begin
       entry[l].poison := false;
       entry[l].dirty := false;
       entry[l].corrected := false;
+      entry[l].hot := false;
       issue_read(l);
       cover "a line read again for its queued ops" true;
     end;
@@ -1061,6 +1333,12 @@ begin
       entry[al].poison := false;
       entry[al].dirty := false;
       entry[al].corrected := false;
+      if CACHE & ak = K_SCRUB then
+        entry[al].patrol := true;
+      end;
+      if !wr_out(al) then
+        entry[al].hot := false;
+      end;
       if wr_out(al) then
         -- the line waits for its write, and every kind is queued
         cover "a request waits for the write pending on its line" true;
@@ -1154,6 +1432,48 @@ begin
   end;
 
   -- ------------------------------------------------------------------
+  -- Read command register: one lookup per cycle, and none while a served
+  -- codeword waits
+  -- ------------------------------------------------------------------
+
+  if rq_n > 0 & !waiting then
+    ll := rq[0];
+    for i: line_t do
+      if i + 1 < rq_n then rq[i] := rq[i + 1]; end;
+    end;
+    rq_n := rq_n - 1;
+    undefine rq[rq_n];
+    assert !served.busy "second served codeword";
+    assert !(encoded.busy & encoded.line = ll)
+      "lookup ahead of the line's codeword in the encoder";
+    hit := enable & holds(ll, h);
+    cover "a patrol read goes to DRAM past a retained line" hit & !isundefined(entry[ll].patrol); -- cache, few kinds
+    hit := hit & isundefined(entry[ll].patrol);
+    if hit & writes & wr_way = h & RULE_WRITE_MISS then
+      cover "a lookup misses beside a write of its entry" true; -- cache
+      hit := false;
+    end;
+    if hit then
+      cover "a read served from the cache" true; -- cache
+      cover "a lone read served from the cache" entry[ll].lone; -- cache
+      outstanding := 0;
+      for l: line_t do
+        if D[l].rd_left > 0 then outstanding := outstanding + 1; end;
+      end;
+      served.busy := true;
+      served.line := ll;
+      served.way := h;
+      served.read := false;
+      served.waited := 0;
+      served.bound := outstanding;
+      touch(h);
+    else
+      dram[ll].rd_left := RD_LAT;
+    end;
+    undefine entry[ll].patrol;
+  end;
+
+  -- ------------------------------------------------------------------
   -- Ready list into a free context. The buffer is released as the line
   -- enters the context.
   -- ------------------------------------------------------------------
@@ -1184,6 +1504,8 @@ begin
     ghost[ol].fill_due := false;
     entry[ol].corrected := fk = F_CORRECTED;
     entry[ol].dec_left := 0;
+    cover "a POISON line served from the cache" entry[ol].from_cache & fk = F_POISON; -- cache, few kinds
+    entry[ol].from_cache := false;
 
     if RULE_FREE_SEES_ACCEPT then
       q_now := entry[ol].length;
@@ -1259,7 +1581,7 @@ begin
       entry[ol].poison := p;
       entry[ol].dirty := entry[ol].dirty | (fk = F_CORRECTED & demand);
       cover "a fill with no free context waits as READY" !fill_ctx; -- one context
-      cover "a full write in the buffer beats a poisoned fill" bad & E[ol].snap_full;
+      cover "a full write in the buffer beats a poisoned fill" bad & E[ol].snap_full; -- few kinds
       if E[ol].lone then
         if RULE_LONE_READ_AHEAD then
           answer_read(E[ol].lone_id, fill, bad);
@@ -1361,7 +1683,14 @@ begin
       end;
       dram[l].rd_left := 0;
       entry[l].dec_left := DEC_LAT;
-    elsif D[l].rd_left > 1 then
+    elsif served_in & sl = l then
+      if entry[l].state != E_FILL then
+        error "served codeword in a state that has no read";
+      end;
+      entry[l].dec_left := DEC_LAT;
+      entry[l].from_cache := true;
+    end;
+    if D[l].rd_left > 1 then
       dram[l].rd_left := dram[l].rd_left - 1;
     end;
 
@@ -1383,6 +1712,47 @@ begin
     if E[l].state = E_IDLE & entry[l].state = E_IDLE
        & entry[l].idle_left > 0 then
       entry[l].idle_left := entry[l].idle_left - 1;
+    end;
+  end;
+
+  -- ------------------------------------------------------------------
+  -- Cache write at the encoder output, then a write of ENABLE, which
+  -- takes effect at the end of the cycle
+  -- ------------------------------------------------------------------
+
+  if writes then
+    through := tag[wr_way].valid & tag[wr_way].line = leaving.line;
+    cover "a write-through overwrites a retained line" through; -- cache
+    cover "a retain write allocates an entry" !through & leaving.retain; -- cache
+    cover "a hot write-back allocates an entry" !through & !leaving.retain; -- cache
+    cover "a retained line replaced by the other line" tag[wr_way].valid & !through; -- cache
+    tag[wr_way].valid := true;
+    tag[wr_way].line := leaving.line;
+    store[wr_way].line := leaving.line;
+    store[wr_way].current := leaving.data = ghost[leaving.line].data;
+    store[wr_way].poison := leaving.poison;
+    touch(wr_way);
+  end;
+  if leaving.busy then
+    normalize(leaving.line);
+  end;
+  cover "a codeword leaves the encoder after ENABLE was cleared" leaving.busy & leaving.enable & !enable; -- cache, fixed enable
+
+  if eo = EN_CLEAR then
+    cover "ENABLE cleared with a line retained" exists i: way_t do tag[i].valid end; -- cache, fixed enable
+    enable := false;
+    for i: way_t do
+      tag[i].valid := false;
+      undefine tag[i].line;
+    end;
+  elsif eo = EN_SET then
+    enable := true;
+  end;
+
+  -- an invalid entry holds nothing, unless a served read still reads it
+  for i: way_t do
+    if !tag[i].valid & !(served.busy & !served.read & served.way = i) then
+      undefine store[i];
     end;
   end;
 
@@ -1481,9 +1851,13 @@ invariant "ready list holds the READY lines"
       = (exists i: line_t do i < ready_n & ready[i] = l end)
   end;
 
-cover "an op waits for an FP add to its bytes"
-  exists c: ctx_t do ctx[c].valid & ctx[c].fp_left > 0
+function fp_waits(): boolean;
+begin
+  return exists c: ctx_t do ctx[c].valid & ctx[c].fp_left > 0
     & entry[ctx[c].line].length > 0 & fp_blocks(c, entry[ctx[c].line].queue[0]) end;
+end;
+
+cover "an op waits for an FP add to its bytes" fp_waits(); -- fp adds
 
 invariant "buffers held only by FILL, READY and IDLE lines"
   forall l: line_t do
@@ -1493,3 +1867,30 @@ invariant "buffers held only by FILL, READY and IDLE lines"
 
 invariant "pool and buffer counts"
   free_slots + queued_ops() = SLOTS & free_bufs + sum_bufs() = BUFFERS;
+
+-- ----------------------------------------------------------------------------
+-- Retained line cache properties
+-- ----------------------------------------------------------------------------
+
+invariant "one read in flight per line"
+  forall l: line_t do
+    ((dram[l].rd_left > 0 ? 1 : 0) + (queued(l) ? 1 : 0)
+     + (served_for(l) ? 1 : 0) + (entry[l].dec_left > 0 ? 1 : 0)) <= 1
+    & ((queued(l) | served_for(l)) -> (entry[l].state = E_FILL & !wr_out(l)))
+  end;
+
+invariant "no entry valid while the cache is disabled"
+  !enable -> forall i: way_t do !tag[i].valid end;
+
+-- Every retained codeword is the one DRAM holds, or decodes to the same data
+invariant "a retained line holds what DRAM holds"
+  forall i: way_t do
+    (tag[i].valid & entry[tag[i].line].state = E_MISS & !wr_out(tag[i].line)
+     & !(encoded.busy & encoded.line = tag[i].line)) ->
+      (store[i].line = tag[i].line & dram[tag[i].line].current
+       & store[i].current & store[i].poison = dram[tag[i].line].poison)
+  end;
+
+-- Interface Specification, section 14.2
+invariant "a served codeword waits one cycle at most per DRAM read"
+  served.busy -> served.waited <= served.bound;
