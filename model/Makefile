@@ -3,6 +3,7 @@
 # ============================================================================
 
 RUMUR      ?= rumur
+THREADS    ?= 0
 CC         ?= cc
 CFLAGS     ?= -O2 -mcx16
 LDLIBS     ?= -lpthread
@@ -16,32 +17,60 @@ OUT   := $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/model
 # Models and their sizes
 # ----------------------------------------------------------------------------
 
-MODELS := msg_line msg_lines cycle cycle_progress cycle_contexts cycle_wp_full
+MODELS := msg_line msg_lines cycle cycle_progress cycle_contexts cycle_wp_full \
+          msg_cache cycle_cache cycle_cache_data cycle_cache_progress
 
 msg_line_SRC       := snd_msg.m
-msg_line_SET       := OTHER_LINES=false REQS=3 SLOTS=3 BUFFERS=1 DROP='other lines'
+msg_line_SET       := OTHER_LINES=false REQS=3 SLOTS=3 BUFFERS=1 DROP='other lines' \
+                      DROP=cache
 msg_lines_SRC      := snd_msg.m
-msg_lines_SET      :=
+msg_lines_SET      := DROP=cache
 cycle_SRC          := snd_cycle.m
-cycle_SET          := OTHER_FEW=true DROP='two buffers' DROP='one slot'
+cycle_SET          := OTHER_FEW=true DROP='two buffers' DROP='one slot' DROP=cache
 cycle_progress_SRC := snd_cycle.m
 cycle_progress_SET := DATA_LINES=0 BUFFERS=2 STALL_CHECK=true MAX_STALL=12 \
-                      DROP='one buffer' DROP='one slot'
+                      DROP='one buffer' DROP='one slot' DROP=cache
 cycle_contexts_SRC := snd_cycle.m
 cycle_contexts_SET := CONTEXTS=2 DATA_LINES=0 STALL_CHECK=true MAX_STALL=14 \
-                      DROP='two buffers' DROP='one context' DROP='one slot'
+                      DROP='two buffers' DROP='one context' DROP='one slot' \
+                      DROP=cache
 cycle_wp_full_SRC  := snd_cycle.m
 cycle_wp_full_SET  := WP_SLOTS=1 WP_IDLE=1 DATA_LINES=0 STALL_CHECK=true \
-                      MAX_STALL=15 DROP='two buffers'
+                      MAX_STALL=15 DROP='two buffers' DROP=cache
+
+# Retained line cache
+msg_cache_SRC            := snd_msg.m
+msg_cache_SET            := CACHE=true OTHER_LINES=false REQS=2 SLOTS=2 BUFFERS=1 \
+                            DROP='other lines'
+cycle_cache_SRC          := snd_cycle.m
+cycle_cache_SET          := CACHE=true RD_LAT=2 OTHER_FEW=true DATA_LINES=0 \
+                            WP_SLOTS=1 WP_IDLE=1 FP_ADDS=false \
+                            DROP='two buffers' DROP='one slot' DROP='fp adds'
+cycle_cache_data_SRC     := snd_cycle.m
+cycle_cache_data_SET     := CACHE=true ENABLE_FIXED=true FULL_LINES=0 WORDS=1 \
+                            WP_SLOTS=1 WP_IDLE=1 FP_ADDS=false \
+                            DROP='two buffers' DROP='one slot' DROP='fp adds' \
+                            DROP='few kinds' DROP='one cycle reads' DROP='fixed enable'
+cycle_cache_progress_SRC := snd_cycle.m
+cycle_cache_progress_SET := CACHE=true ENABLE_FIXED=true RD_LAT=2 OTHER_FEW=true \
+                            DATA_LINES=0 WP_SLOTS=1 WP_IDLE=1 FP_ADDS=false \
+                            STALL_CHECK=true MAX_STALL=15 \
+                            DROP='two buffers' DROP='one slot' DROP='fp adds' \
+                            DROP='fixed enable'
 
 # Rules that each give a counterexample when taken out
-MSG_RULES   := RULE_LONE_READ_AHEAD RULE_FULL_BEATS_FILL
-CYCLE_RULES := RULE_LONE_READ_AHEAD RULE_FULL_BEATS_FILL \
-               RULE_QUEUE_AT_RETURN RULE_FREE_SEES_ACCEPT RULE_WP_DONE_STALL \
-               RULE_DR2_REFUSE RULE_DR3_RETIRE RULE_FORWARD
+MSG_RULES         := RULE_LONE_READ_AHEAD RULE_FULL_BEATS_FILL
+CYCLE_RULES       := RULE_LONE_READ_AHEAD RULE_FULL_BEATS_FILL \
+                     RULE_QUEUE_AT_RETURN RULE_FREE_SEES_ACCEPT RULE_WP_DONE_STALL \
+                     RULE_DR2_REFUSE RULE_DR3_RETIRE RULE_FORWARD
+MSG_CACHE_RULES   := RULE_RC1_NO_POISON RULE_RC4_ENABLE RULE_RC5_QUEUE_EMPTY
+CYCLE_CACHE_RULES := RULE_RC1_NO_POISON RULE_RC4_ENABLE RULE_RC5_QUEUE_EMPTY \
+                     RULE_WRITE_MISS RULE_VICTIM_NOT_READ
 
 COUNTEREXAMPLES := $(addprefix msg_lines-no-,$(MSG_RULES)) \
-                   $(addprefix cycle-no-,$(CYCLE_RULES))
+                   $(addprefix cycle-no-,$(CYCLE_RULES)) \
+                   $(addprefix msg_cache-no-,$(MSG_CACHE_RULES)) \
+                   $(addprefix cycle_cache-no-,$(CYCLE_CACHE_RULES))
 
 .PHONY: all check counterexamples clean FORCE
 .SECONDARY:
@@ -65,16 +94,18 @@ $(OUT)/%.m: FORCE | $(OUT)
 	sh set_consts.sh $($*_SRC) $($*_SET) > $@.tmp
 	mv $@.tmp $@
 
-$(OUT)/msg_lines-no-%.m: FORCE | $(OUT)
-	sh set_consts.sh $(msg_lines_SRC) $(msg_lines_SET) $*=false > $@.tmp
-	mv $@.tmp $@
+# A counterexample run is its model's run with one rule set false
+define no_rule
+$$(OUT)/$(1)-no-%.m: FORCE | $$(OUT)
+	sh set_consts.sh $$($(1)_SRC) $$($(1)_SET) $$*=false > $$@.tmp
+	mv $$@.tmp $$@
+endef
 
-$(OUT)/cycle-no-%.m: FORCE | $(OUT)
-	sh set_consts.sh $(cycle_SRC) $(cycle_SET) $*=false > $@.tmp
-	mv $@.tmp $@
+$(foreach run,msg_lines cycle msg_cache cycle_cache,$(eval $(call no_rule,$(run))))
 
 $(OUT)/%.c: $(OUT)/%.m
-	$(RUMUR) --quiet --output $@ $<
+	@command -v $(RUMUR) > /dev/null || { echo "model: no $(RUMUR), install the Debian package rumur"; exit 1; }
+	$(RUMUR) --quiet --threads $(THREADS) --output $@ $<
 
 $(OUT)/%.bin: $(OUT)/%.c
 	$(CC) $(CFLAGS) -o $@ $< $(LDLIBS)
