@@ -26,6 +26,10 @@ checker.
   (snd_pipe) document (sections 3 to 5 and 8) and the Soundings-AMO Interface
   Specification (sections 6 and 7).
 
+Both models can also hold the retained line cache of the Interface
+Specification, section 14, behind the constant ``CACHE`` (sections 2.4 and
+3.4). The runs from before the cache leave it false, so they are unchanged.
+
 Both models check the same properties against a reference memory that
 applies the requests of a line one at a time in acceptance order (section 4).
 ``make model`` runs them outside CI. The files are listed below.
@@ -47,45 +51,69 @@ The copy, its C verifier (``rumur``, then ``cc -O2 -mcx16``) and its log go to
 (``TIME_LIMIT``, 300 s), every property holds and every cover is hit. A
 time-out, a missing verdict or a cover not hit fails ``make model``. Rumur
 comes from the Debian package ``rumur`` (version 2025.02.02 was used), which
-CI does not install. Fields that no longer hold a value (a freed entry, slot
+CI does not install, and a missing ``rumur`` fails the build of the first
+run. ``THREADS`` sets the threads of each verifier (0, the default, uses
+every core). Fields that no longer hold a value (a freed entry, slot
 or request, a context that is not loaded) are undefined, so that they do not
 split states.
 
 1.1 Runs
 --------
 
-``make model`` makes the six runs listed below. A line is one 64-byte line,
-and a request in flight is one accepted and not yet answered or applied.
+``make model`` makes the ten runs listed below. A line is one 64-byte line,
+and a request in flight is one accepted and not yet answered or applied. The
+last four hold the retained line cache.
 
-==================  =======  ===========================================  ==========
-Run                 Model    Sizes                                        Checks
-==================  =======  ===========================================  ==========
-``msg_line``        message  Line A alone, 3 requests, 3 pool slots,      all, data
-                             1 buffer, 1 context, 1 write-pending slot
-``msg_lines``       message  Line A and the other lines, 2 requests on    all, data
-                             A, 2 pool slots, 2 buffers, 1 context,
-                             1 write-pending slot
-``cycle``           cycle    2 lines (values on one, partial writes and   all, data
-                             adds only on the other), 2 requests, 2 pool
-                             slots, 1 buffer, 1 context, 2 write-pending
-                             slots
-``cycle_progress``  cycle    2 lines, 2 requests, 2 pool slots,           all but
-                             2 buffers, 1 context, 2 write-pending        data,
-                             slots, progress bound 12                     progress
-``cycle_contexts``  cycle    2 lines, 2 requests, 2 pool slots, 1         all but
-                             buffer, 2 contexts, 2 write-pending slots,   data,
-                             progress bound 14                            progress
-``cycle_wp_full``   cycle    2 lines, 2 requests, 2 pool slots, 1         all but
-                             buffer, 1 context, 1 write-pending slot,     data,
-                             progress bound 15                            progress
-==================  =======  ===========================================  ==========
+========================  =======  ======================================  ==========
+Run                       Model    Sizes                                   Checks
+========================  =======  ======================================  ==========
+``msg_line``              message  Line A alone, 3 requests, 3 pool        all, data
+                                   slots, 1 buffer, 1 context,
+                                   1 write-pending slot
+``msg_lines``             message  Line A and the other lines, 2 requests  all, data
+                                   on A, 2 pool slots, 2 buffers,
+                                   1 context, 1 write-pending slot
+``cycle``                 cycle    2 lines (values on one, partial writes  all, data
+                                   and adds only on the other),
+                                   2 requests, 2 pool slots, 1 buffer,
+                                   1 context, 2 write-pending slots
+``cycle_progress``        cycle    2 lines, 2 requests, 2 pool slots,      all but
+                                   2 buffers, 1 context, 2 write-pending   data,
+                                   slots, progress bound 12                progress
+``cycle_contexts``        cycle    2 lines, 2 requests, 2 pool slots,      all but
+                                   1 buffer, 2 contexts, 2 write-pending   data,
+                                   slots, progress bound 14                progress
+``cycle_wp_full``         cycle    2 lines, 2 requests, 2 pool slots,      all but
+                                   1 buffer, 1 context, 1 write-pending    data,
+                                   slot, progress bound 15                 progress
+``msg_cache``             message  As ``msg_line`` with 2 requests and     all, data
+                                   2 pool slots, and the cache entry of
+                                   line A
+``cycle_cache``           cycle    2 lines (partial writes and adds only   all but
+                                   on the second), no FP adds,             data
+                                   2 requests, 2 pool slots, 1 buffer,
+                                   1 context, 1 write-pending slot, reads
+                                   of 2 cycles, a cache of 1 entry,
+                                   ENABLE written at any cycle
+``cycle_cache_data``      cycle    2 lines, each with reads, partial       all, data
+                                   writes, full writes and adds and clean
+                                   or corrected fills, values on one line
+                                   of one word, 2 requests, 2 pool slots,
+                                   1 buffer, 1 context, 1 write-pending
+                                   slot, a cache of 1 entry, ENABLE set
+                                   throughout
+``cycle_cache_progress``  cycle    As ``cycle_cache`` with ENABLE set      all but
+                                   throughout, progress bound 15           data,
+                                                                           progress
+========================  =======  ======================================  ==========
 
-In every run a line has two words and a context yields after 1 op while
-another line waits. The cycle runs use ``WB_DELAY`` = 1, a watermark of 1
-free buffer (a dirty line is written back at once, and an idle line early,
-when no buffer is free), a read latency of 1 cycle, a write latency of 2
-cycles, the 3-cycle decoder and the 3-cycle FP adder. The second line of the
-cycle runs sees a subset of the request and fill kinds (section 3.3).
+In every run but ``cycle_cache_data`` a line has two words, and in every run
+a context yields after 1 op while another line waits. The cycle runs use
+``WB_DELAY`` = 1, a watermark of 1 free buffer (a dirty line is written back
+at once, and an idle line early, when no buffer is free), a read latency of
+1 cycle (2 in ``cycle_cache`` and ``cycle_cache_progress``), a write latency
+of 2 cycles, the 3-cycle decoder and the 3-cycle FP adder. The second line of
+the cycle runs sees a subset of the request and fill kinds (section 3.3).
 
 These are the smallest sizes at which requests collide on a line and lines
 collide on the tracker, the buffers, the context and the write-pending
@@ -108,6 +136,24 @@ writes on the second line (1,476,848 states) ended in 228 s under a load
 average near 50 and ran out of its 300 s under a load average near 85, so
 its second line now sees partial writes of word 0 and adds only. The other
 cycle runs keep reads and full writes on the second line.
+
+The cache runs are the smallest at which a retained line meets a new read of
+its line, an enable write, a write-back or retain write in the encoder and,
+in the cycle model, the other line taking its entry. One entry for two lines
+is the smallest cache in which one line replaces the other. Reads of 2 cycles
+are the shortest at which a served codeword meets a read data return,
+because one read is looked up per cycle (section 3.4). The cycle model with
+the cache was cut three times, each run stopped without a verdict: at the
+sizes of ``cycle`` with reads of 2 cycles (more than 1.6 million states in
+300 s), with one write-pending slot and no FP adds (more than 800,000 states
+in 300 s with reads of 1 cycle and in 420 s with 2), and with ENABLE set
+throughout, two words and only clean or corrected fills (more than 820,000
+states in 420 s). Its checks are therefore split over three runs.
+``cycle_cache`` keeps every request and fill kind on the first line and
+ENABLE writes, without values. ``cycle_cache_data`` keeps values on one word
+of the first line, with the kinds of the second line on both lines.
+``cycle_cache_progress`` checks the progress bound. These runs were made with
+two verifier threads under a load average between 35 and 80 on 8 cores.
 
 2 Message Model
 ===============
@@ -213,6 +259,62 @@ The message model leaves out:
 * the ERROR mode of MODE.UE_ERROR, which changes a status only,
 * marks (a correction on a marked device is a CLEAN fill), error events and
   reset.
+
+2.4 Retained line cache
+-----------------------
+
+With ``CACHE`` set, the model holds the retained line cache of the Interface
+Specification, section 14, for line A. The parts are listed below.
+
+=====================  =======================================================
+Part                   Model
+=====================  =======================================================
+Entry                  Valid bit, value and poison of the codeword retained
+                       for line A. While ENABLE is set, another line can take
+                       the entry at any time, which invalidates it.
+RETAIN_CTRL.ENABLE     Set and cleared at any time. A clear invalidates the
+                       entry.
+Hot residency          A context turn that issued an op other than a scrub
+                       is hot or not as it ends, which stands for every
+                       MIN_OPS from 1 up. A residency is hot when one of its
+                       turns was.
+Encoder                Every write-back passes its codeword to the encoder.
+                       A clean hot residency that ends with ENABLE set, an
+                       empty queue and no poison passes a retain write. The
+                       codeword leaves the encoder at any later step, and
+                       before the completion of its write. A second codeword
+                       of the line pushes the first one out ahead of it. A
+                       retain write can be dropped until it leaves.
+Cache write            ENABLE is tested as the codeword leaves the encoder.
+                       The entry of a line that the cache holds is
+                       overwritten, and an absent line is allocated when its
+                       residency was hot.
+Lookup                 A read command waits for its lookup, which comes after
+                       the codeword of the line's last residency has left the
+                       encoder (Interface Specification, section 14.3). With
+                       ENABLE set and the entry valid, a read other than a
+                       patrol read is served. It takes no DRAM read, and its
+                       read data return is CLEAN, or POISON for a poisoned
+                       codeword. Every other read goes to DRAM.
+=====================  =======================================================
+
+The entry keeps the value of its codeword. When a quiet line goes back to
+the initial value (section 2.2), the entry moves by the same amount, so an
+entry that differs from the reference stays different. A served codeword is
+checked as the entry is read, because the reference line cannot change
+before the fill. A patrol read is the first read of an entry that a scrub
+request created (M19).
+
+With the cache the message model also leaves out:
+
+* the entries of other lines and the order of replacement (another line
+  takes the entry at any time),
+* the cycle timing of the cache: the wait of a served codeword at the
+  decoder input, the lookup beside a write of its entry and the store read
+  (section 3.4),
+* MIN_OPS of 0 (M20), the lookup and hit counters and the observation point,
+* DRAM device faults under a retained line (Interface Specification,
+  section 14.4), since its DRAM holds no errors of its own.
 
 3 Cycle Model
 =============
@@ -323,8 +425,63 @@ free slots of an IDLE write-back), and also:
 * a context end and an IDLE write-back decided in the same cycle,
 * more than one context together with values or with a waiting line (two
   contexts run in ``cycle_contexts`` only, without values, and never yield),
-* read latencies above 1 cycle, write latencies other than 2 cycles and
+* read latencies above 1 cycle (2 in ``cycle_cache`` and
+  ``cycle_cache_progress``), write latencies other than 2 cycles and
   variable DRAM latency.
+
+3.4 Retained line cache
+-----------------------
+
+With ``CACHE`` set, the cycle model holds a retained line cache of ``WAYS``
+entries (1 in the runs) for both lines, with a tag, a valid bit and an age
+per entry for the least recently used order, and a store. The inputs of a
+cycle also hold a write of RETAIN_CTRL.ENABLE and whether a context turn that
+ends in the cycle is hot, which it can be once it issued an op other than a
+scrub. The timing is listed below, with cycle *l* the lookup and *w* the
+decision of a write-back or of a clean end.
+
+======================  ======================================================
+Event                   Cycle
+======================  ======================================================
+Lookup                  The cycle in which the tracker issues the read (*a*
+                        for a miss, or the re-read cycle). One read is looked
+                        up per cycle, in the order issued, and none in a cycle
+                        in which a served codeword waits.
+Store read              *l* + 1
+Served codeword into    *l* + 1, or the first later cycle with no read data
+the decoder             return. The tracker sees it as a read data return.
+Encoder output and      *w* + 1 for a write-back or a retain write. ENABLE
+cache write             is tested in that cycle.
+ENABLE write            Takes effect at the end of its cycle. A clear
+                        invalidates every entry then, and the store of a
+                        read looked up in that cycle is still read.
+======================  ======================================================
+
+A lookup that hits an entry written in the same cycle misses, and the read
+goes to DRAM (Interface Specification, section 14.2). The write is seen by
+the store read of the next cycle, so without the rule the read would take
+the codeword that replaced its own (R7). An allocation never takes the entry
+whose store is read in the same cycle, because the RAM wrapper does not
+define a read and a write of one address in one cycle (Design document,
+section 7). With one entry the allocation is skipped (R8, M24). A write into
+the cache allocates the invalid entry of lowest index, else the least
+recently used, and a hit and a write each count as a use.
+
+The store keeps no value. As for DRAM, it keeps whether its codeword is the
+reference line, which a change of the reference line clears, and it keeps
+the line of its codeword, which is checked against the tag when the store is
+read. A codeword written into the store is the reference line when it equals
+the reference at the end of its cycle.
+
+The cache runs leave out, besides what section 3.3 lists:
+
+* FP adds, which no rule of the cache depends on,
+* values in ``cycle_cache`` and ``cycle_cache_progress``, and in
+  ``cycle_cache_data`` the second word, UE and POISON fills, scrubs, partial
+  writes of word 1 and ENABLE writes (section 1.1),
+* a third line and read latencies other than 1 and 2 cycles, which a served
+  codeword needs to wait more than one cycle (section 5.2),
+* reset, the lookup and hit counters and the observation point.
 
 4 Properties
 ============
@@ -384,15 +541,42 @@ in every state, and a cover must be hit at least once.
        Cycle model: a counter of consecutive cycles with a request in flight
        and none applied or answered, asserted to stay within a bound
      - all
+   * - A served read returns the line as DRAM holds it and as the engine
+       last wrote it
+     - Message model: error when the entry read by a lookup differs from the
+       reference line, or its poison from that of DRAM. Cycle model: error
+       when the store read holds the codeword of another line, a line that
+       is not the reference or a poison unlike that of DRAM, and when the
+       store entry is written in the cycle it is read
+     - cache runs (the reference line in those with data)
+   * - Every retained codeword is the one DRAM holds
+     - Invariant that a valid entry of a line with no tracker entry, no
+       write in flight and no codeword in the encoder holds the line and
+       poison of DRAM (Interface Specification, section 14.1)
+     - cache runs
+   * - No entry valid while ENABLE is clear
+     - Invariant (Interface Specification, section 14.3)
+     - ``msg_cache``, ``cycle_cache``
+   * - Encoder order
+     - Cycle model: assertion that no read is looked up while a codeword of
+       its line is still to leave the encoder, and invariant that a line has
+       at most one read in flight (waiting for its lookup, at DRAM, served or
+       in the decoder). The message model takes the order as given.
+     - cycle cache runs
+   * - Wait of a served codeword
+     - Invariant that a served codeword has waited no more cycles than
+       there were DRAM reads outstanding in its lookup cycle (Interface
+       Specification, section 14.2)
+     - ``cycle_cache``, ``cycle_cache_progress``
 
 The liveness property of the message model says that the engine can always
 finish its requests. It does not say that it will under every schedule. The
 progress bound of the cycle model is the stronger check, because the
 hardware in it is deterministic: whatever the requests and fills, no more
 than 12 cycles (``cycle_progress``), 14 cycles (``cycle_contexts``) or 15
-cycles (``cycle_wp_full``) in a row pass with a request in flight and none
-applied or answered. The same runs with bounds of 11, 13 and 14 fail, so the
-bounds are tight at these sizes and latencies. The first two are one cycle
+cycles (``cycle_wp_full`` and ``cycle_cache_progress``) in a row pass with a
+request in flight and none applied or answered. The same runs with bounds of
+11, 13 and 14 fail, so the bounds are tight at these sizes and latencies. The first two are one cycle
 above their bounds before the write-pending table, when the models had a
 write latency of 1 cycle. Rumur's liveness check was tried on the cycle model and did not
 end within five minutes.
@@ -400,28 +584,36 @@ end within five minutes.
 5 Results
 =========
 
-The runs of the last ``make model`` are listed below. The times are wall
-times on a shared host with other jobs running (a load average between 52
-and 77 on 8 cores), and they vary with its load.
+The runs of the last ``make model`` are listed below. It was run as
+``make model THREADS=2``, each verifier with two threads, on a shared host
+with other jobs running (a load average that fell from 78 to 12 on 8 cores
+during the run). The times are wall times and vary with the load. The state
+counts of the first six runs are those of the run before the cache was added.
 
-==================  =========  ===========  ========  ======
-Run                 States     Rules fired  Time (s)  Result
-==================  =========  ===========  ========  ======
-``msg_line``        2,157,343  4,538,783    88        passed
-``msg_lines``       2,110,488  9,380,752    82        passed
-``cycle``           566,571    1,867,010    49        passed
-``cycle_progress``  380,292    1,295,020    36        passed
-``cycle_contexts``  691,644    2,288,000    87        passed
-``cycle_wp_full``   257,566    809,753      28        passed
-==================  =========  ===========  ========  ======
+==========================  =========  ===========  ========  ======
+Run                         States     Rules fired  Time (s)  Result
+==========================  =========  ===========  ========  ======
+``msg_line``                2,157,343  4,538,783    105       passed
+``msg_lines``               2,110,488  9,380,752    132       passed
+``cycle``                   566,571    1,867,010    205       passed
+``cycle_progress``          380,292    1,295,020    128       passed
+``cycle_contexts``          691,644    2,288,000    225       passed
+``cycle_wp_full``           257,566    809,753      76        passed
+``msg_cache``               2,019,904  8,464,875    97        passed
+``cycle_cache``             280,200    2,720,608    147       passed
+``cycle_cache_data``        449,421    2,360,885    189       passed
+``cycle_cache_progress``    319,484    1,228,042    119       passed
+==========================  =========  ===========  ========  ======
 
-``make model`` took 462 s in all, with the builds. In earlier runs of the
-same models under load averages between 50 and 85, the slowest times were
-107 s (``msg_line``), 143 s (``msg_lines``) and 126 s (``cycle_contexts``).
+``make model`` took 1,715 s in all, with the builds. The run before the
+cache, with a verifier thread per core under load averages between 52 and
+77, took 462 s for the first six runs, and earlier runs of them under load
+averages between 50 and 85 took at most 107 s (``msg_line``), 143 s
+(``msg_lines``) and 126 s (``cycle_contexts``).
 
 ``make -C model counterexamples`` runs each model once for every rule of
 section 6, with that rule taken out, and passes only when each such run ends
-on an error trace. Its results are listed in section 6.3. It took 185 s
+on an error trace. Its results are listed in section 6.3. It took 639 s
 in all, after the runs of the table above.
 
 5.1 Found with the write-pending table
@@ -450,6 +642,56 @@ The models found the points below while the write-pending table was added.
   write-back go with one free slot (``cycle_wp_full``).
 
 No run found a fault in the specification or the RTL.
+
+5.2 Found with the retained line cache
+--------------------------------------
+
+The models found the points below while the cache was added. None is a data
+fault of the specification at these sizes, but the first four are not stated
+there.
+
+* Section 14.2 of the specification sends every patrol read to DRAM and
+  refers to section 9.6, which does not define a patrol read. Section 9.4
+  calls the source of an error event patrol when the read was issued for a
+  scrub request, and the Line pipeline document (section 9) sets
+  ``err_patrol`` on the first read of an entry that a scrub request created.
+  The models take the second (M19). Whether the re-read of such an entry, or
+  a read of an entry that a scrub joined, can be served is not stated.
+* A lookup that hits an entry written in its own cycle misses (section 14.2),
+  but nothing is said of a write of that entry in the cycle after, when its
+  store is read. That would be a read and a write of one RAM address in one
+  cycle. With the least recently used order of section 14.3 it cannot happen
+  from three entries up, because the hit made the entry the latest use and at
+  most one other entry is used in a cycle. With one entry the model reaches
+  it (R8), and with two entries it depends on which of a hit and a write in
+  the same cycle counts as the later use. The specification should state the
+  rule, or the design should keep the 16 entries' argument in writing.
+* With MIN_OPS at 0 every context turn is hot by the rule of section 14.3,
+  which also says that the write-back of a lone read's correction is never
+  hot, although that line passes through a context (Line pipeline document,
+  section 5.5). The models leave MIN_OPS of 0 out (M20). It is also not
+  stated whether a partial write skipped as cancelled counts among the ops a
+  turn issued. The counterexample of RC-5 is a turn whose only op was such a
+  write.
+* A full write that finds its line absent starts a residency with no read.
+  A retain write of the line's last residency can therefore still be in the
+  encoder when the full write is accepted, and it then writes a codeword
+  older than the line in the engine into the cache. No read is served from it
+  before that residency ends with a write-back, whose codeword leaves the
+  encoder after it and overwrites the entry, so section 14.3 holds. Its
+  argument for the encoder order speaks of reads only. Both models reach the
+  case.
+* The bound on the wait of a served codeword (section 14.2) holds in
+  ``cycle_cache`` and ``cycle_cache_progress``. With two lines and a fixed
+  read latency a served codeword waits at most one cycle, and the hold of
+  read commands while it waits never matters, because a read sent during
+  the wait returns after it. The hold and the bound are therefore checked
+  only where they are met trivially. A third line or a variable read
+  latency is needed for more.
+* A retain write and the lookup of a new read of its line can fall in the
+  same cycle of the cycle model, because the model looks a read up in the
+  cycle of its accept. The lookup then misses by R7, and no read is looked
+  up before the codeword of its line's last residency leaves the encoder.
 
 6 Counterexamples and Rules
 ===========================
@@ -506,6 +748,31 @@ it is stated.
        that write completes stalls, so that no entry waits on a freed slot.
      - Line pipeline 4.1. Interface 7.3 as an outcome (the read is sent
        after the completion).
+   * - RC-1
+     - A poisoned clean line is never retained. A clean hot line whose fill
+       was UE ends with no retain write.
+     - Interface 14.3. Design Review, RC-1.
+   * - RC-4
+     - ENABLE is tested in the cycle of every write into the cache, not as
+       the line enters the encoder, so no entry is valid while it is clear.
+     - Interface 14.3 and 14.5. Design Review, RC-4.
+   * - RC-5
+     - A retain write is made only when the line's queue is empty. A clean
+       line with ops queued is released and read again.
+     - Interface 14.3. Design Review, RC-5.
+   * - R7
+     - A lookup that hits an entry written in the same cycle misses, and the
+       read goes to DRAM.
+     - Interface 14.2.
+   * - R8
+     - No entry is written in the cycle in which its store is read for a
+       served read. With one entry the allocation is skipped.
+     - Not stated (section 5.2). It follows from the least recently used
+       order of Interface 14.3 from three entries up.
+
+The cache rules are taken out of ``msg_cache`` (RC-1, RC-4, RC-5) and
+``cycle_cache`` (all five). R7 and R8 have no counterpart in the message
+model, which has no cycles.
 
 R5 can no longer be taken out of the cycle model. The design now sends a
 corrected lone read through a context (Line pipeline, section 5.5), so a
@@ -595,15 +862,78 @@ table but not run with these models.
        same cycle and is never answered (one trace: full write at 1, IDLE
        write-back at the watermark at 2, completion and the read at 4).
      - ``proto_r6``
+   * - RC-1
+     - Cache enabled. Line X hot (two reads of X in one residency). The fill
+       of X is UE on one read only (an error injected into the returned
+       codeword). After the residency ends clean, reads, an atomic and a
+       partial write of X.
+     - No retain write of X. The later reads go to DRAM and return the good
+       line with RUSER 0, and the partial write merges into it.
+     - The poison pattern is retained for a line whose DRAM copy is good
+       (message model: a read and a scrub of X, the UE fill, a second read,
+       both issued in one turn, the clean end and the retain write. One
+       cycle trace: read at 1, a second read beside the UE fill at 6,
+       ENABLE written at 7, the clean end at 8, the entry taken at 9).
+     - ``retain_rc1`` (in the Design Review, section 6, not yet in the
+       test lists)
+   * - RC-4
+     - Cache enabled. A hot dirty line X written back, with ENABLE written 0
+       at every cycle from 2 before to 3 after the write-back decision. A
+       further write of X, ENABLE written 1, then a read of X.
+     - The read returns the further write's data, and with ENABLE clear
+       ``ret_hit_valid`` stays low.
+     - The codeword in the encoder takes an entry after the clear, which
+       later writes pass, and a later read is served the old codeword (one
+       cycle trace: full write of X at 1, read of X at 2, ENABLE written 1
+       at 4, the hot write-back at 5 with ENABLE written 0, the entry taken
+       at 6. The message model trace ends the same way after a retain
+       write).
+     - ``retain_rc4`` (Design Review, section 6, not yet in the test lists)
+   * - RC-5
+     - Cache enabled, strict mode. A read of X, then reads or failing CAS
+       ops of X queued while X runs, so that its context ends clean with an
+       op queued.
+     - Every op is answered, and the line is read again for the queued
+       ops.
+     - The clean hot line is retained and its entry freed with an op queued,
+       which is never answered (message model: a partial write skipped as
+       cancelled by a queued full write is the only op of the turn. One
+       cycle trace: read at 1, a second read beside its fill at 6, a third
+       read at 7 with ENABLE written 1, the strict end at 8).
+     - ``retain_rc5`` (Design Review, section 6, not yet in the test lists)
+   * - R7
+     - Cache enabled. Line Y retained. A hot write-back of line X that
+       replaces Y's entry, with a miss of Y (a partial write or atomic)
+       accepted at every cycle around the cycle the codeword leaves the
+       encoder. Then a read of Y.
+     - Every answer of Y is from Y's line. The lookup in the cycle of the
+       replacement misses and goes to DRAM.
+     - The lookup hits Y's entry as X's codeword replaces it, and the store
+       read one cycle later takes X's codeword for Y (one trace: Y's hot
+       write-back takes the entry at 10, X's hot write-back decided at 12
+       replaces it at 13, when a partial write of Y is looked up, store
+       read at 14).
+     - none
+   * - R8
+     - None at 16 entries, where the least recently used order keeps the
+       rule. A build with one or two entries needs the test of R7 with the
+       replacement one cycle later.
+     - As R7.
+     - With one entry a read of X hits, and the other line's hot write-back
+       takes the entry in the cycle its store is read (one trace: X's hot
+       write-back with ENABLE written 1 at 8 takes the entry at 9, a read of
+       X looked up at 14 beside the hot write-back of Y, store read and
+       Y's write at 15).
+     - none
 
 6.3 Counterexample runs
 -----------------------
 
-The runs of ``make -C model counterexamples`` are listed below. The last
-three take out rules that the Line pipeline document already has: the
+The runs of ``make -C model counterexamples`` are listed below. Three of
+them take out rules that the Line pipeline document already has: the
 refusal of DR-2, the retire rule of DR-3 and the forwarding of an enqueue to
 a draining context (sections 4.1 and 5). Their runs show that the models
-need them.
+need them. The last eight take out the rules of the cache.
 
 ============================================  ================================
 Run                                           Error found
@@ -627,6 +957,19 @@ Run                                           Error found
 ``cycle-no-RULE_FORWARD``                     An op lost (entry freed with
                                               it queued, or the line saved
                                               without it)
+``msg_cache-no-RULE_RC1_NO_POISON``           Retained line unlike DRAM
+                                              (poison)
+``msg_cache-no-RULE_RC4_ENABLE``              Entry valid while ENABLE is
+                                              clear
+``msg_cache-no-RULE_RC5_QUEUE_EMPTY``         Entry freed with an op queued
+``cycle_cache-no-RULE_RC1_NO_POISON``         Retained line unlike DRAM
+                                              (poison)
+``cycle_cache-no-RULE_RC4_ENABLE``            Entry valid while ENABLE is
+                                              clear
+``cycle_cache-no-RULE_RC5_QUEUE_EMPTY``       Entry freed with an op queued
+``cycle_cache-no-RULE_WRITE_MISS``            Served codeword of another line
+``cycle_cache-no-RULE_VICTIM_NOT_READ``       Store entry read and written in
+                                              one cycle
 ============================================  ================================
 
 The run without DR-2 is a second case for the review's DR-2 test. A full
@@ -642,6 +985,14 @@ on either form of that error.
 
 The directed tests of these three are ``proto_dr2``, ``proto_dr3`` and
 ``proto_forward``.
+
+The cache runs stop at the first property that the fault breaks. Without
+RC-1 and RC-4 that is an invariant on the entry, a step before any read is
+served from it. In a copy of ``msg_cache`` without the invariants of the
+cache, run once outside ``make model``, the same faults ended on the checks
+of a served read instead: a retained poison pattern was served for a clean
+DRAM line (without RC-1), and after ENABLE was cleared and set again a read
+was served the codeword of an earlier residency (without RC-4).
 
 7 Decisions Taken
 =================
@@ -736,6 +1087,44 @@ section 4.
      - A request that finds its line in the write-pending table takes an
        entry in WB_WAIT whatever its kind. A read there is a queued op, not a
        lone read, and a full write waits for the re-read.
+   * - M19
+     - A patrol read is the first read of an entry that a scrub request
+       created, including an entry created in WB_WAIT, which is when the
+       Line pipeline document (section 9) sets ``err_patrol``. Section 14.2
+       of the specification names patrol reads with a reference to section
+       9.6, which does not define them (section 5.2).
+   * - M20
+     - A context turn that issued an op other than a scrub may be hot or not
+       as it ends, so the models cover every MIN_OPS from 1 up. A turn with
+       no such op is never hot, which leaves out MIN_OPS of 0 (section 5.2).
+       A partial write skipped as cancelled counts as issued.
+   * - M21
+     - A retain write that is dropped is never made. This stands for a
+       write-back that enters the encoder in the same cycle, which the cycle
+       model cannot give (M6). In the cycle model a clean end that is not hot
+       has the same effect.
+   * - M22
+     - One read is looked up per cycle, from a queue of reads in the order
+       the tracker issued them, and none while a served codeword waits. At
+       most one served codeword is on its way to the decoder at a time.
+   * - M23
+     - The store is read one cycle after the lookup. A write in the lookup
+       cycle is therefore seen by the store read, and a write in the store
+       read cycle is a read and a write of one RAM address in one cycle.
+   * - M24
+     - With one entry, an allocation in a cycle in which a served read reads
+       the store is skipped. With 16 entries the least recently used entry
+       is never the one read, because the hit one cycle earlier made it the
+       latest use and at most one other entry is used in a cycle.
+   * - M25
+     - The cycle model keeps in the store whether the codeword is the
+       reference line, as it does for DRAM, instead of its value. The message
+       model keeps the value.
+   * - M26
+     - A codeword leaves the encoder one cycle after its decision in the
+       cycle model. A write command still leaves in the decision cycle and
+       completes 2 cycles later (M15), so the cache write comes ahead of the
+       completion, as it does in the engine.
 
 7.1 The models and the line pipeline design
 -------------------------------------------
