@@ -97,9 +97,15 @@ those of ``rand_mixed_wl`` on 2026-12-21.
        the list seed only.
    * - Protocol models
      - Run outside CI by ``make model``, which needs the Debian package
-       ``rumur``. The last run passed all six models in 462 s, on the
-       previous revision. The models leave out what the Protocol Models
-       document lists in sections 2 and 3.
+       ``rumur``. The last run passed all ten models in 1,715 s with two
+       verifier threads, and every counterexample run ended on its error.
+       The models leave out what the Protocol Models document lists in
+       sections 2 and 3. The cycle model holds the retained line cache only
+       at cut-down sizes, split over three runs, and the wait bound of a
+       served codeword is met there trivially. The models found four points
+       that the specification leaves open (Protocol Models document,
+       section 5.2), among them a store entry read and written in one cycle,
+       which only the least recently used order at full size rules out.
    * - Equivalence of mutant M22
      - M22 survives its test and is proved equivalent on an 8-entry build of
        the entry table, which ``make mutants`` runs. A 32-entry build was

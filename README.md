@@ -155,8 +155,8 @@ Outside CI, `make synth` synthesizes the whole engine and `make synth-units`
 each unit, `make pnr` lays out the reduced engine, `make equiv` proves its
 netlists equal to the RTL, `make gate` runs the gate-level tests on the
 netlist of `make synth`, and `make model` runs the protocol models of the
-ordering protocol (Protocol Models document), which need the Debian package
-`rumur`. The installed tools and which one runs each step are described in
+ordering protocol and of the retained line cache (Protocol Models document),
+which need the Debian package `rumur`. The installed tools and which one runs each step are described in
 the tools document in `tools/`.
 
 ## Repository
@@ -164,7 +164,7 @@ the tools document in `tools/`.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, include files and file lists (`snd_top.f`, `snd_syn.f`) |
-| `model/` | protocol models of the per-line ordering protocol |
+| `model/` | protocol models of the per-line ordering protocol and the retained line cache |
 | `dv/` | testbenches, bound checkers, reference model, test lists, test inputs |
 | `doc/` | specification, design, review table, test plan, proofs, mutants, known issues |
 | `syn/` | constraints and synthesis results |
@@ -182,7 +182,8 @@ The Known Issues document in `doc/` holds, in short:
 - the reduced engine is simulated outside any make target, and the
   scheduler ID must be as wide as the entry and write-pending indices;
 - mutant M22 is proved equivalent at reduced size only, and the protocol
-  models were last run on the previous revision;
+  models hold the retained line cache at cut-down sizes only and found four
+  points that its specification leaves open;
 - limits stated in the specification: poison against proportional errors,
   the buffer margin above a 123-cycle read, write-backs without credits and
   the wait with every write-pending slot busy.
