@@ -104,9 +104,12 @@ the RTL of release 1.0, unless the row says otherwise.
        the list seed only.
    * - Protocol models
      - Run outside CI by ``make model``, which needs the Debian package
-       ``rumur``. The last run passed all six models in 462 s, on the
-       previous revision. The models leave out what the Protocol Models
-       document lists in sections 2 and 3.
+       ``rumur``. The last run passed all ten models in 1,715 s with two
+       verifier threads, and every counterexample run ended on its error.
+       The models leave out what the Protocol Models document lists in
+       sections 2 and 3. The cycle model holds the retained line cache only
+       at cut-down sizes, split over three runs, and the wait bound of a
+       served codeword is met there trivially.
    * - Equivalence of the renamed tracker with release 1.0
      - ``make equiv-release`` proves the hazard tracker and the
        write-pending table equal to release 1.0 at the reduced sizes of

@@ -180,8 +180,8 @@ Outside CI, `make synth` synthesizes the whole engine and `make synth-units`
 each unit, `make pnr` lays out the reduced engine, `make equiv` proves its
 netlists equal to the RTL, `make gate` runs the gate-level tests on the
 netlist of `make synth`, and `make model` runs the protocol models of the
-ordering protocol (Protocol Models document), which need the Debian package
-`rumur`. `make equiv-release` synthesizes the hazard tracker and the
+ordering protocol and of the retained line cache (Protocol Models document),
+which need the Debian package `rumur`. `make equiv-release` synthesizes the hazard tracker and the
 write-pending table from the RTL of a released revision (`RELEASE`, `v1.0` by
 default) and proves each netlist equal to the same unit of the work tree.
 With `RELEASE_SIZES='$(PNR_SIZES)'` both are read at the reduced sizes of
@@ -194,7 +194,7 @@ the tools document in `tools/`.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, include files and file lists (`snd_top.f`, `snd_syn.f`) |
-| `model/` | protocol models of the per-line ordering protocol |
+| `model/` | protocol models of the per-line ordering protocol and the retained line cache |
 | `dv/` | testbenches, bound checkers, reference model, test lists, test inputs |
 | `doc/` | specification, design, review table, test plan, proofs, mutants, known issues |
 | `syn/` | constraints and synthesis results |
@@ -214,7 +214,8 @@ The Known Issues document in `doc/` holds, in short:
 - the reduced engine is simulated outside any make target;
 - the cycle stamps of the two simulators are compared on one directed test,
   because their random streams differ, and not in the unit testbenches;
-- mutant M22 is proved equivalent at reduced size only;
+- mutant M22 is proved equivalent at reduced size only, and the protocol
+  models hold the retained line cache at cut-down sizes only;
 - the proof of the retained line cache runs at 4 entries, its mutant rows
   cover three lines of new logic, four of its cover points are inferred at
   the ports, and the reference model cannot follow a retained line whose
