@@ -536,8 +536,8 @@ column says.
        N / (W + 12) lines per cycle for N lines and a W-cycle write
        completion (Design).
      - ``retain_rc2``: no DRAM read of 32 hot lines after the first pass,
-       0.225 and 0.221 lines per cycle against N / (W + 12) = 0.222 at
-       W = 60. ``meas_retain_rate``: no DRAM read after the first round,
+       0.210 lines per cycle on each pipeline against N / (W + 12) = 0.222
+       at W = 60. ``meas_retain_rate``: no DRAM read after the first round,
        0.117 lines per cycle per pipeline against 0.121 for 16 lines at
        W = 120, 17 cycles over W per turnover where the budget allows 12
        (Known Issues).

@@ -464,7 +464,8 @@ the task.
      - proved
 
 All 80 property instances in 16 tasks passed: 79 proved for every reachable
-state and one to its bound. The run was ``make formal`` on this revision.
+state and one to its bound. The run was ``make formal`` in the CI script on a
+clean clone of this revision.
 
 4 Planted Faults
 ================

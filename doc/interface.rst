@@ -1663,12 +1663,19 @@ A served read spends no read credit and sends no read command. Its codeword
 enters the decoder with the read's entry ID and goes through the same three
 decode cycles as a read data return, with the same outcomes. The decoded line
 then waits in its line buffer for a context, as a line does whose fill finds
-no context free, and a lone AXI read's line goes to its reorder buffer slot. Every other read, and every
-patrol read, is sent to the scheduler as in section 7. A patrol read never
-changes the cache.
+no context free, and a lone AXI read's line goes to its reorder buffer slot.
+Every other read, and every patrol read, is sent to the scheduler as in
+section 7. A patrol read never changes the cache.
 
-A lookup in the same cycle as a write of its entry (section 14.3) is a miss,
-so the read is sent to the scheduler. This is the one case where the outcome
+A patrol read is the first read of a tracker entry that a patrol scrub
+request allocated. A scrub request that joins a line
+already in the tracker causes no read, and a later read of the same entry
+(after a write-back) is not a patrol read.
+
+The cache reads an entry's codeword in the cycle after a served lookup and
+never writes that entry in the same cycle. A lookup in the same cycle as a
+write of its entry (section 14.3) is a miss, so the read is sent to the
+scheduler. This is the one case where the outcome
 of a lookup depends on timing inside the engine. Either outcome returns the
 same data, because DRAM holds the codeword that the write puts in the cache,
 or one that decodes to the same data.
@@ -1693,9 +1700,12 @@ cache holds its line, the entry is overwritten with the new codeword
 (write-through), whatever the line's history. If the cache does not hold the
 line, an entry is allocated for it only when its residency was hot. A
 residency is hot when one of its turns in a replay context issued at least
-RETAIN_CTRL.MIN_OPS requests other than scrub requests. A residency that never
-entered a context (a lone AXI read, and the write-back of a lone read's
-correction) is never hot. An allocation takes the invalid entry of lowest
+RETAIN_CTRL.MIN_OPS requests other than scrub requests. Every request that
+issues from the context counts, a partial write whose merge a later full write
+cancelled included. A turn that issued no request (the turn that writes back a
+lone read's correction) is never hot, and a residency that never entered a
+context (a lone AXI read) is never hot. With MIN_OPS of 0, every turn that
+issued a request is hot. An allocation takes the invalid entry of lowest
 index, else the least recently used entry. A lookup served from an entry and
 a write of an entry each count as a use of that entry.
 
@@ -1722,7 +1732,10 @@ the encoder before the read of any later residency of the same line is looked
 up, because that read is sent only after the write completes. A retain write
 can reach the cache a cycle or two after a later read of its line is looked
 up, but it carries the data that DRAM and any entry of the line already hold,
-and it leaves the encoder ahead of any write-back of a later residency. A read
+and it leaves the encoder ahead of any write-back of a later residency. A
+full write that finds its line absent issues no read, and its own write-back
+overwrites such a retain write in the cache before any read of the line is
+looked up. A read
 served from the cache therefore always returns the line as the engine last
 wrote it.
 

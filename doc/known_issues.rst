@@ -36,8 +36,8 @@ Synthesis and Timing document, sections 4.2 and 5.
 ==============================
 
 The checks below have not been run, or cover less than the whole design.
-The layout, equivalence and gate-level runs named were made on 2026-12-20, on
-the RTL of release 1.0, unless the row says otherwise.
+The layout, equivalence and gate-level runs named were made on 2026-12-21, on
+the RTL of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -48,26 +48,29 @@ the RTL of release 1.0, unless the row says otherwise.
    * - Layout
      - ``make pnr`` lays out the whole engine at reduced sizes (32 tracker
        entries, 32 buffers, 64 pool slots, 16 reorder slots, 32
-       write-pending slots), not at full size. Its last run passed: every net
-       routed, no router DRC violation, and setup and hold met at WC and BC
-       (Synthesis and Timing, section 6.4).
+       write-pending slots, 16-line retained line caches), not at full
+       size. Its run on this revision passed: every net routed, no router
+       DRC violation, and setup and hold met at WC and BC (Synthesis and
+       Timing, section 6.4).
    * - Equivalence of the routed netlist
-     - ``make equiv`` proved the routed and the synthesized netlists of the
-       reduced engine equal to the RTL at the same sizes, and the routed
-       netlist equal to the synthesized one register by register. The engine
-       at full size, power connections and timing are not covered
+     - ``make equiv`` proved the routed netlist (in 1,136 s) and the
+       synthesized netlist (in 1,549 s) of the reduced engine of this
+       revision equal to the RTL at the same sizes, and the routed netlist
+       equal to the synthesized one register by register (in 50 s). The
+       engine at full size, power connections and timing are not covered
        (Synthesis and Timing, section 7).
    * - Gate-level simulation
      - ``make synth gate`` passed all 5 tests of the gate list on the
-       527,423-cell netlist of release 1.0: reset from an unknown state
+       547,812-cell netlist of this revision: reset from an unknown state
        with idle and with unknown payload inputs, and ``rand_mixed``,
        ``err_correctable`` and ``reset_mid`` of the top-level list. The
-       cells have zero delay and no clock tree, and the routed netlist is
-       not simulated. The netlist does not keep the accept interface of the
-       pipelines, so the reference model takes the arrival order from an RTL
-       copy beside the netlist, whose outputs are compared with the
-       netlist's in every cycle. No gate-level test runs patrol scrub or
-       starts from a random state.
+       retained line cache is off in them, as after reset, so no gate-level
+       test serves a read from the cache. The cells have zero delay and no
+       clock tree, and the routed netlist is not simulated. The netlist does
+       not keep the accept interface of the pipelines, so the reference
+       model takes the arrival order from an RTL copy beside the netlist,
+       whose outputs are compared with the netlist's in every cycle. No
+       gate-level test runs patrol scrub or starts from a random state.
    * - Simulation of the reduced engine
      - The top-level testbench runs on the reduced include files, outside
        any make target. On this revision it ran the 10 random tests of the

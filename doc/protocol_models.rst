@@ -647,8 +647,9 @@ No run found a fault in the specification or the RTL.
 --------------------------------------
 
 The models found the points below while the cache was added. None is a data
-fault of the specification at these sizes, but the first four are not stated
-there.
+fault of the specification at these sizes. The first four were not stated
+there when the models found them, and the Interface Specification, sections
+14.2 and 14.3, now states each.
 
 * Section 14.2 of the specification sends every patrol read to DRAM and
   refers to section 9.6, which does not define a patrol read. Section 9.4

@@ -9,9 +9,12 @@ replayed against one copy of the line instead of being nacked.
 The RTL is Verilog-2005 and runs on one clock, with a target of 320 MHz on
 ASAP7. The testbenches are SystemVerilog.
 
-Release 1.0 is tagged `v1.0`. Every feature of the Interface Specification is
-built, every CI target passes, `make pnr` passes, and no data corruption or
-hang is known. The issues that remain are listed at the end of this file.
+Release 1.1 is tagged `v1.1`. It adds the retained line cache to release 1.0
+(`v1.0`), registers the read command pick so that the whole engine meets
+320 MHz by the estimate of synthesis, and names the tracker's signals in
+whole words. Every feature of the Interface Specification is built, every CI
+target passes, `make pnr` passes, and no data corruption or hang is known.
+The issues that remain are listed at the end of this file.
 
 ## Block diagram
 
@@ -113,10 +116,10 @@ rates print the same cycles with the cache enabled and no hits
 (`pipe_hit_latency_retain`, `pipe_fold_retain`, `pipe_fadd_chain_retain` and
 the rate tests above).
 
-`make coverage` measured 99.9% of the RTL's lines (1,421 of 1,423) and 99.8%
-of its branches (949 of 951) over every test list, against 90%, and hit all
-96 cover points of the test plan.
-`make formal` proves 74 properties in 15 tasks at reduced sizes, 73 of them
+`make coverage` measured 99.9% of the RTL's lines (1,541 of 1,543) and 99.8%
+of its branches (1,015 of 1,017) over every test list, against 90%, and hit
+all 104 cover points of the test plan.
+`make formal` proves 80 properties in 16 tasks at reduced sizes, 79 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
 `make mutants` runs 38 deliberate one-line faults, each on a copy of the
 RTL: 36 are killed by their tests and 2 are proved equivalent, none waived.
@@ -129,29 +132,33 @@ in `syn/`.
 
 ## Layout
 
-The whole engine has 525,189 cells after synthesis, more than ten times the
+The whole engine has 547,812 cells after synthesis, more than ten times the
 40,000 cells up to which a block is laid out whole, so `make pnr` lays it out
 at reduced sizes: 32 tracker entries, 32 line buffers, 64 pool slots,
 16 store entries, 16 reorder slots and 32 write-pending slots per pipeline.
-Every unit and every datapath is kept. The table gives the run of `make pnr`
-on the RTL of release 1.0, at 320 MHz, with slacks in picoseconds after
-routing and extraction. It has not been run on this revision.
+Every unit and every datapath is kept, the retained line caches at their
+full 16 lines. The table gives the run of `make pnr` on the RTL of this
+revision, at 320 MHz, with slacks in picoseconds after routing and
+extraction.
 
 | Run | Cells | Core area | Utilization | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
 |---|---|---|---|---|---|---|---|---|---|
-| `make pnr` | 317,473 (108 macros) | 133,353 um2 | 42.5% | 239.1 | 14.6 | 1,296.4 | 14.8 | 0 | 0 |
+| `make pnr` | 348,211 (136 macros) | 148,116 um2 | 42.7% | 238.0 | 35.2 | 1,216.0 | 8.5 | 0 | 0 |
 
 The run passed every criterion of `make pnr` (Synthesis and Timing
 document, section 6): every net routed with no router DRC violation, and
 setup and hold met at the slow (WC) and fast (BC) corners, with minimum and
-maximum delays on every port. It took 30 minutes on 4 cores.
+maximum delays on every port. It took about 90 minutes on 4 cores of a
+shared machine.
 
-`make equiv` proved the routed netlist of that run, and its synthesized
-netlist, equal to the RTL at the same sizes. `make synth gate` ran five tests on the full-size
-netlist of synthesis from an unknown state: every control output was known
-through and after reset, and `rand_mixed`, `err_correctable` and `reset_mid`
-of the top-level list passed against the reference model. These three
-targets run outside CI; they were last run on 2026-12-20, on release 1.0.
+`make synth gate` ran five tests on the full-size netlist of synthesis of
+this revision from an unknown state: every control output was known through
+and after reset, and `rand_mixed`, `err_correctable` and `reset_mid` of the
+top-level list passed against the reference model. `make equiv` proved the
+routed netlist of the layout above, and its synthesized netlist, equal to the
+RTL at the same sizes, and the routed netlist equal to the synthesized one.
+These targets run outside CI. They were last run on 2026-12-21, on the RTL
+of this revision.
 
 ## Building and testing
 
