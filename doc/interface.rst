@@ -125,8 +125,12 @@ Port                   Width  Dir  Meaning
 ``amo_req_op``         4      in   Op code (table 4.1)
 ``amo_req_size``       3      in   log2 of the operand bytes (table 4.2)
 ``amo_req_addr``       40     in   Byte address, aligned to the size
-``amo_req_operand0``   128    in   First operand, right-aligned
-``amo_req_operand1``   128    in   Second operand (CAS only), right-aligned
+``amo_req_operand0``   128    in   First operand, right-aligned. Vector
+                                   ops: line bytes 0 to 15
+``amo_req_operand1``   128    in   Second operand (CAS only), right-aligned.
+                                   Vector ops: line bytes 16 to 31
+``amo_req_operand2``   128    in   Vector ops: line bytes 32 to 47
+``amo_req_operand3``   128    in   Vector ops: line bytes 48 to 63
 ``amo_rsp_valid``      1      out  Response valid
 ``amo_rsp_ready``      1      in   Response ready
 ``amo_rsp_tag``        10     out  Tag of the request
@@ -225,7 +229,8 @@ answered at once and never reach a pipeline.
 4.1 Op codes
 ------------
 
-The op codes are listed below. Codes 11 to 15 are illegal.
+The op codes are listed below. Codes 11 and 12 are the vector reduce
+atomics of section 15, and codes 13 to 15 are illegal.
 
 =====  ========  ==============================================================
 Code   Op        New value written
@@ -241,6 +246,8 @@ Code   Op        New value written
 8      MAXU      the larger of old and operand0, unsigned
 9      CAS       operand1 if old equals operand0, else nothing is written
 10     FADD      old + operand0, IEEE 754 binary32 or binary64 (section 4.4)
+11     VFADD32   each binary32 lane of the line + its operand lane (section 15)
+12     VFADDBF16 each bfloat16 lane of the line + its operand lane (section 15)
 =====  ========  ==============================================================
 
 B is the operand size in bytes. Every op works on the full width of its size,
@@ -256,13 +263,16 @@ allowed with each are listed below. Any other size is illegal.
 =====  =====  ==================================================
 Size   Bytes  Legal ops
 =====  =====  ==================================================
-2      4      all eleven, FADD as binary32
-3      8      all eleven, FADD as binary64
+2      4      codes 0 to 10, FADD as binary32
+3      8      codes 0 to 10, FADD as binary64
 4      16     SWAP, ADD, AND, OR, XOR, MIN, MAX, MINU, MAXU, CAS
+6      64     VFADD32, VFADDBF16, with addr[5:0] = 0
 =====  =====  ==================================================
 
-A request is illegal when its op is 11 to 15, its size is not 2, 3 or 4, it is
-FADD with size 4, or its address is not a multiple of the operand bytes. An
+A request is illegal when its op is 13 to 15, its size is not 2, 3, 4 or 6,
+it is FADD with size 4, it pairs op 11 or 12 with a size other than 6 or
+size 6 with any other op, or its address is not a multiple of the operand
+bytes. An
 illegal request is answered with status DECERR and data 0. It takes no part
 in the arrival order and never touches memory.
 
@@ -482,6 +492,8 @@ Signal              Width  Meaning
                            [9:7] zero
 ``acc_operand0``    128    AMO: operand0 as received
 ``acc_operand1``    128    AMO: operand1 as received
+``acc_operand2``    128    AMO: operand2 as received
+``acc_operand3``    128    AMO: operand3 as received
 ``acc_wdata``       512    PWRITE, FWRITE: write data of the beat
 ``acc_wstrb``       64     PWRITE, FWRITE: strobes of the beat (all ones
                            for FWRITE)
@@ -590,6 +602,13 @@ below.
        free order.
    * - Read and write completion of one line at the scheduler
      - Never both outstanding (section 7.3).
+   * - Vector op and any other request on one line
+     - Applied in arrival order. The vector op covers every byte, so requests
+       behind it see its result (section 15.4).
+   * - Vector ops and partial writes on the write data store
+     - Both hold entries until they retire or merge. Vector ops hold at most
+       96 of the 128 entries of a pipeline, and a vector op at that limit
+       holds back the atomic source of its pipeline (section 15.5).
 
 6.4 Residencies
 ---------------
@@ -1499,8 +1518,8 @@ Between handshake and acceptance a request waits for the requests ahead of
 it in its source at the same pipeline, at most 4 cycles each, because the
 tracker takes its four sources round-robin. Acceptance also waits while the
 pipeline lacks a resource the request needs: a pool slot (512), a tracker
-entry (128), a line buffer (64) or, for writes, a write data store entry
-(64). Each of these frees as other lines progress, within the bounds above.
+entry (128), a line buffer (64) or, for writes and vector ops, a write data
+store entry (128, of which vector ops hold at most 96, section 15.5). Each of these frees as other lines progress, within the bounds above.
 A write-back needs a write-pending slot (128), which frees at a write
 completion.
 
@@ -1797,3 +1816,136 @@ A residency whose read is served has no read command at the scheduler. A
 testbench that predicts the status of a read from the errors injected by its
 DRAM model takes a served read as CLEAN, or as POISON when the codeword last
 written for the line was poisoned.
+
+15 Vector Reduce Atomics
+========================
+
+15.1 Ops and operands
+---------------------
+
+A vector reduce atomic adds a 64-byte vector to a whole line, lane by lane,
+in binary32 or bfloat16. It is an atomic like any other: one request on the
+atomic channel, one place in the engine arrival order of its line and one
+response with its tag. Its response carries no data. The two ops are listed
+below.
+
+=====  ==========  =========  ==============================================
+Code   Op          Lanes      Lane i
+=====  ==========  =========  ==============================================
+11     VFADD32     16         Line bytes [4i+3:4i], binary32
+12     VFADDBF16   32         Line bytes [2i+1:2i], bfloat16
+=====  ==========  =========  ==============================================
+
+Both are legal only with size code 6 (64 bytes) and an address with
+addr[5:0] = 0. Op 11 or 12 with any other size, size 6 with any other op,
+and op 11 or 12 with a nonzero addr[5:0] are illegal and answered with
+DECERR and data 0 (section 4.2). Codes 13 to 15 stay illegal.
+
+The operand is carried on four ports, each holding 16 line bytes in the byte
+order of section 3.2, as listed below. Scalar ops ignore ``amo_req_operand2``
+and ``amo_req_operand3``.
+
+======================  ===============
+Port                    Line bytes
+======================  ===============
+``amo_req_operand0``    0 to 15
+``amo_req_operand1``    16 to 31
+``amo_req_operand2``    32 to 47
+``amo_req_operand3``    48 to 63
+======================  ===============
+
+15.2 Lane arithmetic
+--------------------
+
+Each lane becomes old + operand, rounded to nearest, ties to even, by the
+rules of FADD in section 4.4: subnormal operands and results are kept, an
+exact zero sum of values of opposite sign is +0.0, no exception flags are
+returned, and any NaN result is the canonical quiet NaN, 0x7FC00000 for
+binary32 and 0x7FC0 for bfloat16. A bfloat16 value has 1 sign, 8 exponent
+and 7 fraction bits, with the exponent bias and special values of binary32.
+A sum too large for the format rounds to infinity of its sign.
+
+Adding -0.0 leaves a lane unchanged only when the lane is not a NaN. A lane
+that holds a NaN of any sign or payload, quiet or signalling, or integer bits
+that form one (0xFFFFFFFF, for example), becomes the canonical NaN whatever
+is added to it.
+
+15.3 Response, poison and dirty state
+-------------------------------------
+
+The response data of a vector op is 0. Its status is listed below.
+
+=================================  ==========================================
+Line                               Status and effect
+=================================  ==========================================
+Not poisoned                       OKAY. Every lane is written and the line
+                                   is made dirty, even when no lane changes
+Poisoned, UE mode POISON           POISON. The line is unchanged and its
+                                   dirty state is not changed
+Poisoned, UE mode ERROR            SLVERR, with the same effect
+=================================  ==========================================
+
+A fill that arrived corrected behaves as for any atomic (section 9.1).
+
+15.4 Order
+----------
+
+A vector op takes its place in the engine arrival order of its line like
+any atomic, and appears on the accept interface (section 6.2) as kind AMO
+with its op and size, and its operand on ``acc_operand0`` to
+``acc_operand3``. It covers every byte of its line, so every later request
+of the line, scalar or vector, sees its result, and it sees the result of
+every request ahead of it. For the full-write rule of section 6.3 it is an
+atomic, so it ends a run of partial writes that a later full write cancels.
+In strict mode it is executed on its own fill like any atomic (section
+11.1). It counts as an issued request for RETAIN_CTRL.MIN_OPS (section 14.3).
+
+15.5 Write data store limit
+---------------------------
+
+Each pipeline has a write data store of 128 entries, shared by queued
+partial writes and vector ops. A vector op holds one entry from its
+acceptance at the tracker until it retires, that is, until it is executed
+or answered POISON or SLVERR. Vector ops may hold at most 96 entries of a
+pipeline (VEC_STORE_MAX). A vector op that reaches the tracker while vector
+ops hold 96 entries of its pipeline, or while no entry is free, waits at the
+head of that pipeline's atomic source. The atomics behind it in the same
+pipeline wait too, and once the atomic intake of that pipeline is full
+``amo_req_ready`` falls, which holds back requests to both pipelines.
+
+The wait ends when a vector op of the pipeline retires. The oldest vector op
+holding an entry was accepted before the waiting one, so the wait is bounded
+by the worst-case latency of that op (section 12.2, with f = 1 and one cycle
+added for its operand read). The limit leaves 32 entries that vector ops
+never hold, so AXI partial writes are accepted beside vector ops holding 96
+entries without waiting for any vector op to retire.
+
+15.6 Targets
+------------
+
+The figures of the vector reduce atomics are listed below, with R the read
+latency of the scheduler. They assume ``amo_rsp_ready`` high and no
+competing traffic unless stated. Every figure of section 12 and section 14
+keeps its value when no vector op is sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Figure
+   * - Vector op that hits a buffered line
+     - Handshake in cycle t, ``amo_rsp_valid`` by t+9
+   * - 64 requesters, one vector op each to one line, folding
+     - Data on ``schN_rd_data_valid`` in cycle d, the k-th vector op's
+       ``amo_rsp_valid`` by d+3k+8
+   * - Dependent vector ops to one line
+     - One retired every 3 cycles
+   * - Four lines of one pipeline in contexts, vector ops queued on each
+     - One vector op retired per cycle in that pipeline
+   * - One vector op per line to distinct lines, R = W = 120
+     - 0.5 lines per cycle per pipeline, each line buffer held at most 128
+       cycles from its allocation to encoder capture
+   * - AXI partial writes beside a hot line with vector ops holding 96
+       entries
+     - Accepted without waiting for a vector op to retire
