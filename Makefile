@@ -111,7 +111,7 @@ SYN_MEMORY_BITS = 4096
 
 # A unit with a timing wrapper in syn/ is synthesized inside it. Modules
 # below the unit are found by name in the RTL folders.
-SYN_UNITS      ?= snd_amo_alu snd_fp_add snd_ecc_encoder snd_ecc_decoder snd_amo_port snd_resp_return snd_axi_front \
+SYN_UNITS      ?= snd_amo_alu snd_fp_add snd_vec_fp_add snd_ecc_encoder snd_ecc_decoder snd_amo_port snd_resp_return snd_axi_front \
                   snd_axi_read snd_axi_write snd_axi_rob snd_retain_cache
 UNIT_WRAP       = $(wildcard syn/$(UNIT)_wrap.v)
 UNIT_TOP        = $(if $(UNIT_WRAP),$(UNIT)_wrap,$(UNIT))

@@ -7,6 +7,9 @@ rtl/ecc/snd_ecc_encoder.v
 rtl/ecc/snd_ecc_decoder.v
 rtl/amo/snd_amo_alu.v
 rtl/amo/snd_fp_add.v
+rtl/amo/snd_vec_fp_adder.v
+rtl/amo/snd_vec_fp_lane.v
+rtl/amo/snd_vec_fp_add.v
 rtl/amo/snd_amo_port.v
 rtl/amo/snd_resp_return.v
 rtl/axi/snd_axi_burst.v
