@@ -22,20 +22,13 @@ module snd_vec_fp_lane (
   output wire [LANE_W-1:0] out_result;
 
   // ==========================================================================
-  // Operands
-  // ==========================================================================
-
-  // A bfloat16 value is a binary32 value with its low 16 bits clear. In
-  // bfloat16 mode the binary32 adder takes the upper half, rounding at the
-  // bfloat16 LSB, and a narrow adder takes the lower half.
-  wire [HALF_W-1:0] lane_low_mask = {HALF_W{~in_bf16}};
-  wire [LANE_W-1:0] lane_wide_a = {in_old[LANE_W-1:HALF_W], in_old[HALF_W-1:0] & lane_low_mask};
-  wire [LANE_W-1:0] lane_wide_b = {in_operand[LANE_W-1:HALF_W], in_operand[HALF_W-1:0] & lane_low_mask};
-
-  // ==========================================================================
   // Adders
   // ==========================================================================
 
+  // A bfloat16 value is a binary32 value with its low 16 bits clear. In
+  // bfloat16 mode the binary32 adder takes the upper half, ignores the bits
+  // below it and rounds at the bfloat16 LSB, and a narrow adder takes the
+  // lower half.
   wire [LANE_W-1:0] lane_wide_result;
   wire [HALF_W-1:0] lane_narrow_result;
 
@@ -44,8 +37,8 @@ module snd_vec_fp_lane (
       .NARROW_FRAC_W(BF_FRAC_W)
   ) u_wide (
       .clk       (clk),
-      .in_a      (lane_wide_a),
-      .in_b      (lane_wide_b),
+      .in_a      (in_old),
+      .in_b      (in_operand),
       .in_narrow (in_bf16),
       .out_result(lane_wide_result)
   );
