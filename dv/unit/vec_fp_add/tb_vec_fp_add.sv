@@ -7,8 +7,7 @@ module tb_vec_fp_add;
   localparam LINE_W = 512;
   localparam META_W = 5;
   localparam LATENCY = 3;
-  localparam MAX_VECTORS = 2048;
-  localparam WATCHDOG_CYCLES = 100000;
+  localparam WATCHDOG_CYCLES = 400000;
   localparam RESET_OPS = 24;
 
   // ==========================================================================
@@ -62,10 +61,10 @@ module tb_vec_fp_add;
 
   int                vector_count = 0;
   int                bf16_count = 0;
-  logic              vec_bf16     [MAX_VECTORS];
-  logic [LINE_W-1:0] vec_line     [MAX_VECTORS];
-  logic [LINE_W-1:0] vec_operand  [MAX_VECTORS];
-  logic [LINE_W-1:0] vec_expected [MAX_VECTORS];
+  logic              vec_bf16     [$];
+  logic [LINE_W-1:0] vec_line     [$];
+  logic [LINE_W-1:0] vec_operand  [$];
+  logic [LINE_W-1:0] vec_expected [$];
 
   task automatic load_vectors(input string path);
     int fd;
@@ -84,14 +83,14 @@ module tb_vec_fp_add;
       if ($fgets(text, fd) == 0) break;
       if (text.len() < 2 || text.substr(0, 1) == "//") continue;
       fields = $sscanf(text, "%d %h %h %h", is_bf16, line, operand, expected);
-      if (fields != 4 || is_bf16 < 0 || is_bf16 > 1 || vector_count >= MAX_VECTORS) begin
+      if (fields != 4 || is_bf16 < 0 || is_bf16 > 1) begin
         $display("TEST FAILED: unparsed line after vector %0d in %s", vector_count, path);
         $finish;
       end
-      vec_bf16[vector_count]     = is_bf16[0];
-      vec_line[vector_count]     = line;
-      vec_operand[vector_count]  = operand;
-      vec_expected[vector_count] = expected;
+      vec_bf16.push_back(is_bf16[0]);
+      vec_line.push_back(line);
+      vec_operand.push_back(operand);
+      vec_expected.push_back(expected);
       bf16_count += is_bf16;
       vector_count++;
     end
