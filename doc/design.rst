@@ -626,6 +626,72 @@ Signal             Width  Dir  Meaning
 ``wr_codeword``    640    in   The codeword
 =================  =====  ===  ===============================================
 
+2.16 Vector FP adder
+--------------------
+
+``snd_vec_fp_add`` adds a 64-byte operand to a line, lane by lane, for the
+vector reduce atomics. It has 16 lanes of 32 bits, each of which adds one
+binary32 pair or two bfloat16 pairs, and it takes one op every cycle. The
+result follows the op by exactly 3 cycles, with ``in_meta`` beside it. Its
+ports are listed below.
+
+================  ======  ===  ===============================================
+Signal            Width   Dir  Meaning
+================  ======  ===  ===============================================
+``in_valid``      1       in   Op valid
+``in_bf16``       1       in   32 bfloat16 lanes, else 16 binary32 lanes
+``in_line``       512     in   Old line, lane i at bytes [4i+3:4i] or
+                               [2i+1:2i]
+``in_operand``    512     in   Operand, in the same layout
+``in_meta``       META_W  in   Context number
+``out_valid``     1       out  ``in_valid`` delayed by 3 cycles
+``out_line``      512     out  New line, every lane old + operand
+``out_meta``      META_W  out  ``in_meta`` with the line
+================  ======  ===  ===============================================
+
+The inputs feed stage 1 directly, and every output comes from a stage 3
+register. Only the valid bits are reset. The data registers have no enable
+and load in every cycle, because an enable on some 3,000 flops costs area
+and the valid bits already mark the results.
+
+Each lane (``snd_vec_fp_lane``) holds a binary32 adder and a bfloat16 adder,
+both built from ``snd_vec_fp_adder`` with 23 and 7 fraction bits. A bfloat16
+value is a binary32 value with its low 16 bits clear, so in bfloat16 mode
+the binary32 adder takes the upper half of the lane. It then leaves out the
+16 bits below the bfloat16 LSB and rounds at that LSB. The bfloat16 adder
+takes the lower half and is idle in binary32 mode. The mode gates the
+low-bit facts of the binary32 adder last, because ``in_bf16`` drives every
+lane and arrives behind a deep buffer tree.
+
+The adder has three stages:
+
+* Stage 1 unpacks both operands, detects NaN and infinity, and orders the
+  operands by exponent, and by significand where the exponents are equal.
+  It finds the alignment shift and the sticky bit of that shift. The sticky
+  bit is set when the shift goes past the trailing zeros of the smaller
+  significand and its guard, round and sticky places, so no shifter is
+  needed in this stage, whose inputs arrive late.
+* Stage 2 shifts the smaller significand, adds or subtracts, and counts the
+  leading zeros of the sum. A stop bit at the place of exponent 1 limits
+  the count, so a result that falls below the normal range comes out
+  subnormal without a separate clamp.
+* Stage 3 normalizes, rounds to nearest even at the binary32 or bfloat16
+  LSB and packs. The rounding increment carries into the exponent field,
+  which takes a subnormal to the smallest normal and the largest finite
+  value to infinity.
+
+Subnormal operands take exponent 1 and no hidden bit, and subnormal results
+are kept. A NaN operand, or the sum of two infinities of opposite sign,
+gives the canonical NaN of the lane format (0x7FC00000 or 0x7FC0), and any
+other infinite operand gives infinity of its own sign. A sum that reaches
+exponent 255 before or after rounding gives infinity of its sign. An exact
+zero from operands of opposite sign is +0.0, and two zeros of the same sign
+keep that sign.
+
+No pipeline instantiates the adder in this revision. It is linted,
+synthesized and tested on its own (Soundings-AMO Synthesis and Timing,
+section 4.1).
+
 3 Request Flow
 ==============
 
