@@ -97,6 +97,13 @@ the coverage build. The coverage run reads the count of every cover point
 named in this document from the merged data, and a point that is missing or
 never hit fails the run.
 
+The lane points of the vector FP adder (section 10) are in
+``snd_vec_fp_add_cov``, bound into ``snd_vec_fp_add``. Each is hit by an op
+presented to the adder in which at least one lane is of its class. The class
+is found from the exact sum of the lane's operands, taken as integers in
+units of the least subnormal, so a tie or an overflow is known without the
+adder's result.
+
 The points of the retained line cache (``c_ret_*``) are taken in
 ``snd_top_cov`` from the scheduler ports, the APB writes of RETAIN_CTRL, the
 accept interfaces and the cache observation points, without signals inside
@@ -300,6 +307,10 @@ point. Random tests hit most points as well.
      - 12.1, 12.2
      - ``fold_busy``, ``pipe_exhaust``
      - ``c_pipe_queue_64``, ``c_pipe_yield``
+   * - Vector FP adds of both formats, one op a cycle, formats mixed
+     - 15.2
+     - ``vec_fp_add_back_to_back``
+     - ``c_vfp_back_to_back``, ``c_vfp_format_switch``
    * - Dependent FP adds forwarded
      - 12.1
      - ``meas_fadd_chain``
@@ -425,6 +436,25 @@ Interface Specification are listed below with their tests and cover points.
    * - FP add of a NaN and of -0.0
      - ``fadd_special``, ``rand_amo_hot``
      - ``c_pipe_fadd_nan``, ``c_pipe_fadd_neg_zero``
+   * - Vector FP add lanes with a quiet, a signalling or a negative NaN
+       operand, and infinities of opposite sign
+     - ``vec_fp_add_gaps``
+     - ``c_vfp_f32_qnan``, ``c_vfp_f32_snan``, ``c_vfp_f32_neg_nan``,
+       ``c_vfp_f32_inf_cancel``, ``c_vfp_bf16_qnan``, ``c_vfp_bf16_snan``,
+       ``c_vfp_bf16_neg_nan``, ``c_vfp_bf16_inf_cancel``
+   * - Vector FP add lanes with subnormal operands and results, and two
+       bfloat16 subnormals whose sum is normal
+     - ``vec_fp_add_gaps``
+     - ``c_vfp_bf16_sub_in``, ``c_vfp_bf16_sub_out``,
+       ``c_vfp_bf16_sub_carry``, ``c_vfp_f32_sub_out``
+   * - Vector FP add lanes that round to infinity
+     - ``vec_fp_add_gaps``
+     - ``c_vfp_f32_overflow``, ``c_vfp_bf16_overflow``
+   * - Vector FP add lanes whose exact sum lies halfway between two values,
+       kept when the lower one is even and rounded up when it is odd
+     - ``vec_fp_add_gaps``
+     - ``c_vfp_f32_tie_even``, ``c_vfp_f32_tie_odd``,
+       ``c_vfp_bf16_tie_even``, ``c_vfp_bf16_tie_odd``
    * - Full write cancelling the queued partial writes ahead of it
      - ``fwrite_cancel``
      - ``c_pipe_fwrite_cancel``
@@ -840,3 +870,115 @@ The rate is not a target. A line takes 17 cycles from its write completion
 to its next write command, five more than the 12 of N / (W + 12) in the
 Soundings-AMO Design Review, RC-2, so the rate is 3.6% below that figure.
 ``meas_retain_rate`` prints it and does not fail on it.
+
+10 Vector FP Adder Unit Test
+============================
+
+``tb_vec_fp_add`` tests ``snd_vec_fp_add`` on its own. Each vector is one
+op: a 512-bit old line and operand in one format and the line expected,
+every lane old + operand by the rules of the Interface Specification,
+section 15.2. The vectors are held in ``dv/tests/cases/vec_fp_add_vectors.hex``
+and written by ``gen_vec_fp_vectors.py`` beside it.
+
+10.1 Vectors
+------------
+
+Binary32 lanes are expected from ``f32_add`` of softfloatpy (Berkeley
+SoftFloat) with rounding to nearest-even. Its build in use (1.2.3.post1)
+follows the RISC-V NaN rule and returns the canonical NaN for every NaN
+result. The generator still replaces any other NaN result and writes the
+count into the file, which is 0. Bfloat16 lanes are rounded by the generator
+from the exact integer sum. The generator stops with an error when the
+exact sum disagrees with ``f32_add`` on a binary32 lane, or with ``f32_add``
+of the widened operands followed by ``f32_to_bf16`` on a bfloat16 lane or on
+any of 200,000 further random bfloat16 pairs. That second route rounds twice
+and still gives the correctly rounded sum, because binary32 has more than
+twice the bfloat16 precision plus two bits and 16 more bits of subnormal
+range.
+
+The lanes are drawn in groups, shuffled and packed 16 or 32 to a vector, so
+every vector mixes groups. The rotated vectors walk five special pairs
+through every lane position. The groups and their lanes are listed below.
+
+=================  ========  ========  =============================================
+Group              binary32  bfloat16  Lane pairs
+=================  ========  ========  =============================================
+Rotated            256       1,024     Signalling NaN + normal, all ones + -0.0,
+                                       +inf + -inf, -0.0 + -0.0, largest + least
+                                       subnormal
+Specials           288       288       Every pair of zero, subnormal, normal,
+                                       infinity, quiet and signalling NaN, in all
+                                       four sign combinations, with NaN payloads
+Negative zero      118       118       -0.0 added to NaNs of both signs, infinities,
+                                       zeros, integer patterns (all ones, for
+                                       example) and random bits, either side
+Infinities         24        24        Infinity + infinity of each sign pair, and
+                                       infinity + finite
+Signed zeros       96        96        Zeros of each sign pair, x + (-x), x + zero
+Subnormals         400       400       Subnormal + subnormal, also with a normal sum,
+                                       normal - normal to a subnormal, normal +
+                                       subnormal
+Overflow           160       160       Sums near the largest finite value, and that
+                                       value + half an ulp
+Ties               320       320       Sums exactly halfway, half with an even and
+                                       half with an odd lower neighbour
+Near ties          160       160       Sums just above and just below halfway
+Cancellation       240       240       Exact zeros and massive cancellation
+Far exponents      200       200       Exponent differences from the precision up
+                                       to 200, so only the sticky bit is set
+Random             1,610     3,210     Random bits, and random values within a few
+                                       exponents of each other
+=================  ========  ========  =============================================
+
+The file holds 242 binary32 and 195 bfloat16 vectors (10,112 lanes). Its
+header gives the lanes per group and per class of the exact sum, for
+example 224 binary32 and 298 bfloat16 lanes that tie with an odd lower
+neighbour. ``--seed``, ``--scale`` and ``--out`` write a larger set outside
+the repository for a longer run with ``+vectors=PATH``.
+
+10.2 Testbench
+--------------
+
+The testbench drives every vector back to back in file order, then every
+vector again in random order with the formats mixed. In that second pass an
+idle cycle is inserted before each op with a chance of ``+gap_pct`` percent
+(30 when not given). Idle cycles carry random lines, operands, format and
+meta. Every op carries a random ``in_meta`` of 5 bits.
+
+Each result must appear exactly three cycles after its op, with ``out_valid``
+low in every other cycle, and ``out_line`` and ``out_meta`` must match bit
+for bit. A mismatch names the format, vector, lane, both lane inputs and the
+value expected and seen. At the end, reset is asserted for 1 to 3 cycles in
+the middle of back-to-back ops. ``out_valid`` must be low in reset and for
+three cycles after it, and the op issued in the first cycle after reset must
+come out correct. A watchdog of 400,000 cycles fails the test. The adder's
+own checker and ``snd_vec_fp_add_cov`` are bound. The tests are listed
+below.
+
+===========================  ====  ========
+Test                         Seed  gap_pct
+===========================  ====  ========
+``vec_fp_add_gaps``          1     30
+``vec_fp_add_back_to_back``  2     0
+``vec_fp_add_gaps_s3``       3     60
+===========================  ====  ========
+
+10.3 Results
+------------
+
+On the adder of this revision, ``make test`` passed the three tests, each
+with 892 to 895 ops checked and no lane in error. ``make coverage`` limited
+to them (``TESTS`` set to the three names) measured 39/39 lines and 33/33
+branches of ``snd_vec_fp_add``, ``snd_vec_fp_adder`` and
+``snd_vec_fp_lane``, and hit all 20 cover points of ``snd_vec_fp_add_cov``.
+That run exits 1, as it should, because the cover points of the other lists
+are not reached. Four larger sets (seeds 11 to 14, scale 40, each 8,237
+vectors and 197,312 lanes) passed the testbench in the simulator with no
+lane in error. These sets are not committed.
+
+Not tested here are the adder inside the pipeline, an exhaustive sweep of
+bfloat16 pairs and unknown input bits. The adder's checker gives its cover
+point of back-to-back ops the same name as the scalar adder's checker does,
+so the coverage data hold one count for both. The figures of sections 6
+and 7 were measured before the vector adder was added, and the full
+``make coverage`` has not been run since.
