@@ -968,9 +968,10 @@ Test                         Seed  gap_pct
 
 On the adder of this revision, ``make test`` passed the three tests, each
 with 892 to 895 ops checked and no lane in error. ``make coverage`` limited
-to them (``TESTS`` set to the three names) measured 39/39 lines and 33/33
-branches of ``snd_vec_fp_add``, ``snd_vec_fp_adder`` and
-``snd_vec_fp_lane``, and hit all 20 cover points of ``snd_vec_fp_add_cov``.
+to them (``TESTS`` set to the three names) measured 41/41 lines and 35/35
+branches of ``snd_vec_fp_add``, ``snd_vec_fp_adder``, ``snd_vec_fp_lane``
+and ``snd_vec_fp_lzc``, and hit all 20 cover points of
+``snd_vec_fp_add_cov``.
 That run exits 1, as it should, because the cover points of the other lists
 are not reached. Four larger sets (seeds 11 to 14, scale 40, each 8,237
 vectors and 197,312 lanes) passed the testbench in the simulator with no

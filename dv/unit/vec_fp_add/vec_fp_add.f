@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/amo/snd_vec_fp_lzc.v
 rtl/amo/snd_vec_fp_adder.v
 rtl/amo/snd_vec_fp_lane.v
 rtl/amo/snd_vec_fp_add.v
