@@ -79,7 +79,7 @@ module snd_vec_fp_add_chk #(
   // Coverage
   // ==========================================================================
 
-  c_back_to_back :
+  c_vec_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) in_valid ##1 in_valid ##1 in_valid);
 
   c_mode_change :
