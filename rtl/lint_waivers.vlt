@@ -18,9 +18,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pipe/snd_sched_if.v" -match "*sif_srvq_r
 // consumer inside the engine
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/snd_top.v" -match "*acc_*"
 
-// So is the line and entry of a read looked up in the retained line cache
+// So is the line and entry of a read looked up in the retained line cache,
+// and the flag of a patrol fill repaired from it
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/snd_top.v" -match "*ret_line*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/snd_top.v" -match "*ret_id*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/snd_top.v" -match "*ret_repair_valid*"
+
+// A codeword from the encoder has no error, so its check devices are not
+// needed to recover the line
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ecc/snd_ecc_extract.v" -match "*in_codeword*"
 
 // Cache, protection and QoS attributes do not change what the engine does
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/snd_top.v" -match "*axi_awcache*"

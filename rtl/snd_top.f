@@ -5,6 +5,7 @@ rtl/common/snd_ram_1r1w.v
 rtl/ecc/snd_gf_mul_const.v
 rtl/ecc/snd_ecc_encoder.v
 rtl/ecc/snd_ecc_decoder.v
+rtl/ecc/snd_ecc_extract.v
 rtl/amo/snd_amo_alu.v
 rtl/amo/snd_fp_add.v
 rtl/amo/snd_amo_port.v

@@ -86,6 +86,19 @@ module snd_pipe_chk #(
     input logic                        srv_valid,
     input logic                        retain_rd_valid,
 
+    // Repair of a patrol fill from the retained line cache
+    input logic [                 1:0] dec_status,
+    input logic                        dec_patrol,
+    input logic                        check_valid,
+    input logic                        held_valid,
+    input logic                        repair_valid,
+    input logic                        lb_fill_dirty,
+    input logic [        CONTEXTS-1:0] ln_valid,
+    input logic [        CONTEXTS-1:0] ln_dirty,
+    input logic                        ret_repair_valid,
+    input logic [                 1:0] err_status,
+    input logic                        err_patrol,
+
     // Source choice
     input logic [                 3:0] src_elig,
     input logic [    SCRUB_WAIT_W-1:0] src_scrub_wait,
@@ -98,6 +111,7 @@ module snd_pipe_chk #(
   localparam int KIND_AMO = 3;
   localparam int CTX_RUN = 2;
   localparam int DECODER_LATENCY = 3;
+  localparam int DEC_UE = 2;
 
   // --------------------------------------------------------------------------
   // Reset and handshakes
@@ -351,6 +365,36 @@ module snd_pipe_chk #(
       reads_out += int'(sch_rd_cmd_valid) - int'(sch_rd_data_valid);
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Repair of a patrol fill from the retained line cache
+  // --------------------------------------------------------------------------
+
+  // The cache is asked only about a patrol fill, one cycle before it leaves
+  // the decoder, and a repair needs its answer and an uncorrectable status
+  a_check_patrol : assert property (@(posedge clk) disable iff (!rst_n) check_valid |=> dec_valid && dec_patrol)
+  else $error("snd_pipe_chk %m: patrol check without a patrol fill leaving the decoder after it");
+
+  a_held_checked : assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> $past(check_valid))
+  else $error("snd_pipe_chk %m: cache answer without a patrol check");
+
+  a_repair_fill : assert property (@(posedge clk) disable iff (!rst_n)
+      repair_valid == (held_valid && dec_valid && dec_patrol && (dec_status == DEC_UE)))
+  else $error("snd_pipe_chk %m: repair %b for a fill with status %0d, patrol %b, held %b", repair_valid, dec_status,
+      dec_patrol, held_valid);
+
+  // The repaired line is dirty wherever it goes, so that the normal
+  // write-back takes it to DRAM
+  a_repair_dirty : assert property (@(posedge clk) disable iff (!rst_n)
+      repair_valid |-> (lb_fill_valid && lb_fill_dirty) || ((ln_valid & ln_dirty) != '0))
+  else $error("snd_pipe_chk %m: repaired patrol fill of entry %0d is not dirty", dec_entry);
+
+  a_repair_shown : assert property (@(posedge clk) disable iff (!rst_n) ret_repair_valid == $past(repair_valid))
+  else $error("snd_pipe_chk %m: repair shown %b, repair in the cycle before %b", ret_repair_valid, $past(repair_valid));
+
+  a_repair_event : assert property (@(posedge clk) disable iff (!rst_n)
+      ret_repair_valid |-> err_valid && err_patrol && (err_status == DEC_UE))
+  else $error("snd_pipe_chk %m: repair shown without its uncorrectable patrol event");
 
   // --------------------------------------------------------------------------
   // An FP result lands in the context and line that issued it

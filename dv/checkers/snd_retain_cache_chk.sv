@@ -17,9 +17,14 @@ module snd_retain_cache_chk #(
     input logic                       lk_take,
     input logic                       rd_valid,
     input logic [         DATA_W-1:0] rd_codeword,
+    input logic                       patrol_valid,
+    input logic [         LINE_W-1:0] patrol_line,
+    input logic                       held_valid,
+    input logic                       held_poison,
     input logic                       wr_valid,
     input logic [         LINE_W-1:0] wr_line,
     input logic                       wr_alloc,
+    input logic                       wr_poison,
     input logic [         DATA_W-1:0] wr_codeword,
     input logic [          LINES-1:0] valid,
     input logic [         LINE_W-1:0] tag_line     [LINES],
@@ -35,6 +40,7 @@ module snd_retain_cache_chk #(
   // --------------------------------------------------------------------------
 
   logic [LINES-1:0] lk_match;
+  logic [LINES-1:0] patrol_match;
   logic [LINES-1:0] wr_match;
   logic             duplicate;
   logic             rank_clash;
@@ -44,6 +50,7 @@ module snd_retain_cache_chk #(
   // every line that left the encoder, whether the cache kept it or not
   logic [LINE_W-1:0] store_line_q[LINES];
   logic [DATA_W-1:0] last_codeword[logic [LINE_W-1:0]];
+  logic              last_poison  [logic [LINE_W-1:0]];
 
   always_comb begin
     duplicate   = 1'b0;
@@ -51,6 +58,8 @@ module snd_retain_cache_chk #(
     store_stale = 1'b0;
     for (int i = 0; i < LINES; i++) begin
       lk_match[i] = valid[i] && (tag_line[i] == lk_line) && !(store_wr_en && (store_wr_addr == INDEX_W'(i)));
+      patrol_match[i] = valid[i] && (tag_line[i] == patrol_line) &&
+          !(store_wr_en && (store_wr_addr == INDEX_W'(i)));
       wr_match[i] = valid[i] && (tag_line[i] == wr_line);
       if (valid[i] && (tag_line[i] !== store_line_q[i])) store_stale = 1'b1;
       if (int'(ranks[i*INDEX_W+:INDEX_W]) >= LINES) rank_clash = 1'b1;
@@ -72,6 +81,12 @@ module snd_retain_cache_chk #(
   logic [LINE_W-1:0] take_entry_line_q;
   logic              take_known_q;
   logic [DATA_W-1:0] take_codeword_q;
+  logic              held_expect_q;
+  logic [LINE_W-1:0] held_line_q;
+  logic [LINE_W-1:0] held_entry_line_q;
+  logic              held_known_q;
+  logic [DATA_W-1:0] held_codeword_q;
+  logic              held_poison_q;
 
   always @(posedge clk) begin
     if (store_wr_en) store_line_q[store_wr_addr] <= wr_line;
@@ -81,18 +96,30 @@ module snd_retain_cache_chk #(
   // be for the line taken
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      enable_q <= 1'b0;
-      take_q   <= 1'b0;
+      enable_q      <= 1'b0;
+      take_q        <= 1'b0;
+      held_expect_q <= 1'b0;
     end else begin
-      enable_q <= cfg_enable;
-      take_q   <= lk_take;
+      enable_q      <= cfg_enable;
+      take_q        <= lk_take;
+      held_expect_q <= patrol_valid && cfg_enable && (patrol_match != '0);
+      if (patrol_valid) begin
+        held_line_q       <= patrol_line;
+        held_entry_line_q <= store_line_q[store_rd_addr];
+        held_known_q      <= last_codeword.exists(patrol_line);
+        held_codeword_q   <= last_codeword.exists(patrol_line) ? last_codeword[patrol_line] : 'x;
+        held_poison_q     <= last_poison.exists(patrol_line) ? last_poison[patrol_line] : 1'bx;
+      end
       if (lk_take) begin
         take_line_q       <= lk_line;
         take_entry_line_q <= store_line_q[store_rd_addr];
         take_known_q      <= last_codeword.exists(lk_line);
         take_codeword_q   <= last_codeword.exists(lk_line) ? last_codeword[lk_line] : 'x;
       end
-      if (wr_valid) last_codeword[wr_line] = wr_codeword;
+      if (wr_valid) begin
+        last_codeword[wr_line] = wr_codeword;
+        last_poison[wr_line]   = wr_poison;
+      end
     end
   end
 
@@ -102,6 +129,9 @@ module snd_retain_cache_chk #(
 
   a_rc_take_hit : assert property (@(posedge clk) disable iff (!rst_n) lk_take |-> lk_hit)
   else $error("snd_retain_cache_chk %m: store read of %h without a hit", lk_line);
+
+  a_rc_check_alone : assert property (@(posedge clk) disable iff (!rst_n) patrol_valid |-> !lk_take)
+  else $error("snd_retain_cache_chk %m: lookup of %h taken in a patrol check", lk_line);
 
   // --------------------------------------------------------------------------
   // Tags
@@ -160,8 +190,30 @@ module snd_retain_cache_chk #(
       take_q |-> take_known_q && (rd_codeword === take_codeword_q))
   else $error("snd_retain_cache_chk %m: hit on %h returned a codeword other than the last written", take_line_q);
 
+  // --------------------------------------------------------------------------
+  // Patrol checks
+  // --------------------------------------------------------------------------
+
+  // A check holds its line by the rule of a lookup, reads the entry that
+  // holds it, and returns the line's last codeword and poison flag
+  a_rc_held : assert property (@(posedge clk) disable iff (!rst_n) held_valid == held_expect_q)
+  else $error("snd_retain_cache_chk %m: held %b after a check that expected %b", held_valid, held_expect_q);
+
+  a_rc_check_entry : assert property (@(posedge clk) disable iff (!rst_n)
+      patrol_valid && cfg_enable && (patrol_match != '0) |-> store_rd_en && patrol_match[store_rd_addr])
+  else $error("snd_retain_cache_chk %m: check of %h reads entry %0d", patrol_line, store_rd_addr);
+
+  a_rc_held_line : assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> held_entry_line_q == held_line_q)
+  else $error("snd_retain_cache_chk %m: check of %h read an entry written for %h", held_line_q, held_entry_line_q);
+
+  a_rc_held_data : assert property (@(posedge clk) disable iff (!rst_n)
+      held_valid |-> held_known_q && (rd_codeword === held_codeword_q) && (held_poison === held_poison_q))
+  else $error("snd_retain_cache_chk %m: check of %h returned a codeword or poison flag other than the last written",
+      held_line_q);
+
   a_rc_known : assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({lk_valid, lk_take, wr_valid, cfg_enable}) |-> !$isunknown({lk_hit, rd_valid, store_wr_en}))
+      !$isunknown({lk_valid, lk_take, wr_valid, cfg_enable, patrol_valid}) |->
+      !$isunknown({lk_hit, rd_valid, held_valid, store_wr_en}))
   else $error("snd_retain_cache_chk %m: unknown hit, read valid or store write");
 
   // --------------------------------------------------------------------------
@@ -173,6 +225,9 @@ module snd_retain_cache_chk #(
   c_rc_lookup_written : cover property (@(posedge clk) disable iff (!rst_n)
       lk_valid && cfg_enable && store_wr_en && valid[store_wr_addr] && (tag_line[store_wr_addr] == lk_line) &&
       (wr_line == lk_line));
+
+  c_rc_check_victim : cover property (@(posedge clk) disable iff (!rst_n)
+      patrol_valid && cfg_enable && store_wr_en && valid[store_wr_addr] && (tag_line[store_wr_addr] == patrol_line));
 
   c_rc_lookup_victim : cover property (@(posedge clk) disable iff (!rst_n)
       lk_valid && cfg_enable && store_wr_en && valid[store_wr_addr] && (tag_line[store_wr_addr] == lk_line) &&

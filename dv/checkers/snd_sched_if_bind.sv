@@ -37,6 +37,7 @@ bind snd_sched_if snd_sched_if_chk #(
     .wr_issue        (sif_wr_issue),
     .rd_load         (sif_rd_load),
     .rd_load_patrol  (sif_rd_head_patrol),
+    .lk_hold         (lk_hold),
     .lk_take         (lk_take),
     .lk_id           (lk_id),
     .srv_push        (sif_srv_push),

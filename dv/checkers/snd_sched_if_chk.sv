@@ -37,6 +37,7 @@ module snd_sched_if_chk #(
     input logic                wr_issue,
     input logic                rd_load,
     input logic                rd_load_patrol,
+    input logic                lk_hold,
     input logic                lk_take,
     input logic [    ID_W-1:0] lk_id,
     input logic                srv_push,
@@ -114,6 +115,9 @@ module snd_sched_if_chk #(
 
   a_srv_quiet : assert property (@(posedge clk) disable iff (!rst_n) srvq_count != '0 |-> !sch_rd_cmd_valid)
   else $error("snd_sched_if_chk %m: read command sent while a served codeword waits");
+
+  a_hold_no_serve : assert property (@(posedge clk) disable iff (!rst_n) lk_hold |-> !lk_take)
+  else $error("snd_sched_if_chk %m: read served in the cycle of a patrol check");
 
   a_serve_or_send : assert property (@(posedge clk) disable iff (!rst_n) !(lk_take && rd_issue))
   else $error("snd_sched_if_chk %m: read served and sent in one cycle");

@@ -9,9 +9,12 @@ module snd_retain_cache_formal (
     lk_valid,
     lk_line,
     lk_take,
+    patrol_valid,
+    patrol_line,
     wr_valid,
     wr_line,
     wr_alloc,
+    wr_poison,
     wr_codeword
 );
 
@@ -23,14 +26,19 @@ module snd_retain_cache_formal (
   input logic lk_valid;
   input logic [SUB_LINE_W-1:0] lk_line;
   input logic lk_take;
+  input logic patrol_valid;
+  input logic [SUB_LINE_W-1:0] patrol_line;
   input logic wr_valid;
   input logic [SUB_LINE_W-1:0] wr_line;
   input logic wr_alloc;
+  input logic wr_poison;
   input logic [CW_W-1:0] wr_codeword;
 
   logic lk_hit;
   logic rd_valid;
   logic [CW_W-1:0] rd_codeword;
+  logic held_valid;
+  logic held_poison;
 
   snd_retain_cache u_cache (
       .clk        (clk),
@@ -42,9 +50,14 @@ module snd_retain_cache_formal (
       .lk_take    (lk_take),
       .rd_valid   (rd_valid),
       .rd_codeword(rd_codeword),
+      .patrol_valid(patrol_valid),
+      .patrol_line(patrol_line),
+      .held_valid (held_valid),
+      .held_poison(held_poison),
       .wr_valid   (wr_valid),
       .wr_line    (wr_line),
       .wr_alloc   (wr_alloc),
+      .wr_poison  (wr_poison),
       .wr_codeword(wr_codeword)
   );
 
@@ -66,6 +79,7 @@ module snd_retain_cache_formal (
 
   always @(*) begin
     if (rst_n && lk_take) assume (lk_hit);
+    if (rst_n && patrol_valid) assume (!lk_take);
   end
 
   // --------------------------------------------------------------------------
@@ -101,29 +115,40 @@ module snd_retain_cache_formal (
   // Every codeword of the line that leaves the encoder counts, whether the
   // cache keeps it or not
   logic [CW_W-1:0] shadow_q;
+  logic            shadow_poison_q;
 
   always @(posedge clk) begin
-    if (wr_valid && (wr_line == line_l)) shadow_q <= wr_codeword;
+    if (wr_valid && (wr_line == line_l)) begin
+      shadow_q        <= wr_codeword;
+      shadow_poison_q <= wr_poison;
+    end
   end
 
   logic            enable_q;
   logic            take_q;
   logic            take_line_q;
   logic [CW_W-1:0] expect_q;
+  logic            expect_poison_q;
+  logic            held_line_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enable_q    <= 1'b0;
       take_q      <= 1'b0;
       take_line_q <= 1'b0;
+      held_line_q <= 1'b0;
     end else begin
       enable_q    <= cfg_enable;
       take_q      <= lk_take;
       take_line_q <= lk_take && (lk_line == line_l);
+      held_line_q <= patrol_valid && (patrol_line == line_l);
     end
   end
 
-  always @(posedge clk) expect_q <= shadow_q;
+  always @(posedge clk) begin
+    expect_q        <= shadow_q;
+    expect_poison_q <= shadow_poison_q;
+  end
 
   // --------------------------------------------------------------------------
   // Properties
@@ -142,5 +167,10 @@ module snd_retain_cache_formal (
   f_rc_rd_valid : assert property (@(posedge clk) !rst_n || (rd_valid == take_q));
   f_rc_disabled : assert property (@(posedge clk) !rst_n || enable_q || (u_cache.ret_valid_q == '0));
   f_rc_rank_perm : assert property (@(posedge clk) !rst_n || (entry_i == entry_j) || (rank_i != rank_j));
+
+  // A patrol check that held its line returns the line's last codeword and
+  // poison flag
+  f_rc_held_data : assert property (@(posedge clk) !rst_n || !(held_valid && held_line_q) ||
+      ((rd_codeword == expect_q) && (held_poison == expect_poison_q)));
 
 endmodule

@@ -10,6 +10,7 @@ module snd_sched_if_formal (
     input logic [  6:0] rd_id,
     input logic         rd_patrol,
     input logic         lk_hit,
+    input logic         lk_hold,
     input logic         wr_valid,
     input logic [ 32:0] wr_line,
     input logic [  6:0] wr_id,
@@ -27,6 +28,7 @@ module snd_sched_if_formal (
   logic wr_ready;
   logic sch_rd_cmd_valid;
   logic sch_wr_cmd_valid;
+  logic lk_take;
 
   // Addresses, IDs and codewords are not observed, so synthesis of
   // the model drops their registers
@@ -42,7 +44,8 @@ module snd_sched_if_formal (
       .lk_line          (),
       .lk_id            (),
       .lk_hit           (lk_hit),
-      .lk_take          (),
+      .lk_hold          (lk_hold),
+      .lk_take          (lk_take),
       .lk_lookup        (),
       .srv_codeword     (640'd0),
       .wr_valid         (wr_valid),
@@ -134,5 +137,8 @@ module snd_sched_if_formal (
   // out while one waits. The cache's hit is a free input here.
   f_sif_srvq_room : assert property (@(posedge clk) !rst_n || !u_sched_if.sif_srv_push || u_sched_if.sif_srvq_ready);
   f_sif_srv_quiet : assert property (@(posedge clk) !rst_n || !u_sched_if.sif_srvq_valid || !sch_rd_cmd_valid);
+
+  // The store is left to a patrol check in its cycle
+  f_sif_hold : assert property (@(posedge clk) !rst_n || !lk_hold || !lk_take);
 
 endmodule

@@ -39,6 +39,7 @@ module snd_entry_table (
     line_s0,
     head_s0,
     len_s0,
+    patrol_s0,
     entry_s2,
     lone_s2,
     dec_valid,
@@ -146,6 +147,7 @@ module snd_entry_table (
   output wire [SUB_LINE_W-1:0] line_s0;
   output wire [SLOT_W-1:0] head_s0;
   output wire [QLEN_W-1:0] len_s0;
+  output wire patrol_s0;
 
   // Fill one cycle ahead of the decoder output
   input wire [ENTRY_W-1:0] entry_s2;
@@ -364,6 +366,7 @@ module snd_entry_table (
   assign line_s0    = ent_line_q[fill_id];
   assign head_s0    = ent_head_q[fill_id];
   assign len_s0     = ent_len_q[fill_id];
+  assign patrol_s0  = ent_patrol_q[fill_id];
 
   assign lone_s2    = ent_lone_q[entry_s2];
 

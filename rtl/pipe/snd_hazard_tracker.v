@@ -41,6 +41,11 @@ module snd_hazard_tracker (
     dec_status,
     dec_device,
     dec_marked,
+    check_valid,
+    check_line,
+    held_valid,
+    held_poison,
+    repair_valid,
     done_valid,
     done_id,
     fm_mask,
@@ -178,6 +183,15 @@ module snd_hazard_tracker (
   input wire [DEC_W-1:0] dec_status;
   input wire [DEV_W-1:0] dec_device;
   input wire dec_marked;
+
+  // Repair of a patrol fill from the retained line cache: the check one
+  // cycle before the fill leaves the decoder, the cache's answer as it
+  // leaves, and the repair itself
+  output wire check_valid;
+  output wire [SUB_LINE_W-1:0] check_line;
+  input wire held_valid;
+  input wire held_poison;
+  output wire repair_valid;
   input wire done_valid;
   input wire [WP_W-1:0] done_id;
 
@@ -322,6 +336,7 @@ module snd_hazard_tracker (
   wire [SUB_LINE_W-1:0] tk_fill_line_s0;
   wire [SLOT_W-1:0] tk_fill_head_s0;
   wire [QLEN_W-1:0] tk_fill_len_s0;
+  wire tk_fill_patrol_s0;
   wire tk_fill_lone_s2;
   wire tk_fill_lone_s3;
   wire [BUF_W-1:0] tk_fill_buf_s3;
@@ -378,6 +393,8 @@ module snd_hazard_tracker (
   reg [CTX_W-1:0] tk_fill_ctx_q[1:DEC_STAGES];
   reg [DEC_STAGES:1] tk_fill_has_buf_q;
   reg [BUF_W-1:0] tk_fill_buf_q[1:DEC_STAGES];
+  reg [DEC_STAGES-1:1] tk_fill_patrol_q;
+  reg [SUB_LINE_W-1:0] tk_fill_line_q[1:DEC_STAGES-1];
 
   wire [ENTRY_W-1:0] tk_fill_entry_s3 = dec_entry;
   wire tk_fill_valid_s3 = dec_valid;
@@ -387,7 +404,18 @@ module snd_hazard_tracker (
   wire tk_fill_to_ctx_s3 = tk_fill_valid_s3 && tk_fill_to_ctx_q[3];
   wire tk_fill_to_buf_s3 = tk_fill_valid_s3 && !tk_fill_to_ctx_q[3] && !tk_fill_lone_s3;
   wire tk_fill_to_rob_s3 = tk_fill_valid_s3 && !tk_fill_to_ctx_q[3] && tk_fill_lone_s3;
-  wire tk_fill_dirty_s3 = lb_dirty[tk_fill_buf_s3] || tk_fill_scrub_s3;
+
+  // An uncorrectable patrol fill whose line the cache held at the check
+  // takes the retained line in place of the raw data, poisoned only when
+  // it was written poisoned, and dirty, so that it is written back.
+  wire tk_fill_repair_s3 = held_valid && (dec_status == DEC_UE);
+  wire tk_fill_poison_s3 = tk_fill_repair_s3 ? held_poison : tk_fill_bad_s3;
+  wire tk_fill_make_dirty_s3 = tk_fill_scrub_s3 || tk_fill_repair_s3;
+  wire tk_fill_dirty_s3 = lb_dirty[tk_fill_buf_s3] || tk_fill_make_dirty_s3;
+
+  assign check_valid  = tk_fill_patrol_q[2];
+  assign check_line   = tk_fill_line_q[2];
+  assign repair_valid = tk_fill_repair_s3;
 
   // Bank reads: fill merge first, it cannot wait
   wire [     BANKS-1:0] rd_fill = {BANKS{tk_fill_valid_q[2] && tk_fill_to_ctx_q[2] && tk_fill_has_buf_q[2]}} &
@@ -580,8 +608,8 @@ module snd_hazard_tracker (
 
   assign rob_valid        = tk_fill_to_rob_s3;
   assign rob_slot         = tk_fill_rob_s3;
-  assign rob_poison       = tk_fill_bad_s3 && !cfg_ue_error;
-  assign rob_error        = tk_fill_bad_s3 && cfg_ue_error;
+  assign rob_poison       = tk_fill_poison_s3 && !cfg_ue_error;
+  assign rob_error        = tk_fill_poison_s3 && cfg_ue_error;
   assign rob_busy         = tk_fill_valid_q[2] && tk_fill_lone_s2;
 
   reg                  tk_error_valid_q;
@@ -685,8 +713,8 @@ module snd_hazard_tracker (
   assign lb_fill_valid     = tk_fill_to_buf_s3 || tk_alloc_lone_ok;
   assign lb_fill_buf       = tk_alloc_lone_ok ? tk_alloc_lone_buf : tk_fill_buf_s3;
   assign lb_fill_all       = tk_alloc_lone_ok;
-  assign lb_fill_poison    = tk_fill_bad_s3;
-  assign lb_fill_dirty     = tk_fill_scrub_s3;
+  assign lb_fill_poison    = tk_fill_poison_s3;
+  assign lb_fill_dirty     = tk_fill_make_dirty_s3;
   assign lb_fill_corrected = tk_fill_corrected_s3;
   assign lb_merge_valid    = tk_acc && tk_merge;
   assign lb_merge_buf      = tk_hit ? tk_hit_buf : tk_new_buf;
@@ -758,6 +786,7 @@ module snd_hazard_tracker (
       .line_s0    (tk_fill_line_s0),
       .head_s0    (tk_fill_head_s0),
       .len_s0     (tk_fill_len_s0),
+      .patrol_s0  (tk_fill_patrol_s0),
       .entry_s2   (tk_fill_entry_q[2]),
       .lone_s2    (tk_fill_lone_s2),
       .dec_valid  (dec_valid),
@@ -854,8 +883,8 @@ module snd_hazard_tracker (
       .rd_accept   (rd_accept),
       .to_ctx_s3   (tk_fill_to_ctx_s3),
       .ctx_s3      (tk_fill_ctx_q[3]),
-      .poison_s3   (tk_fill_bad_s3 && !(tk_fill_has_buf_q[3] && lb_full[tk_fill_buf_q[3]])),
-      .dirty_s3    ((tk_fill_has_buf_q[3] && lb_dirty[tk_fill_buf_q[3]]) || tk_fill_scrub_s3),
+      .poison_s3   (tk_fill_poison_s3 && !(tk_fill_has_buf_q[3] && lb_full[tk_fill_buf_q[3]])),
+      .dirty_s3    ((tk_fill_has_buf_q[3] && lb_dirty[tk_fill_buf_q[3]]) || tk_fill_make_dirty_s3),
       .corrected_s3(tk_fill_corrected_s3),
       .lb_poison   (lb_poison),
       .lb_dirty    (lb_dirty),
@@ -957,10 +986,12 @@ module snd_hazard_tracker (
       tk_fill_valid_q   <= {(DEC_STAGES - 1) {1'b0}};
       tk_fill_to_ctx_q  <= {DEC_STAGES{1'b0}};
       tk_fill_has_buf_q <= {DEC_STAGES{1'b0}};
+      tk_fill_patrol_q  <= {(DEC_STAGES - 1) {1'b0}};
     end else begin
       tk_fill_valid_q   <= {tk_fill_valid_q[1], fill_valid || served_valid};
       tk_fill_to_ctx_q  <= {tk_fill_to_ctx_q[2:1], tk_fill_load};
       tk_fill_has_buf_q <= {tk_fill_has_buf_q[2:1], tk_fill_has_buf_s0};
+      tk_fill_patrol_q  <= {tk_fill_patrol_q[1], fill_valid && tk_fill_patrol_s0};
     end
   end
 
@@ -968,6 +999,8 @@ module snd_hazard_tracker (
   always @(posedge clk) begin
     tk_fill_entry_q[1] <= served_valid ? served_id : fill_id;
     tk_fill_entry_q[2] <= tk_fill_entry_q[1];
+    tk_fill_line_q[1]  <= tk_fill_line_s0;
+    tk_fill_line_q[2]  <= tk_fill_line_q[1];
     tk_fill_ctx_q[1]   <= tk_fill_load_ctx;
     tk_fill_buf_q[1]   <= tk_fill_buf_s0;
     for (s = 2; s <= DEC_STAGES; s = s + 1) begin

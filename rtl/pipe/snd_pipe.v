@@ -70,6 +70,7 @@ module snd_pipe #(
     ret_hit_valid,
     ret_line,
     ret_id,
+    ret_repair_valid,
     sch_rd_cmd_valid,
     sch_rd_cmd_addr,
     sch_rd_cmd_id,
@@ -173,6 +174,7 @@ module snd_pipe #(
   output wire ret_hit_valid;
   output wire [SUB_LINE_W-1:0] ret_line;
   output wire [ENTRY_W-1:0] ret_id;
+  output wire ret_repair_valid;
 
   // Scheduler
   output wire sch_rd_cmd_valid;
@@ -197,12 +199,14 @@ module snd_pipe #(
   localparam RD_REQ_W = SUB_LINE_W + ROB_W;
   localparam WR_REQ_W = SUB_LINE_W + LINE_W + STRB_W;
 
-  // Encoder side data: write-pending slot, line, hot residency, retain write
+  // Encoder side data: write-pending slot, line, hot residency, retain
+  // write, poisoned line
   localparam ENC_ID_LSB = 0;
   localparam ENC_LINE_LSB = ENC_ID_LSB + WP_W;
   localparam ENC_HOT = ENC_LINE_LSB + SUB_LINE_W;
   localparam ENC_RETAIN = ENC_HOT + 1;
-  localparam ENC_META_W = ENC_RETAIN + 1;
+  localparam ENC_POISON = ENC_RETAIN + 1;
+  localparam ENC_META_W = ENC_POISON + 1;
   localparam [DEV_W-1:0] LAST_DEVICE = DEVICES - 1;
   localparam [SCRUB_WAIT_W-1:0] SCRUB_TURN = SCRUB_WAIT;
 
@@ -493,6 +497,14 @@ module snd_pipe #(
   wire [DEV_W-1:0] dec_device;
   wire dec_marked;
   wire [ENTRY_W-1:0] dec_meta;
+  wire trk_check_valid;
+  wire [SUB_LINE_W-1:0] trk_check_line;
+  wire trk_repair_valid;
+  wire retain_held_valid;
+  wire retain_held_poison;
+  wire [LINE_W-1:0] retain_held_line;
+  wire [LINE_W-1:0] fill_data;
+  wire [CW_W-1:0] retain_rd_codeword;
   wire enc_out_valid;
   wire [CW_W-1:0] enc_out_codeword;
   wire [ENC_META_W-1:0] enc_out_meta;
@@ -681,6 +693,11 @@ module snd_pipe #(
       .dec_status       (dec_status),
       .dec_device       (dec_device),
       .dec_marked       (dec_marked),
+      .check_valid      (trk_check_valid),
+      .check_line       (trk_check_line),
+      .held_valid       (retain_held_valid),
+      .held_poison      (retain_held_poison),
+      .repair_valid     (trk_repair_valid),
       .done_valid       (sif_done_valid),
       .done_id          (sif_done_slot),
       .fm_mask          (trk_fm_mask),
@@ -782,7 +799,7 @@ module snd_pipe #(
       .fill_valid    (trk_lb_fill_valid),
       .fill_buf      (trk_lb_fill_buf),
       .fill_all      (trk_lb_fill_all),
-      .fill_data     (dec_line),
+      .fill_data     (fill_data),
       .fill_poison   (trk_lb_fill_poison),
       .fill_dirty    (trk_lb_fill_dirty),
       .fill_corrected(trk_lb_fill_corrected),
@@ -817,6 +834,16 @@ module snd_pipe #(
   // Fill data
   // ==========================================================================
 
+  // A repaired patrol fill takes the retained line, read from the cache's
+  // store in the cycle before, in place of the decoder's raw data
+  snd_ecc_extract u_held_extract (
+      .in_codeword(retain_rd_codeword),
+      .in_poison  (retain_held_poison),
+      .out_line   (retain_held_line)
+  );
+
+  assign fill_data = trk_repair_valid ? retain_held_line : dec_line;
+
   // Bytes already written in the buffer win over the fill
   wire [LINE_W-1:0] fm_buffer = trk_fm_bank ? lb_rd1_data : lb_rd0_data;
   wire [LINE_W-1:0] fill_line;
@@ -824,7 +851,7 @@ module snd_pipe #(
   genvar n;
   generate
     for (n = 0; n < STRB_W; n = n + 1) begin : g_fill_byte
-      assign fill_line[8*n+:8] = trk_fm_mask[n] ? fm_buffer[8*n+:8] : dec_line[8*n+:8];
+      assign fill_line[8*n+:8] = trk_fm_mask[n] ? fm_buffer[8*n+:8] : fill_data[8*n+:8];
     end
   endgenerate
 
@@ -951,7 +978,7 @@ module snd_pipe #(
   always @(posedge clk) begin
     if (trk_rob_valid) begin
       rob_slot_q   <= trk_rob_slot;
-      rob_data_q   <= dec_line;
+      rob_data_q   <= fill_data;
       rob_poison_q <= trk_rob_poison;
       rob_error_q  <= trk_rob_error;
     end else begin
@@ -1024,8 +1051,8 @@ module snd_pipe #(
   wire enc_in_valid = trk_enc_valid || rt_go;
   wire [LINE_W-1:0] enc_in_line = trk_enc_from_bank ? wb_line_q : seq_data[enc_ctx*LINE_W+:LINE_W];
   wire enc_in_poison = trk_enc_poison && !rt_go;
-  wire [ENC_META_W-1:0] enc_in_meta = rt_go ? {1'b1, 1'b1, rt_line, {WP_W{1'b0}}} :
-      {1'b0, trk_enc_hot, trk_enc_line, trk_enc_id};
+  wire [ENC_META_W-1:0] enc_in_meta = rt_go ? {1'b0, 1'b1, 1'b1, rt_line, {WP_W{1'b0}}} :
+      {enc_in_poison, 1'b0, trk_enc_hot, trk_enc_line, trk_enc_id};
 
   snd_ecc_encoder #(
       .META_W(ENC_META_W)
@@ -1055,31 +1082,47 @@ module snd_pipe #(
   wire                  sif_lk_lookup;
   wire                  sif_lk_take;
   wire                  retain_lk_hit;
-  wire [      CW_W-1:0] retain_rd_codeword;
   // The scheduler interface times the served codeword itself, and its
   // checker holds the two to the same cycle.
   wire                  retain_rd_valid_unused;
 
   snd_retain_cache u_retain (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg_enable (cfg_retain_enable),
-      .lk_valid   (sif_lk_valid),
-      .lk_line    (sif_lk_line),
-      .lk_hit     (retain_lk_hit),
-      .lk_take    (sif_lk_take),
-      .rd_valid   (retain_rd_valid_unused),
-      .rd_codeword(retain_rd_codeword),
-      .wr_valid   (enc_out_valid),
-      .wr_line    (enc_out_meta[ENC_LINE_LSB+:SUB_LINE_W]),
-      .wr_alloc   (enc_out_meta[ENC_HOT]),
-      .wr_codeword(enc_out_codeword)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_enable  (cfg_retain_enable),
+      .lk_valid    (sif_lk_valid),
+      .lk_line     (sif_lk_line),
+      .lk_hit      (retain_lk_hit),
+      .lk_take     (sif_lk_take),
+      .rd_valid    (retain_rd_valid_unused),
+      .rd_codeword (retain_rd_codeword),
+      .patrol_valid(trk_check_valid),
+      .patrol_line (trk_check_line),
+      .held_valid  (retain_held_valid),
+      .held_poison (retain_held_poison),
+      .wr_valid    (enc_out_valid),
+      .wr_line     (enc_out_meta[ENC_LINE_LSB+:SUB_LINE_W]),
+      .wr_alloc    (enc_out_meta[ENC_HOT]),
+      .wr_poison   (enc_out_meta[ENC_POISON]),
+      .wr_codeword (enc_out_codeword)
   );
+
+  // A repair shows in the cycle of its patrol fill's error event
+  reg ret_repair_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_repair_q <= 1'b0;
+    end else begin
+      ret_repair_q <= trk_repair_valid;
+    end
+  end
 
   assign ret_lookup_valid = sif_lk_lookup && cfg_retain_enable;
   assign ret_hit_valid    = sif_lk_take;
   assign ret_line         = sif_lk_line;
   assign ret_id           = sif_lk_id[ENTRY_W-1:0];
+  assign ret_repair_valid = ret_repair_q;
 
   // ==========================================================================
   // Scheduler interface
@@ -1128,6 +1171,7 @@ module snd_pipe #(
       .lk_line          (sif_lk_line),
       .lk_id            (sif_lk_id),
       .lk_hit           (retain_lk_hit),
+      .lk_hold          (trk_check_valid),
       .lk_take          (sif_lk_take),
       .lk_lookup        (sif_lk_lookup),
       .srv_codeword     (retain_rd_codeword),

@@ -12,9 +12,14 @@ module snd_retain_cache (
     lk_take,
     rd_valid,
     rd_codeword,
+    patrol_valid,
+    patrol_line,
+    held_valid,
+    held_poison,
     wr_valid,
     wr_line,
     wr_alloc,
+    wr_poison,
     wr_codeword
 );
 
@@ -36,10 +41,19 @@ module snd_retain_cache (
   output wire rd_valid;
   output wire [CW_W-1:0] rd_codeword;
 
+  // Check of a patrol fill one cycle before it leaves the decoder, and
+  // whether the cache held its line, with the codeword on rd_codeword in
+  // the next cycle
+  input wire patrol_valid;
+  input wire [SUB_LINE_W-1:0] patrol_line;
+  output wire held_valid;
+  output wire held_poison;
+
   // Codewords from the encoder
   input wire wr_valid;
   input wire [SUB_LINE_W-1:0] wr_line;
   input wire wr_alloc;
+  input wire wr_poison;
   input wire [CW_W-1:0] wr_codeword;
 
   localparam RANKS_W = RETAIN_LINES * RETAIN_W;
@@ -74,9 +88,12 @@ module snd_retain_cache (
 
   // Tags. Rank 0 is the most recently used entry and LAST_ENTRY the least.
   reg     [RETAIN_LINES-1:0] ret_valid_q;
-  reg     [  SUB_LINE_W-1:0] ret_line_q     [0:RETAIN_LINES-1];
+  reg     [  SUB_LINE_W-1:0] ret_line_q        [0:RETAIN_LINES-1];
+  reg     [RETAIN_LINES-1:0] ret_poison_q;
   reg     [     RANKS_W-1:0] ret_rank_q;
   reg                        ret_rd_valid_q;
+  reg                        ret_held_q;
+  reg                        ret_held_poison_q;
 
   // ==========================================================================
   // Tag compare
@@ -84,14 +101,16 @@ module snd_retain_cache (
 
   reg     [RETAIN_LINES-1:0] ret_lk_match;
   reg     [RETAIN_LINES-1:0] ret_wr_match;
+  reg     [RETAIN_LINES-1:0] ret_patrol_match;
   reg     [RETAIN_LINES-1:0] ret_oldest;
 
   integer                    e;
   always @(*) begin
     for (e = 0; e < RETAIN_LINES; e = e + 1) begin
-      ret_lk_match[e] = ret_valid_q[e] && (ret_line_q[e] == lk_line);
-      ret_wr_match[e] = ret_valid_q[e] && (ret_line_q[e] == wr_line);
-      ret_oldest[e]   = (ret_rank_q[e*RETAIN_W+:RETAIN_W] == LAST_ENTRY[RETAIN_W-1:0]);
+      ret_lk_match[e]     = ret_valid_q[e] && (ret_line_q[e] == lk_line);
+      ret_wr_match[e]     = ret_valid_q[e] && (ret_line_q[e] == wr_line);
+      ret_patrol_match[e] = ret_valid_q[e] && (ret_line_q[e] == patrol_line);
+      ret_oldest[e]       = (ret_rank_q[e*RETAIN_W+:RETAIN_W] == LAST_ENTRY[RETAIN_W-1:0]);
     end
   end
 
@@ -136,15 +155,29 @@ module snd_retain_cache (
   assign lk_hit = ret_lk_kept && (!ret_victim_wanted || ret_wr_present);
 
   wire [RETAIN_LINES-1:0] ret_lk_hit_v = {RETAIN_LINES{ret_lk_enabled}} & ret_lk_match & ~ret_written;
-  wire ret_store_rd_en = lk_take;
-  wire [RETAIN_W-1:0] ret_store_rd_addr = index_of(ret_lk_match);
+
+  // A patrol fill is checked by the same rule as a lookup, and its entry is
+  // read at once, whatever the fill's status. No read is taken in a check
+  // cycle, so the read port is free and the address follows patrol_valid,
+  // which comes from a register. A check is not a use of the entry.
+  wire [RETAIN_LINES-1:0] ret_held_v = {RETAIN_LINES{patrol_valid && cfg_enable}} & ret_patrol_match & ~ret_written;
+  wire ret_held = (ret_held_v != {RETAIN_LINES{1'b0}});
+
+  wire ret_store_rd_en = lk_take || ret_held;
+  wire [RETAIN_W-1:0] ret_store_rd_addr = patrol_valid ? index_of(ret_patrol_match) : index_of(ret_lk_match);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ret_rd_valid_q <= 1'b0;
+      ret_held_q     <= 1'b0;
     end else begin
       ret_rd_valid_q <= lk_take;
+      ret_held_q     <= ret_held;
     end
+  end
+
+  always @(posedge clk) begin
+    ret_held_poison_q <= ((ret_held_v & ret_poison_q) != {RETAIN_LINES{1'b0}});
   end
 
   snd_ram_1r1w #(
@@ -162,7 +195,9 @@ module snd_retain_cache (
       .rd_data(rd_codeword)
   );
 
-  assign rd_valid = ret_rd_valid_q;
+  assign rd_valid    = ret_rd_valid_q;
+  assign held_valid  = ret_held_q;
+  assign held_poison = ret_held_poison_q;
 
   // ==========================================================================
   // Replacement order
@@ -217,11 +252,14 @@ module snd_retain_cache (
     end
   end
 
-  // Lines, meaningful only while valid
+  // Lines and poison flags, meaningful only while valid
   always @(posedge clk) begin
     for (s = 0; s < RETAIN_LINES; s = s + 1) begin
       if (ret_alloc && ret_victim[s]) begin
         ret_line_q[s] <= wr_line;
+      end
+      if (ret_written[s]) begin
+        ret_poison_q[s] <= wr_poison;
       end
     end
   end

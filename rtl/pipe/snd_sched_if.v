@@ -14,6 +14,7 @@ module snd_sched_if (
     lk_line,
     lk_id,
     lk_hit,
+    lk_hold,
     lk_take,
     lk_lookup,
     srv_codeword,
@@ -58,11 +59,13 @@ module snd_sched_if (
   input wire rd_patrol;
 
   // Lookup of the head read in the retained line cache, and the codeword
-  // of a served read, one cycle after its lookup
+  // of a served read, one cycle after its lookup. The store is not read
+  // for a read while the cache checks a patrol fill (lk_hold).
   output wire lk_valid;
   output wire [SUB_LINE_W-1:0] lk_line;
   output wire [SCH_ID_W-1:0] lk_id;
   input wire lk_hit;
+  input wire lk_hold;
   output wire lk_take;
   output wire lk_lookup;
   input wire [CW_W-1:0] srv_codeword;
@@ -135,7 +138,8 @@ module snd_sched_if (
   // cycle and leaves in its lookup cycle: served when the cache holds its
   // line and no served codeword waits, else sent when a read credit is held
   // and no served codeword waits or arrives. A hit that finds the return
-  // path busy waits for it rather than go to DRAM.
+  // path busy, or the store held by a patrol check, waits rather than go
+  // to DRAM.
   wire                  sif_rd_head_valid = sif_rdq_valid || rd_valid;
   wire [SUB_LINE_W-1:0] sif_rd_head_line;
   wire [  SCH_ID_W-1:0] sif_rd_head_id;
@@ -149,7 +153,7 @@ module snd_sched_if (
   assign lk_id = sif_rd_head_id;
 
   assign sif_rd_credit_held = (sif_rd_credit_q != {CREDIT_W{1'b0}});
-  assign sif_rd_serve = lk_valid && lk_hit && !sif_srvq_valid;
+  assign sif_rd_serve = lk_valid && lk_hit && !sif_srvq_valid && !lk_hold;
   assign sif_rd_issue = sif_rd_head_valid && !(lk_valid && lk_hit) && sif_rd_credit_held && !sif_srv_wait;
   assign sif_rd_leave = sif_rd_serve || sif_rd_issue;
   assign sif_rd_pop = sif_rdq_valid && sif_rd_leave;

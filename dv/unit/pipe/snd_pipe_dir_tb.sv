@@ -106,6 +106,7 @@ module snd_pipe_dir_tb;
   logic         ret_hit_valid;
   logic [ 32:0] ret_line;
   logic [  6:0] ret_id;
+  logic         ret_repair_valid;
   logic         sch_rd_cmd_valid;
   logic [ 32:0] sch_rd_cmd_addr;
   logic [  6:0] sch_rd_cmd_id;
@@ -186,6 +187,7 @@ module snd_pipe_dir_tb;
       .ret_hit_valid    (ret_hit_valid),
       .ret_line         (ret_line),
       .ret_id           (ret_id),
+      .ret_repair_valid (ret_repair_valid),
       .sch_rd_cmd_valid (sch_rd_cmd_valid),
       .sch_rd_cmd_addr  (sch_rd_cmd_addr),
       .sch_rd_cmd_id    (sch_rd_cmd_id),

@@ -108,6 +108,7 @@ module snd_pipe_tb;
   logic         ret_hit_valid;
   logic [ 32:0] ret_line;
   logic [  6:0] ret_id;
+  logic         ret_repair_valid;
   logic         sch_rd_cmd_valid;
   logic [ 32:0] sch_rd_cmd_addr;
   logic [  6:0] sch_rd_cmd_id;
@@ -188,6 +189,7 @@ module snd_pipe_tb;
       .ret_hit_valid    (ret_hit_valid),
       .ret_line         (ret_line),
       .ret_id           (ret_id),
+      .ret_repair_valid (ret_repair_valid),
       .sch_rd_cmd_valid (sch_rd_cmd_valid),
       .sch_rd_cmd_addr  (sch_rd_cmd_addr),
       .sch_rd_cmd_id    (sch_rd_cmd_id),
@@ -1257,6 +1259,102 @@ module snd_pipe_tb;
     cfg_wb_delay <= 16'd64;
   endtask
 
+  // Patrol reads of retained lines whose DRAM copies became uncorrectable.
+  // The model keeps each line's data, which the repair must give to the
+  // ops queued behind the scrub, to later reads and to DRAM. The ops are
+  // sent once the scrub is accepted, so that the scrub's read is the first.
+  int n_repair = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ret_repair_valid) begin
+      n_repair++;
+      if (!err_valid || err_status != DEC_UE || !err_patrol) fail("repair without an uncorrectable patrol event");
+    end
+  end
+
+  task automatic wait_scrubs();
+    while (scrub_q.size() || scrub_sent.size()) @(posedge clk);
+  endtask
+
+  task automatic test_patrol_repair();
+    line_addr_t line = 33'h0_0014_0000;
+    line_addr_t cold = 33'h0_0014_1000;
+    bit [9:0] tag;
+    int hits;
+    int writes[8];
+    cfg_retain_enable  <= 1'b1;
+    cfg_retain_min_ops <= 8'd1;
+    cfg_wb_delay       <= 16'd0;
+    u_dram.rd_lat_min = 40;
+    u_dram.rd_lat_max = 60;
+    repeat (4) @(posedge clk);
+
+    // Hot lines written back, so that the cache holds them. Line 7 is
+    // poisoned first and written back poisoned in a hot turn by a partial
+    // write beside an atomic that is not performed.
+    u_dram.make_poisoned(line + 7);
+    for (int i = 0; i < 7; i++) send_amo(line + i, 0, OP_ADD, 3, i + 1, 0, tag);
+    send_amo(line + 7, 0, OP_ADD, 3, 1, 0, tag);
+    send_write(line + 7, {16{32'h5a5a_0000}}, 64'h0000_0000_0000_ff00);
+    drain();
+    foreach (writes[i]) writes[i] = u_dram.wr_seen.exists(line + i) ? u_dram.wr_seen[line+i] : 0;
+
+    // Faults in the DRAM copies, two devices each, and in a line the cache
+    // never held, which the model learns from DRAM
+    for (int i = 0; i < 8; i++) u_dram.make_bad(line + i, i % 10, (i + 4) % 10);
+    u_dram.make_bad(cold, 2, 7);
+
+    // A scrub alone
+    send_scrub(line);
+    drain();
+
+    // Reads, atomics and a partial write queued behind the scrub
+    send_scrub(line + 1);
+    wait_scrubs();
+    for (int k = 0; k < 4; k++) begin
+      send_read(line + 1);
+      send_amo(line + 1, 16 * k, OP_ADD, 3, k + 1, 0, tag);
+    end
+    send_write(line + 1, {16{32'h0bad_cafe}}, 64'h0000_00ff_0000_0000);
+    drain();
+
+    // Patrol reads of several lines in flight at once, with traffic beside
+    // them, and the poisoned line
+    for (int i = 2; i < 8; i++) send_scrub(line + i);
+    for (int i = 0; i < 6; i++) send_amo(line + 32 + i, 0, OP_XOR, 3, i, 0, tag);
+    wait_scrubs();
+    for (int i = 2; i < 8; i++) send_read(line + i);
+    drain();
+
+    // A patrol read of a line the cache does not hold is not repaired
+    touch(cold);
+    send_scrub(cold);
+    drain();
+
+    // The cache still holds every repaired line, and serves reads of it
+    hits = n_hit;
+    for (int i = 0; i < 8; i++) send_read(line + i);
+    drain();
+    if (n_hit != hits + 8) fail($sformatf("%0d of 8 reads of repaired lines served", n_hit - hits));
+
+    // Every repaired line was written back once, line 1 perhaps again by
+    // atomics that came after its repaired turn, and reads of each from
+    // DRAM return its data
+    for (int i = 0; i < 8; i++) begin
+      int now = u_dram.wr_seen.exists(line + i) ? u_dram.wr_seen[line+i] : 0;
+      if (now < writes[i] + 1 || (i != 1 && now != writes[i] + 1)) begin
+        fail($sformatf("line %h written %0d times after its repair", line + i, now - writes[i]));
+      end
+    end
+    cfg_retain_enable <= 1'b0;
+    repeat (2) @(posedge clk);
+    for (int i = 0; i < 8; i++) send_read(line + i);
+    drain();
+    if (n_repair != 8) fail($sformatf("%0d patrol reads repaired, 8 expected", n_repair));
+    if (u_dram.wr_seen.exists(cold)) fail("a patrol read of a line the cache did not hold wrote it back");
+    $display("patrol repair: %0d patrol reads repaired", n_repair);
+  endtask
+
   // Hot traffic with the enable cleared and set again at random, so that
   // codewords in the encoder meet a clear
   task automatic test_retain_toggle();
@@ -1328,6 +1426,7 @@ module snd_pipe_tb;
       "exhaust":        test_exhaust();
       "retain_latency": test_retain_latency();
       "retain_toggle":  test_retain_toggle();
+      "patrol_repair":  test_patrol_repair();
       default:          fail({"unknown test ", test_name});
     endcase
 

@@ -24,9 +24,14 @@ module snd_retain_cache_tb;
   logic      lk_take;
   logic      rd_valid;
   codeword_t rd_codeword;
+  logic      patrol_valid;
+  line_t     patrol_line;
+  logic      held_valid;
+  logic      held_poison;
   logic      wr_valid;
   line_t     wr_line;
   logic      wr_alloc;
+  logic      wr_poison;
   codeword_t wr_codeword;
 
   snd_retain_cache u_dut (
@@ -39,9 +44,14 @@ module snd_retain_cache_tb;
       .lk_take    (lk_take),
       .rd_valid   (rd_valid),
       .rd_codeword(rd_codeword),
+      .patrol_valid(patrol_valid),
+      .patrol_line(patrol_line),
+      .held_valid (held_valid),
+      .held_poison(held_poison),
       .wr_valid   (wr_valid),
       .wr_line    (wr_line),
       .wr_alloc   (wr_alloc),
+      .wr_poison  (wr_poison),
       .wr_codeword(wr_codeword)
   );
 
@@ -76,8 +86,11 @@ module snd_retain_cache_tb;
   line_t     model_line      [LINES];
   int        model_rank      [LINES];
   codeword_t model_store     [LINES];
+  bit        model_poison    [LINES];
   bit        model_take_q;
   codeword_t model_expect_q;
+  bit        model_held_q;
+  bit        model_held_poison_q;
 
   // Counts of the events that the run must reach
   int        hits = 0;
@@ -91,6 +104,9 @@ module snd_retain_cache_tb;
   int        take_and_write = 0;
   int        disables = 0;
   int        resets = 0;
+  int        checks = 0;
+  int        helds = 0;
+  int        held_written = 0;
 
   function automatic void model_reset();
     for (int i = 0; i < LINES; i++) begin
@@ -98,6 +114,7 @@ module snd_retain_cache_tb;
       model_rank[i]  = i;
     end
     model_take_q = 1'b0;
+    model_held_q = 1'b0;
   endfunction
 
   function automatic int model_find(line_t line);
@@ -133,14 +150,18 @@ module snd_retain_cache_tb;
   always @(posedge clk or negedge rst_n) begin
     int  found;
     int  written;
+    int  checked;
     bit  alloc;
     bit  expect_hit;
+    bit  expect_held;
     if (!rst_n) begin
       model_reset();
     end else begin
       written    = model_written(alloc);
       found      = lk_valid ? model_find(lk_line) : -1;
       expect_hit = lk_valid && cfg_enable && (found >= 0) && (found != written);
+      checked    = patrol_valid ? model_find(patrol_line) : -1;
+      expect_held = patrol_valid && cfg_enable && (checked >= 0) && (checked != written);
 
       if (lk_hit !== expect_hit) begin
         fail($sformatf("lookup of %h: hit %b, expected %b (entry %0d, written %0d)", lk_line, lk_hit, expect_hit,
@@ -149,6 +170,10 @@ module snd_retain_cache_tb;
       if (rd_valid !== model_take_q) fail($sformatf("read valid %b, take before %b", rd_valid, model_take_q));
       if (rd_valid && rd_codeword !== model_expect_q) fail("read codeword differs from the last written");
       if (lk_take && !expect_hit) fail("testbench took a lookup that does not hit");
+      if (lk_take && patrol_valid) fail("testbench took a lookup in a patrol check");
+      if (held_valid !== model_held_q) fail($sformatf("held %b, expected %b", held_valid, model_held_q));
+      if (held_valid && rd_codeword !== model_expect_q) fail("codeword of a patrol check differs from the last written");
+      if (held_valid && held_poison !== model_held_poison_q) fail("poison flag of a patrol check differs");
 
       // Counts
       if (expect_hit) hits++;
@@ -157,6 +182,8 @@ module snd_retain_cache_tb;
         if (alloc) victim_lookups++;
       end
       if (lk_take && written >= 0) take_and_write++;
+      if (patrol_valid && cfg_enable) checks++;
+      if (patrol_valid && cfg_enable && checked >= 0 && checked == written) held_written++;
       if (wr_valid && cfg_enable && !alloc && written >= 0) write_throughs++;
       if (wr_valid && cfg_enable && written < 0) dropped_writes++;
 
@@ -167,6 +194,14 @@ module snd_retain_cache_tb;
         model_expect_q = model_store[found];
         model_touch(found);
       end
+
+      // A patrol check reads its entry and is no use of it
+      model_held_q = expect_held;
+      if (expect_held) begin
+        helds++;
+        model_expect_q      = model_store[checked];
+        model_held_poison_q = model_poison[checked];
+      end
       if (written >= 0) begin
         if (alloc) begin
           allocs++;
@@ -174,7 +209,8 @@ module snd_retain_cache_tb;
           model_valid[written] = 1'b1;
           model_line[written]  = wr_line;
         end
-        model_store[written] = wr_codeword;
+        model_store[written]  = wr_codeword;
+        model_poison[written] = wr_poison;
         model_touch(written);
       end
       if (!cfg_enable) begin
@@ -208,6 +244,21 @@ module snd_retain_cache_tb;
   // in the same cycle, as the scheduler interface takes it.
   bit enable_want = 1'b0;
 
+  // A patrol check and the poison flag of a write, set by the random phases.
+  // No lookup is taken in a check cycle, as in the scheduler interface.
+  bit    patrol_want = 1'b0;
+  line_t patrol_want_line;
+  bit    poison_want = 1'b0;
+
+  // The checks draw from a stream of their own, so that the other traffic
+  // of a seed is the same as without them
+  int    check_odds = 10;
+  int    check_seed = 1;
+
+  function automatic int check_draw(int range);
+    return int'({$random(check_seed)} % range);
+  endfunction
+
   task automatic drive(input bit look, input line_t look_line, input bit take, input bit write, input line_t line,
                        input bit alloc, input codeword_t codeword, output bit hit);
     @(negedge clk);
@@ -218,10 +269,13 @@ module snd_retain_cache_tb;
     wr_valid    = write;
     wr_line     = line;
     wr_alloc    = alloc;
+    wr_poison   = write && poison_want;
     wr_codeword = codeword;
+    patrol_valid = patrol_want;
+    patrol_line  = patrol_want_line;
     #1;
     hit     = lk_hit;
-    lk_take = take && lk_hit;
+    lk_take = take && lk_hit && !patrol_want;
   endtask
 
   task automatic idle();
@@ -267,6 +321,7 @@ module snd_retain_cache_tb;
     lk_valid = 1'b0;
     lk_take  = 1'b0;
     wr_valid = 1'b0;
+    patrol_valid = 1'b0;
     resets++;
     repeat (hold) @(negedge clk);
     @(posedge clk);
@@ -463,9 +518,12 @@ module snd_retain_cache_tb;
         if (hit) fail("random: lookup hit in the first cycle after reset");
         continue;
       end
-      line      = pool[$urandom%pool_size];
-      look      = ($urandom % 100) < look_odds;
-      look_line = pool[$urandom%pool_size];
+      line        = pool[$urandom%pool_size];
+      look        = ($urandom % 100) < look_odds;
+      look_line   = pool[$urandom%pool_size];
+      poison_want = check_draw(4) == 0;
+      patrol_want = check_draw(100) < check_odds;
+      patrol_want_line = check_draw(2) ? line : pool[check_draw(pool_size)];
       case ($urandom % 10)
         0: look_line = line;
         1: begin
@@ -477,6 +535,8 @@ module snd_retain_cache_tb;
       drive(look, look_line, ($urandom % 100) < take_odds, ($urandom % 100) < write_odds, line,
             ($urandom % 100) < alloc_odds, random_codeword(), hit);
     end
+    patrol_want = 1'b0;
+    poison_want = 1'b0;
   endtask
 
   // ==========================================================================
@@ -498,6 +558,8 @@ module snd_retain_cache_tb;
     lk_take    = 1'b0;
     wr_valid   = 1'b0;
     wr_alloc   = 1'b0;
+    wr_poison  = 1'b0;
+    patrol_valid = 1'b0;
     model_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -524,17 +586,20 @@ module snd_retain_cache_tb;
     idle();
 
     if (errors == 0 && takes > 1000 && evictions > 100 && victim_lookups > 10 && take_and_write > 100 &&
-        write_throughs > 100 && dropped_writes > 100 && disables > 5 && resets > 5) begin
+        write_throughs > 100 && dropped_writes > 100 && disables > 5 && resets > 5 && helds > 100 &&
+        held_written > 5) begin
       $display("TEST PASSED: %0d hits, %0d takes, %0d allocations, %0d evictions, %0d write-throughs", hits, takes,
                allocs, evictions, write_throughs);
       $display("  %0d lookups of the entry written, %0d of them its victim, %0d takes beside a write", written_lookups,
                victim_lookups, take_and_write);
       $display("  %0d writes dropped, %0d disables, %0d resets", dropped_writes, disables, resets);
+      $display("  %0d patrol checks, %0d held, %0d on the entry written", checks, helds, held_written);
     end else begin
       $display("TEST FAILED: %0d errors, %0d takes, %0d evictions, %0d victim lookups, %0d takes beside a write",
                errors, takes, evictions, victim_lookups, take_and_write);
       $display("  %0d write-throughs, %0d writes dropped, %0d disables, %0d resets", write_throughs, dropped_writes,
                disables, resets);
+      $display("  %0d patrol checks, %0d held, %0d on the entry written", checks, helds, held_written);
     end
     $finish;
   end

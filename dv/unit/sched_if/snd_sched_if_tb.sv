@@ -25,6 +25,7 @@ module snd_sched_if_tb;
   logic [LINE_W-1:0] lk_line;
   logic [  ID_W-1:0] lk_id;
   logic              lk_hit;
+  logic              lk_hold;
   logic              lk_take;
   logic              lk_lookup;
   logic [  CW_W-1:0] srv_codeword;
@@ -67,6 +68,7 @@ module snd_sched_if_tb;
       .lk_line          (lk_line),
       .lk_id            (lk_id),
       .lk_hit           (lk_hit),
+      .lk_hold          (lk_hold),
       .lk_take          (lk_take),
       .lk_lookup        (lk_lookup),
       .srv_codeword     (srv_codeword),
@@ -138,8 +140,16 @@ module snd_sched_if_tb;
 
   assign lk_hit = hit_on && lk_valid && (lk_line[1:0] == 2'b00);
 
+  // Patrol checks hold the store now and then, from a register as in the
+  // pipeline
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lk_hold <= 1'b0;
+    else lk_hold <= hit_on && ($urandom_range(0, 7) == 0);
+  end
+
   always @(posedge clk) begin
     srv_codeword <= lk_take ? line_codeword(lk_line) : 'x;
+    if (rst_n && lk_hold && lk_take) fail("read served in the cycle of a patrol check");
     if (rst_n && lk_lookup) lookups++;
     if (rst_n && lk_take && !lk_lookup) fail("read served outside its lookup cycle");
     if (rst_n && lk_valid === 1'b0 && lk_take === 1'b1) fail("read served with no lookup");
