@@ -95,10 +95,12 @@ Every ready output comes from a flop that reset clears.
      - Credit counters, read command queue and cache lookup, write-out
        queue, returns and the served codeword queue
    * - Retained line cache
-     - ``retain_cache``
+     - ``retain_cache``, ``ecc_extract``
      - per pipeline
      - Codewords of 16 recently hot lines, written through from the
-       encoder and read by the read command path
+       encoder and read by the read command path and by the repair of an
+       uncorrectable patrol fill, whose line ``ecc_extract`` takes from the
+       retained codeword
    * - Response return
      - ``resp_return``
      - shared
@@ -408,6 +410,8 @@ Signal             Width  Dir  Meaning
 ``lk_line``        33     out  Line address of the head read
 ``lk_id``          7      out  Tracker entry of the head read
 ``lk_hit``         1      in   The cache holds the line
+``lk_hold``        1      in   A patrol fill is checked in the cache in this
+                               cycle, so no read is served
 ``lk_take``        1      out  The head read is served by the cache
 ``lk_lookup``      1      out  A non-patrol read leaves in this cycle, its
                                lookup cycle
@@ -618,11 +622,19 @@ Signal             Width  Dir  Meaning
 ``lk_take``        1      in   Serve the hit: read the store, a use of the
                                entry
 ``rd_valid``       1      out  ``lk_take`` delayed by one cycle
-``rd_codeword``    640    out  Codeword of the served read
+``rd_codeword``    640    out  Codeword of the served read, or of the line
+                               held at a patrol check
+``patrol_valid``   1      in   A patrol fill is in its check cycle, one cycle
+                               before it leaves the decoder, from registers
+``patrol_line``    33     in   Its line address, from registers
+``held_valid``     1      out  The line checked in the previous cycle was
+                               held, and its codeword is on ``rd_codeword``
+``held_poison``    1      out  That codeword was written poisoned
 ``wr_valid``       1      in   A codeword leaves the encoder
 ``wr_line``        33     in   Its line address
 ``wr_alloc``       1      in   Its residency was hot, so an absent line may
                                take an entry
+``wr_poison``      1      in   The line was encoded poisoned
 ``wr_codeword``    640    in   The codeword
 =================  =====  ===  ===============================================
 
@@ -849,6 +861,18 @@ the cycle. A retain write goes to the cache alone and takes no write-out
 slot, no write-pending slot and no credit. It is dropped when a write-back
 enters the encoder in the same cycle. Every codeword reaches the cache in
 encoder order.
+
+A patrol fill is checked against the cache one cycle before it leaves the
+decoder, from the line and patrol flag that the fill pipeline registers. A
+held line's codeword is read from the store in that cycle, and no read is
+served then. When the fill leaves the decoder uncorrectable and its line was
+held, the tracker treats it as a repaired fill (Interface Specification,
+section 14.4): the data bits of the retained codeword, without the device 0
+share of the poison pattern when the cache marks it poisoned, replace the
+decoder's raw data at the fill data select, the line is poisoned only by that
+mark, and it is made dirty. The line goes on to its context or buffer as the
+fill would have, and leaves by the normal write-back. The error event is
+that of the decoder output and is not changed.
 
 4 Entry States
 ==============
@@ -1194,9 +1218,9 @@ entry can be read again in a few cycles instead of from DRAM. It is
 write-through and never holds the only copy of a line, so a reset, a
 disable or an eviction loses nothing.
 
-In this revision the unit is built and verified on its own. No pipeline
-instantiates it yet, and ``snd_pipe``, ``snd_sched_if`` and the register
-file do not drive it.
+Each pipeline instantiates the unit beside its scheduler interface (section
+3.8). Besides serving reads, it supplies the retained line for the repair of
+a patrol read that finds the DRAM copy uncorrectable (section 9.8).
 
 9.2 Ports
 ---------
@@ -1215,10 +1239,17 @@ Signal              Width  Dir  Meaning
                                 ``lk_hit``
 ``rd_valid``        1      out  Store read data, one cycle after ``lk_take``
 ``rd_codeword``     640    out  Codeword read
+``patrol_valid``    1      in   A patrol fill is checked, one cycle before it
+                                leaves the decoder, from a register
+``patrol_line``     33     in   Line of the check, from a register
+``held_valid``      1      out  The line checked in the previous cycle was
+                                held, and its codeword is on ``rd_codeword``
+``held_poison``     1      out  That codeword was written poisoned
 ``wr_valid``        1      in   A codeword leaves the encoder
 ``wr_line``         33     in   Its line
 ``wr_alloc``        1      in   The line's residency was hot, so an absent
                                 line may take an entry
+``wr_poison``       1      in   The line was encoded with the poison pattern
 ``wr_codeword``     640    in   The codeword
 ==================  =====  ===  ==============================================
 
@@ -1239,6 +1270,8 @@ Register           Width       Reset        Content
                                             valid
 ``ret_rank_q``     4           entry index  Replacement rank, 0 for the most
                                             recently used entry
+``ret_poison_q``   1           none         The codeword was written
+                                            poisoned, read only while valid
 =================  ==========  ===========  ==================================
 
 At most one valid entry holds a line at any time, because a write of a
@@ -1302,5 +1335,23 @@ While ``cfg_enable`` is clear, no tag is written and every valid bit is
 clear. Clearing it invalidates every entry at the next clock edge, and no
 lookup hits from the cycle it is clear. Setting it again starts from an
 empty cache. Reset clears every valid bit and returns the ranks to the entry
-indices. The store and the tag lines need no reset, because nothing reads
-them while the entry is invalid.
+indices. The store, the tag lines and the poison flags need no reset,
+because nothing reads them while the entry is invalid.
+
+9.8 Patrol checks
+-----------------
+
+The pipeline checks every patrol fill against the tags one cycle before the
+fill leaves the decoder (Interface Specification, section 14.4). The line
+arrives on ``patrol_line`` from a register of the fill pipeline and is
+compared with the 16 tags by the rule of a lookup: the entry must be valid,
+``cfg_enable`` set, and the entry not written in the same cycle. A held line
+has its store entry read in that cycle, whatever the fill's status, and
+``held_valid`` and ``held_poison`` come from registers in the next cycle,
+beside the codeword on ``rd_codeword``.
+
+The scheduler interface serves no read in a check cycle, so the store's read
+port is free. The read address is chosen by ``patrol_valid``, which comes
+from a register, and the check only adds its enable to the store read. A
+check is not a use, and the ranks do not change. The written entry's poison
+flag is taken from ``wr_poison`` with every store write.

@@ -50,7 +50,8 @@ Module                    Function
 
 The decoder, encoder, atomic ALU, FP adder and scheduler interface are
 instantiated from their own units. ``snd_pipe`` also holds the register of
-the retain write ahead of the encoder (section 14.3).
+the retain write ahead of the encoder (section 14.3) and the fill data select
+of a repaired patrol fill (section 14.4).
 
 2. Accept interface
 ===================
@@ -552,6 +553,10 @@ The decoder status at the fill is applied as follows.
   entry created in WB_WAIT by a scrub that found its line in the
   write-pending table. The scrub that joins an existing entry does not set
   it.
+* An uncorrectable patrol fill whose line the retained line cache held at
+  its check takes the retained line, is poisoned only if that line was
+  written poisoned, and is made dirty (section 14.4). Its error event is
+  unchanged.
 
 Reads and atomics on a poisoned line answer by the UE mode sampled at execute:
 POISON mode sets ``rob_wr_poison`` or status POISON, ERROR mode sets
@@ -570,8 +575,10 @@ data store output merged by the execute stage, so a partial write is visible
 to the next op in the next cycle, and the buffer bank output merged with the
 decoder output or loaded into a context. The output of the retained line
 cache's store passes the select of the decoder input (section 14.2) into the
-syndrome stage of the decoder, as scheduler read data does from its port. No
-RAM read address comes from a RAM output in the same cycle.
+syndrome stage of the decoder, as scheduler read data does from its port, and
+for a repaired patrol fill it passes the poison share XOR and the fill data
+select (section 14.4) into the merge with the buffer bank. No RAM read address
+comes from a RAM output in the same cycle.
 
 The tags of the retained line cache are compared in the cycle that loads the
 read command register, from the head read, which comes from the read command
@@ -582,6 +589,14 @@ register. The tracker hands a read over whenever the queue has room, so the
 hit does not reach the tracker. The retain write enters the encoder one cycle
 after the context end, from a registered context index, so that the end
 decision does not reach the encoder's check symbols.
+
+The patrol check compares a registered line with the tags, beside the
+lookup's compare, and its result only enables the store read and is
+registered. The serve hold of the check cycle comes from the registered
+patrol flag of the fill pipeline and adds a term from registers beside the
+queue-empty term of the serve decision, not behind the tag compare. At the decoder output the repair
+is the registered held flag and a compare of the registered status, which
+selects the fill data and the poison and dirty flags of the fill.
 
 The free-buffer count feeds the write-back decisions only. It is updated one
 cycle late from the registered allocation and release masks, because a count
@@ -750,6 +765,22 @@ it holds a codeword. The tests with ``retain`` in their names run with the cache
 enabled, and the testbench counts the hits at the observation point. The
 tests are listed in ``dv/lists/pipe.list``.
 
+For the repair of patrol fills the pipeline checker checks that a check is
+followed by a patrol fill leaving the decoder, that a repair is exactly a
+held line and an uncorrectable patrol fill, that the repaired line enters
+its context or buffer dirty, and that ``ret_repair_valid`` comes in the cycle
+of an uncorrectable patrol event. The cache checker checks a check against
+its tags by the rule of a lookup and the codeword and poison flag it returns
+against the last written, and the scheduler interface checker that no read
+is served in a check cycle. ``pipe_patrol_repair`` corrupts the DRAM copies
+of eight retained lines, one written back poisoned, patrols them alone, with
+reads, atomics and a partial write queued behind the scrub, and several at
+once, and checks every response against the model, one write-back of each
+repaired line, reads served from the cache and from DRAM afterwards, and a
+patrol read of a line the cache did not hold, which is not repaired. The
+same test with the repair taken out of a copy of the tracker failed on the
+first responses queued behind a repaired scrub.
+
 14. Retained line cache
 =======================
 
@@ -831,3 +862,34 @@ context's line and address, which stay until a new line arrives at the end
 of that cycle, enter the encoder through the register's context index, unless
 the write-back path uses the encoder in that cycle, which drops the retain
 write. The entry is freed at the grant as for any release.
+
+The encoder also carries the line's poison flag, which the cache keeps with
+each entry for the repair below.
+
+14.4 Patrol repair
+------------------
+
+The fill pipeline registers the patrol flag of every read data return, read
+from its entry as it enters the decoder, and the line of the entry, and
+passes both to stage 2, the check cycle of the Interface Specification,
+section 14.4. The flag of stage 2 is ``trk_check_valid``. It asks the cache
+about the line, which reads the held line's codeword in that cycle, and
+holds the served reads of the scheduler interface for that cycle.
+
+In the next cycle the fill leaves the decoder. The cache's registered held
+flag and an uncorrectable status make the repair (``trk_repair_valid``).
+``snd_ecc_extract`` takes the data bits of the codeword on the store output,
+and removes the device 0 share of the poison pattern when the cache's
+poison flag is set. The repair selects that line in place of the decoder's
+line at the fill data select, which feeds the merge into a context, the
+buffer write and the reorder write register. The fill's poison flag becomes
+the cache's poison flag, and the fill is dirty. Nothing else of the fill
+changes: its context or buffer, the entry's next state and the error event
+are those of the unrepaired fill. A dirty line with the scrub op queued goes
+to its context or buffer, and leaves by a context end or an IDLE write-back,
+so the repaired codeword takes a write-pending slot, a write-out slot and a
+write credit as any write-back.
+
+``snd_pipe`` registers the repair and shows it as ``ret_repair_valid`` in the
+cycle of the error event, which the tracker also registers from the decoder
+output.

@@ -604,8 +604,9 @@ into consecutive runs called residencies:
 * Every request accepted between a read command and its read data return
   belongs to the residency of that read.
 * The line as decoded from that read (section 8) is the state seen by the
-  first request of the residency. Writes merged before the data returned
-  keep their bytes.
+  first request of the residency, or the retained line for a patrol read
+  repaired from the retained line cache (section 14.4). Writes merged before
+  the data returned keep their bytes.
 * A residency ends by releasing a clean line or by writing back a dirty line.
   The write carries the line after every request of the residency.
 
@@ -682,8 +683,9 @@ comes in a later cycle than the return of the previous one.
 
 A write command is sent only for a dirty line, when its residency ends. A
 line becomes dirty by a write beat, by an atomic that is performed (a failed
-CAS excepted), and by a demand-scrub or patrol-scrub correction (section
-9.3). The codeword written is the encoding of the line after every request
+CAS excepted), by a demand-scrub or patrol-scrub correction (section 9.3),
+and by the repair of a patrol read from the retained line cache (section
+14.4). The codeword written is the encoding of the line after every request
 of its residencies so far (section 6.4), with the poison pattern when the
 line is poisoned. Every codeword written decodes as CLEAN or as POISON.
 
@@ -891,7 +893,9 @@ CLEAN           The data, not poisoned
 CORRECTED       The corrected data, not poisoned. Dirty when demand scrub
                 applies (9.3)
 UE              The raw data, poisoned, unless a full write of the same
-                residency is already merged (below)
+                residency is already merged (below). A patrol read repaired
+                from the retained line cache takes the retained line
+                instead (section 14.4)
 POISON          The delivered data of 8.8, poisoned, unless a full write of
                 the same residency is already merged (below). Not a new
                 error
@@ -958,6 +962,10 @@ when its residency's fill was CORRECTED on an unmarked device, whatever
 DEMAND_SCRUB. It changes no data and has no response.
 
 Corrections of a marked device never make a line dirty.
+
+A patrol read whose fill is UE is repaired from the retained line cache when
+the cache holds its line (section 14.4). Its line is then made dirty and
+written back with the retained data.
 
 9.4 Error events
 ----------------
@@ -1680,6 +1688,11 @@ of a lookup depends on timing inside the engine. Either outcome returns the
 same data, because DRAM holds the codeword that the write puts in the cache,
 or one that decodes to the same data.
 
+A read whose line the cache holds is not served in the check cycle of a
+patrol read (section 14.4), because the cache is read for the check in that
+cycle. It stays at the head of the scheduler interface and is looked up again
+in the next cycle, so each patrol read delays it by one cycle at most.
+
 Scheduler read data returns cannot be held, so they keep the decoder input.
 A served codeword that meets a read data return waits in the scheduler
 interface. While a served codeword waits, no read command is sent to the
@@ -1687,9 +1700,9 @@ scheduler, so the number of DRAM reads outstanding can only fall. A served
 codeword therefore waits at most one cycle for each DRAM read of its pipeline
 outstanding in its lookup cycle, and at most 127 cycles.
 
-With no read data return in the way, an atomic that misses the tracker and
-whose line the cache holds responds within 16 cycles of its acceptance at the
-tracker, with ``amo_rsp_ready`` high and no earlier read commands waiting in
+With no read data return in the way and no patrol read checked while it
+waits, an atomic that misses the tracker and whose line the cache holds
+responds within 16 cycles of its acceptance at the tracker, with ``amo_rsp_ready`` high and no earlier read commands waiting in
 the scheduler interface.
 
 14.3 Writes and allocation
@@ -1752,10 +1765,49 @@ A device fault in the DRAM copy of a retained line is seen only by a patrol
 read, which always goes to DRAM, or by a read after the line has left the
 cache. A patrol read that corrects such a line writes the corrected line back
 as in section 9.3, which also updates the cache entry. A patrol read that
-finds the line uncorrectable is logged and its line released as in section
-9.3, and the cache entry stays, so later reads served from the cache return
-the retained data. This is a limit of the cache: software that must see every
-DRAM fault of a line clears ENABLE or relies on patrol scrub.
+finds the line uncorrectable repairs it from the cache, as given below, when
+the cache still holds the line.
+
+**Check cycle.** The fill of every patrol read is checked against the cache
+in its check cycle, two cycles after its read data return at the scheduler
+port (``schN_rd_data_valid``), which is the cycle before the fill leaves the
+decoder. The cache holds the line at the check when all of the following
+hold in the check cycle, the rule of a lookup in section 14.2:
+
+* RETAIN_CTRL.ENABLE is 1,
+* a valid entry holds the line, and
+* that entry is not written in the same cycle.
+
+A line that was replaced, or an ENABLE that was cleared, in a cycle before
+the check cycle is not held. An entry that is replaced in the check cycle
+itself is not held either, as for a lookup. ENABLE written 0 in the check
+cycle, and a replacement of the entry after the check cycle, do not stop the
+repair, because the entry is read in the check cycle. A check is made whatever
+the fill's status and is not a use of the entry (section 14.3).
+
+**Repair.** A patrol read is repaired when its fill decodes UE and the cache
+held its line at the check. The repaired fill differs from an unrepaired one
+in the line only:
+
+* The error event is produced as for any UE fill, with the patrol source
+  (section 9.4), and is logged and counted as before.
+* The line takes the data of the retained codeword in place of the raw data.
+  It is not poisoned, unless the retained codeword was written poisoned, when
+  it is poisoned with the data that a POISON decode of that codeword
+  delivers (section 8.8).
+* The line is dirty, so it is written back when its residency ends, by the
+  rules of sections 7.4 and 11.2, with a write-pending slot, a write credit
+  and a write command like any write-back. Its codeword is the retained one
+  with the writes of the residency applied, and it updates the cache entry
+  if the cache still holds the line.
+
+Every request of the line accepted after the scrub request joins the patrol
+read's residency or waits behind its write-back in the tracker (section
+6.4), like any request to the same line. Reads and atomics of the residency
+see the retained data, and those after it see the line as written back, from
+the cache or from DRAM, until DRAM fails again. A patrol read whose fill is UE
+and whose line was not held at the check is handled as in section 9.1, and
+DRAM keeps the uncorrectable copy.
 
 14.5 Enable, counters and reset
 -------------------------------
@@ -1791,9 +1843,14 @@ Signal               Width  Meaning
                             cache
 ``ret_line``         33     Subchannel line address of the read
 ``ret_id``           7      Entry ID of the read
+``ret_repair_valid`` 1      A patrol read is repaired (section 14.4). High in
+                            the cycle of the read's UE event on ``err_*``,
+                            whose ``err_line`` is its line
 ===================  =====  ==================================================
 
 A residency whose read is served has no read command at the scheduler. A
 testbench that predicts the status of a read from the errors injected by its
 DRAM model takes a served read as CLEAN, or as POISON when the codeword last
-written for the line was poisoned.
+written for the line was poisoned. It takes the line of a patrol read whose
+UE event comes with ``ret_repair_valid`` as the line last written, poisoned
+only when that line was written poisoned, and expects its write-back.

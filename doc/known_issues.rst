@@ -216,7 +216,10 @@ it.
    * - Device faults under a retained line
      - A read served by the retained line cache shows no DRAM error, so a
        device fault in the DRAM copy of a retained line is seen only by
-       patrol scrub or after the line leaves the cache (section 14.4).
+       patrol scrub or after the line leaves the cache. A patrol read that
+       finds the copy uncorrectable while the cache holds the line repairs
+       it from the cache, and one that finds it after the line has left
+       the cache leaves it uncorrectable (section 14.4).
    * - Retain writes
      - A retain write is dropped when a write-back enters the encoder in the
        cycle after the context ends, so a hot clean line is not always

@@ -69,7 +69,8 @@ The issues that remain are listed at the end of this file.
 - A retained line cache of 16 lines per pipeline, off after reset, which
   keeps the codewords of recently hot lines, written through from the
   encoder, and serves later reads of them without a DRAM read, with lookup
-  and hit counters.
+  and hit counters. A patrol read that finds the DRAM copy of a retained
+  line uncorrectable takes the retained line and writes it back.
 
 The behaviour at the ports and registers is given in the Interface
 Specification, and the microarchitecture in the Design document and the line
