@@ -337,6 +337,10 @@ counterparts.
        never pushed while full, and no read command is sent while it holds a
        codeword
      - ``a_srvq_room``, ``a_srv_quiet``
+   * -
+     - ``f_sif_hold``
+     - No read is served in the check cycle of a patrol fill
+     - ``a_hold_no_serve``
    * - ``snd_retain_cache``
      - ``f_rc_unique``
      - No two valid entries hold one line
@@ -362,6 +366,11 @@ counterparts.
      - ``f_rc_rank_perm``
      - No two entries have one replacement rank
      - ``a_rc_rank_perm``
+   * -
+     - ``f_rc_held_data``
+     - A patrol check that holds its line returns, in the next cycle, the
+       codeword and poison flag last written for that line
+     - ``a_rc_held_data``
    * - ``snd_error_log``
      - ``f_log_ce_step``, ``f_log_ue_step``, ``f_log_overflow_step``
      - Each counter adds its events, is cleared first by a write, and
@@ -445,12 +454,12 @@ the task.
    * - ``snd_sched_if``
      - ``abc pdr``
      - unbounded
-     - 10
+     - 11
      - proved
    * - ``snd_retain_cache``
      - ``abc pdr``
      - unbounded
-     - 6
+     - 7
      - proved
    * - ``snd_error_log pdr``
      - ``abc pdr``
@@ -465,7 +474,13 @@ the task.
 
 All 80 property instances in 16 tasks passed: 79 proved for every reachable
 state and one to its bound. The run was ``make formal`` in the CI script on a
-clean clone of this revision.
+clean clone of the revision before the patrol repair. The repair added
+``f_sif_hold`` and ``f_rc_held_data``, and only the ``snd_sched_if`` and
+``snd_retain_cache`` tasks were run again, by ``make formal`` with
+``FORMAL_SBY`` set to their two files, and both proved all 18 of their
+properties. The ``snd_entry_table`` task, whose unit gained an output that
+the proof leaves unconnected, was run the same way and proved its 9. The
+other 13 tasks read no file that the repair changed and were not run again.
 
 4 Planted Faults
 ================
