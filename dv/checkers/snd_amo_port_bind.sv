@@ -29,6 +29,8 @@ bind snd_amo_port snd_amo_port_chk #(
     .amo0_tag     (amo0_tag),
     .amo0_operand0(amo0_operand0),
     .amo0_operand1(amo0_operand1),
+    .amo0_operand2(amo0_operand2),
+    .amo0_operand3(amo0_operand3),
     .amo1_valid   (amo1_valid),
     .amo1_ready   (amo1_ready),
     .amo1_line    (amo1_line),
@@ -38,6 +40,8 @@ bind snd_amo_port snd_amo_port_chk #(
     .amo1_tag     (amo1_tag),
     .amo1_operand0(amo1_operand0),
     .amo1_operand1(amo1_operand1),
+    .amo1_operand2(amo1_operand2),
+    .amo1_operand3(amo1_operand3),
     .decerr_valid (decerr_valid),
     .decerr_ready (decerr_ready),
     .decerr_tag   (decerr_tag)

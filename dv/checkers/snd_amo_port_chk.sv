@@ -29,6 +29,8 @@ module snd_amo_port_chk #(
     input wire [   TAG_W-1:0] amo0_tag,
     input wire [  OPND_W-1:0] amo0_operand0,
     input wire [  OPND_W-1:0] amo0_operand1,
+    input wire [  OPND_W-1:0] amo0_operand2,
+    input wire [  OPND_W-1:0] amo0_operand3,
     input wire                amo1_valid,
     input wire                amo1_ready,
     input wire [  LINE_W-1:0] amo1_line,
@@ -38,19 +40,26 @@ module snd_amo_port_chk #(
     input wire [   TAG_W-1:0] amo1_tag,
     input wire [  OPND_W-1:0] amo1_operand0,
     input wire [  OPND_W-1:0] amo1_operand1,
+    input wire [  OPND_W-1:0] amo1_operand2,
+    input wire [  OPND_W-1:0] amo1_operand3,
     input wire                decerr_valid,
     input wire                decerr_ready,
     input wire [   TAG_W-1:0] decerr_tag
 );
 
   localparam logic [OP_W-1:0] OP_FADD = OP_W'(10);
+  localparam logic [OP_W-1:0] OP_VFADD32 = OP_W'(11);
+  localparam logic [OP_W-1:0] OP_VFADDBF16 = OP_W'(12);
+  localparam logic [SIZE_W-1:0] SIZE_LINE = SIZE_W'(6);
 
   // Legal op, size and alignment, as the specification lists them
   function automatic logic legal(input logic [OP_W-1:0] op, input logic [SIZE_W-1:0] size,
                                  input logic [OFFSET_W-1:0] offset);
     logic size_ok;
-    size_ok = (size >= 3'd2) && (size <= 3'd4);
-    return (op <= OP_FADD) && size_ok && !(op == OP_FADD && size == 3'd4) &&
+    logic vector;
+    vector  = (op == OP_VFADD32) || (op == OP_VFADDBF16);
+    size_ok = ((size >= 3'd2) && (size <= 3'd4)) || (size == SIZE_LINE);
+    return (op <= OP_VFADDBF16) && size_ok && !(op == OP_FADD && size == 3'd4) && (vector == (size == SIZE_LINE)) &&
         ((offset & ((OFFSET_W'(1) << size) - OFFSET_W'(1))) == '0);
   endfunction
 
@@ -77,13 +86,15 @@ module snd_amo_port_chk #(
   a_amo0_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       amo0_valid && !amo0_ready |=> amo0_valid &&
-      $stable({amo0_line, amo0_offset, amo0_op, amo0_size, amo0_tag, amo0_operand0, amo0_operand1}))
+      $stable({amo0_line, amo0_offset, amo0_op, amo0_size, amo0_tag, amo0_operand0, amo0_operand1,
+                amo0_operand2, amo0_operand3}))
   else $error("pipeline 0 request dropped or changed before it was taken");
 
   a_amo1_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       amo1_valid && !amo1_ready |=> amo1_valid &&
-      $stable({amo1_line, amo1_offset, amo1_op, amo1_size, amo1_tag, amo1_operand0, amo1_operand1}))
+      $stable({amo1_line, amo1_offset, amo1_op, amo1_size, amo1_tag, amo1_operand0, amo1_operand1,
+                amo1_operand2, amo1_operand3}))
   else $error("pipeline 1 request dropped or changed before it was taken");
 
   a_decerr_hold :

@@ -66,6 +66,8 @@ module tb_gate_reset;
   logic [ 39:0] amo_req_addr;
   logic [127:0] amo_req_operand0;
   logic [127:0] amo_req_operand1;
+  logic [127:0] amo_req_operand2;
+  logic [127:0] amo_req_operand3;
   logic [  6:0] sch0_rd_data_id;
   logic [639:0] sch0_rd_data;
   logic [  6:0] sch0_wr_done_id;
@@ -167,6 +169,8 @@ module tb_gate_reset;
       .amo_req_addr      (amo_req_addr),
       .amo_req_operand0  (amo_req_operand0),
       .amo_req_operand1  (amo_req_operand1),
+      .amo_req_operand2  (amo_req_operand2),
+      .amo_req_operand3  (amo_req_operand3),
       .amo_rsp_valid     (amo_rsp_valid),
       .amo_rsp_ready     (amo_rsp_ready),
       .amo_rsp_tag       (amo_rsp_tag),
@@ -328,6 +332,8 @@ module tb_gate_reset;
     amo_req_addr     = {40{value}};
     amo_req_operand0 = {128{value}};
     amo_req_operand1 = {128{value}};
+    amo_req_operand2 = {128{value}};
+    amo_req_operand3 = {128{value}};
     sch0_rd_data_id  = {7{value}};
     sch0_rd_data     = {640{value}};
     sch0_wr_done_id  = {7{value}};

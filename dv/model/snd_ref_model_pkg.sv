@@ -144,6 +144,8 @@ package snd_ref_model_pkg;
     bit [39:0]  addr;
     bit [127:0] operand0;
     bit [127:0] operand1;
+    bit [127:0] operand2;
+    bit [127:0] operand3;
     bit         tag_set;
     bit         legal;
     bit         resolved;

@@ -70,6 +70,8 @@ function automatic void amo_drive();
       amo_req_addr     <= amo_cur.addr;
       amo_req_operand0 <= amo_cur.operand0;
       amo_req_operand1 <= amo_cur.operand1;
+      amo_req_operand2 <= amo_cur.operand2;
+      amo_req_operand3 <= amo_cur.operand3;
       amo_shown = 1;
     end
   end

@@ -69,6 +69,8 @@ module tb_top;
   logic [ 39:0] amo_req_addr = 0;
   logic [127:0] amo_req_operand0 = 0;
   logic [127:0] amo_req_operand1 = 0;
+  logic [127:0] amo_req_operand2 = 0;
+  logic [127:0] amo_req_operand3 = 0;
   wire          amo_rsp_valid;
   logic         amo_rsp_ready = 0;
   wire  [  9:0] amo_rsp_tag;
@@ -161,6 +163,8 @@ module tb_top;
       .amo_req_addr      (amo_req_addr),
       .amo_req_operand0  (amo_req_operand0),
       .amo_req_operand1  (amo_req_operand1),
+      .amo_req_operand2  (amo_req_operand2),
+      .amo_req_operand3  (amo_req_operand3),
       .amo_rsp_valid     (amo_rsp_valid),
       .amo_rsp_ready     (amo_rsp_ready),
       .amo_rsp_tag       (amo_rsp_tag),

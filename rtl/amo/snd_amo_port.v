@@ -13,6 +13,8 @@ module snd_amo_port (
     amo_req_addr,
     amo_req_operand0,
     amo_req_operand1,
+    amo_req_operand2,
+    amo_req_operand3,
     amo0_valid,
     amo0_ready,
     amo0_line,
@@ -22,6 +24,8 @@ module snd_amo_port (
     amo0_tag,
     amo0_operand0,
     amo0_operand1,
+    amo0_operand2,
+    amo0_operand3,
     amo1_valid,
     amo1_ready,
     amo1_line,
@@ -31,6 +35,8 @@ module snd_amo_port (
     amo1_tag,
     amo1_operand0,
     amo1_operand1,
+    amo1_operand2,
+    amo1_operand3,
     decerr_valid,
     decerr_ready,
     decerr_tag
@@ -54,6 +60,8 @@ module snd_amo_port (
   input wire [ADDR_W-1:0] amo_req_addr;
   input wire [OPND_W-1:0] amo_req_operand0;
   input wire [OPND_W-1:0] amo_req_operand1;
+  input wire [OPND_W-1:0] amo_req_operand2;
+  input wire [OPND_W-1:0] amo_req_operand3;
 
   // Legal requests to pipeline 0
   output wire amo0_valid;
@@ -65,6 +73,8 @@ module snd_amo_port (
   output wire [TAG_W-1:0] amo0_tag;
   output wire [OPND_W-1:0] amo0_operand0;
   output wire [OPND_W-1:0] amo0_operand1;
+  output wire [OPND_W-1:0] amo0_operand2;
+  output wire [OPND_W-1:0] amo0_operand3;
 
   // Legal requests to pipeline 1
   output wire amo1_valid;
@@ -76,6 +86,8 @@ module snd_amo_port (
   output wire [TAG_W-1:0] amo1_tag;
   output wire [OPND_W-1:0] amo1_operand0;
   output wire [OPND_W-1:0] amo1_operand1;
+  output wire [OPND_W-1:0] amo1_operand2;
+  output wire [OPND_W-1:0] amo1_operand3;
 
   // Decode errors to the response return
   output wire decerr_valid;
@@ -84,22 +96,27 @@ module snd_amo_port (
 
   localparam QUEUE_DEPTH = 2;
   localparam COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam REQ_W = SUB_LINE_W + OFFSET_W + OP_W + SIZE_W + TAG_W + 2 * OPND_W;
+  localparam REQ_W = SUB_LINE_W + OFFSET_W + OP_W + SIZE_W + TAG_W + 4 * OPND_W;
 
   // ==========================================================================
   // Op, size and alignment decode
   // ==========================================================================
 
-  wire amp_op_ok = (amo_req_op <= OP_FADD);
+  wire amp_op_ok = (amo_req_op <= OP_VFADDBF16);
+  wire amp_vector = (amo_req_op == OP_VFADD32) || (amo_req_op == OP_VFADDBF16);
   wire amp_size_4 = (amo_req_size == SIZE_4);
   wire amp_size_8 = (amo_req_size == SIZE_8);
   wire amp_size_16 = (amo_req_size == SIZE_16);
-  wire amp_size_ok = amp_size_4 || amp_size_8 || amp_size_16;
-  wire amp_pair_ok = (amo_req_op != OP_FADD) || !amp_size_16;
+  wire amp_size_64 = (amo_req_size == SIZE_64);
+  wire amp_size_ok = amp_size_4 || amp_size_8 || amp_size_16 || amp_size_64;
+
+  // Vector ops go with the line size alone, FADD with 4 or 8 bytes
+  wire amp_pair_ok = ((amo_req_op != OP_FADD) || !amp_size_16) && (amp_vector == amp_size_64);
 
   wire amp_aligned = (amp_size_4 && (amo_req_addr[SIZE_4-1:0] == {SIZE_4{1'b0}})) ||
                      (amp_size_8 && (amo_req_addr[SIZE_8-1:0] == {SIZE_8{1'b0}})) ||
-                     (amp_size_16 && (amo_req_addr[SIZE_16-1:0] == {SIZE_16{1'b0}}));
+                     (amp_size_16 && (amo_req_addr[SIZE_16-1:0] == {SIZE_16{1'b0}})) ||
+                     (amp_size_64 && (amo_req_addr[OFFSET_W-1:0] == {OFFSET_W{1'b0}}));
 
   wire amp_legal = amp_op_ok && amp_size_ok && amp_pair_ok && amp_aligned;
   wire amp_upper = amo_req_addr[SUB_SEL_BIT];
@@ -122,7 +139,9 @@ module snd_amo_port (
     amo_req_size,
     amo_req_tag,
     amo_req_operand0,
-    amo_req_operand1
+    amo_req_operand1,
+    amo_req_operand2,
+    amo_req_operand3
   };
 
   wire amp_ready0;
@@ -200,7 +219,9 @@ module snd_amo_port (
   // Outputs
   // ==========================================================================
 
-  assign {amo0_line, amo0_offset, amo0_op, amo0_size, amo0_tag, amo0_operand0, amo0_operand1} = amp_request0;
-  assign {amo1_line, amo1_offset, amo1_op, amo1_size, amo1_tag, amo1_operand0, amo1_operand1} = amp_request1;
+  assign {amo0_line, amo0_offset, amo0_op, amo0_size, amo0_tag, amo0_operand0, amo0_operand1, amo0_operand2, amo0_operand3} =
+      amp_request0;
+  assign {amo1_line, amo1_offset, amo1_op, amo1_size, amo1_tag, amo1_operand0, amo1_operand1, amo1_operand2, amo1_operand3} =
+      amp_request1;
 
 endmodule

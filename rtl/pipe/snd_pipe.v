@@ -27,6 +27,8 @@ module snd_pipe #(
     amo_tag,
     amo_operand0,
     amo_operand1,
+    amo_operand2,
+    amo_operand3,
     rd_valid,
     rd_ready,
     rd_line,
@@ -64,6 +66,8 @@ module snd_pipe #(
     acc_ref,
     acc_operand0,
     acc_operand1,
+    acc_operand2,
+    acc_operand3,
     acc_wdata,
     acc_wstrb,
     ret_lookup_valid,
@@ -114,6 +118,8 @@ module snd_pipe #(
   input wire [TAG_W-1:0] amo_tag;
   input wire [OPND_W-1:0] amo_operand0;
   input wire [OPND_W-1:0] amo_operand1;
+  input wire [OPND_W-1:0] amo_operand2;
+  input wire [OPND_W-1:0] amo_operand3;
 
   // AXI read beats
   input wire rd_valid;
@@ -165,6 +171,8 @@ module snd_pipe #(
   output wire [TAG_W-1:0] acc_ref;
   output wire [OPND_W-1:0] acc_operand0;
   output wire [OPND_W-1:0] acc_operand1;
+  output wire [OPND_W-1:0] acc_operand2;
+  output wire [OPND_W-1:0] acc_operand3;
   output wire [LINE_W-1:0] acc_wdata;
   output wire [STRB_W-1:0] acc_wstrb;
 
@@ -193,7 +201,7 @@ module snd_pipe #(
   localparam SOURCES = 4;
   localparam INTAKE_DEPTH = 2;
   localparam INTAKE_CNT_W = 2;
-  localparam AMO_REQ_W = SUB_LINE_W + OFFSET_W + OP_W + SIZE_W + TAG_W + 2 * OPND_W;
+  localparam AMO_REQ_W = SUB_LINE_W + OFFSET_W + OP_W + SIZE_W + TAG_W + 4 * OPND_W;
   localparam RD_REQ_W = SUB_LINE_W + ROB_W;
   localparam WR_REQ_W = SUB_LINE_W + LINE_W + STRB_W;
 
@@ -238,6 +246,10 @@ module snd_pipe #(
   assign in_offer[SRC_WRITE] = wr_valid && in_run_q;
   assign in_offer[SRC_SCRUB] = scrub_valid && in_run_q;
 
+  wire [AMO_REQ_W-1:0] in_amo_req = {
+    amo_line, amo_offset, amo_op, amo_size, amo_tag, amo_operand0, amo_operand1, amo_operand2, amo_operand3
+  };
+
   snd_fifo #(
       .WIDTH(AMO_REQ_W),
       .DEPTH(INTAKE_DEPTH)
@@ -246,7 +258,7 @@ module snd_pipe #(
       .rst_n    (rst_n),
       .in_valid (in_offer[SRC_AMO]),
       .in_ready (in_ready[SRC_AMO]),
-      .in_data  ({amo_line, amo_offset, amo_op, amo_size, amo_tag, amo_operand0, amo_operand1}),
+      .in_data  (in_amo_req),
       .out_valid(in_valid[SRC_AMO]),
       .out_ready(in_pop[SRC_AMO]),
       .out_data (in_amo),
@@ -403,6 +415,8 @@ module snd_pipe #(
   reg [     TAG_W-1:0] rq_ref;
   reg [    OPND_W-1:0] rq_operand0;
   reg [    OPND_W-1:0] rq_operand1;
+  reg [    OPND_W-1:0] rq_operand2;
+  reg [    OPND_W-1:0] rq_operand3;
   reg [    LINE_W-1:0] rq_wdata;
   reg [    STRB_W-1:0] rq_wstrb;
 
@@ -415,11 +429,15 @@ module snd_pipe #(
     rq_ref      = {TAG_W{1'b0}};
     rq_operand0 = {OPND_W{1'b0}};
     rq_operand1 = {OPND_W{1'b0}};
+    rq_operand2 = {OPND_W{1'b0}};
+    rq_operand3 = {OPND_W{1'b0}};
     rq_wdata    = {LINE_W{1'b0}};
     rq_wstrb    = {STRB_W{1'b0}};
     if (ar_grant[SRC_AMO]) begin
-      rq_kind                                                                = KIND_AMO;
-      {rq_line, rq_offset, rq_op, rq_size, rq_ref, rq_operand0, rq_operand1} = in_amo;
+      rq_kind = KIND_AMO;
+      {rq_line, rq_offset, rq_op, rq_size, rq_ref, rq_operand0, rq_operand1, rq_operand2, rq_operand3} = in_amo;
+      // A vector operand goes to the write data store like write data
+      rq_wdata = {rq_operand3, rq_operand2, rq_operand1, rq_operand0};
     end else if (ar_grant[SRC_READ]) begin
       rq_kind = KIND_READ;
       rq_line = in_rd[ROB_W+:SUB_LINE_W];
@@ -442,6 +460,8 @@ module snd_pipe #(
   assign acc_ref      = rq_ref;
   assign acc_operand0 = rq_operand0;
   assign acc_operand1 = rq_operand1;
+  assign acc_operand2 = rq_operand2;
+  assign acc_operand3 = rq_operand3;
   assign acc_wdata    = rq_wdata;
   assign acc_wstrb    = rq_wstrb;
   assign wr_accept    = trk_accept && ar_grant[SRC_WRITE];

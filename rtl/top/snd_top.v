@@ -51,6 +51,8 @@ module snd_top (
     amo_req_addr,
     amo_req_operand0,
     amo_req_operand1,
+    amo_req_operand2,
+    amo_req_operand3,
     amo_rsp_valid,
     amo_rsp_ready,
     amo_rsp_tag,
@@ -161,6 +163,8 @@ module snd_top (
   input wire [ADDR_W-1:0] amo_req_addr;
   input wire [OPND_W-1:0] amo_req_operand0;
   input wire [OPND_W-1:0] amo_req_operand1;
+  input wire [OPND_W-1:0] amo_req_operand2;
+  input wire [OPND_W-1:0] amo_req_operand3;
 
   // Atomic responses
   output wire amo_rsp_valid;
@@ -321,6 +325,8 @@ module snd_top (
   wire [     TAG_W-1:0] amo0_tag;
   wire [    OPND_W-1:0] amo0_operand0;
   wire [    OPND_W-1:0] amo0_operand1;
+  wire [    OPND_W-1:0] amo0_operand2;
+  wire [    OPND_W-1:0] amo0_operand3;
   wire                  rd0_valid;
   wire                  rd0_ready;
   wire [SUB_LINE_W-1:0] rd0_line;
@@ -360,6 +366,8 @@ module snd_top (
   wire [     TAG_W-1:0] amo1_tag;
   wire [    OPND_W-1:0] amo1_operand0;
   wire [    OPND_W-1:0] amo1_operand1;
+  wire [    OPND_W-1:0] amo1_operand2;
+  wire [    OPND_W-1:0] amo1_operand3;
   wire                  rd1_valid;
   wire                  rd1_ready;
   wire [SUB_LINE_W-1:0] rd1_line;
@@ -479,6 +487,8 @@ module snd_top (
       .amo_req_addr    (amo_req_addr),
       .amo_req_operand0(amo_req_operand0),
       .amo_req_operand1(amo_req_operand1),
+      .amo_req_operand2(amo_req_operand2),
+      .amo_req_operand3(amo_req_operand3),
       .amo0_valid      (amo0_valid),
       .amo0_ready      (amo0_ready),
       .amo0_line       (amo0_line),
@@ -488,6 +498,8 @@ module snd_top (
       .amo0_tag        (amo0_tag),
       .amo0_operand0   (amo0_operand0),
       .amo0_operand1   (amo0_operand1),
+      .amo0_operand2   (amo0_operand2),
+      .amo0_operand3   (amo0_operand3),
       .amo1_valid      (amo1_valid),
       .amo1_ready      (amo1_ready),
       .amo1_line       (amo1_line),
@@ -497,6 +509,8 @@ module snd_top (
       .amo1_tag        (amo1_tag),
       .amo1_operand0   (amo1_operand0),
       .amo1_operand1   (amo1_operand1),
+      .amo1_operand2   (amo1_operand2),
+      .amo1_operand3   (amo1_operand3),
       .decerr_valid    (decerr_valid),
       .decerr_ready    (decerr_ready),
       .decerr_tag      (decerr_tag)
@@ -528,6 +542,8 @@ module snd_top (
       .amo_tag           (amo0_tag),
       .amo_operand0      (amo0_operand0),
       .amo_operand1      (amo0_operand1),
+      .amo_operand2      (amo0_operand2),
+      .amo_operand3      (amo0_operand3),
       .rd_valid          (rd0_valid),
       .rd_ready          (rd0_ready),
       .rd_line           (rd0_line),
@@ -565,6 +581,8 @@ module snd_top (
       .acc_ref           (),
       .acc_operand0      (),
       .acc_operand1      (),
+      .acc_operand2      (),
+      .acc_operand3      (),
       .acc_wdata         (),
       .acc_wstrb         (),
       .ret_lookup_valid  (ret_lookup[0]),
@@ -609,6 +627,8 @@ module snd_top (
       .amo_tag           (amo1_tag),
       .amo_operand0      (amo1_operand0),
       .amo_operand1      (amo1_operand1),
+      .amo_operand2      (amo1_operand2),
+      .amo_operand3      (amo1_operand3),
       .rd_valid          (rd1_valid),
       .rd_ready          (rd1_ready),
       .rd_line           (rd1_line),
@@ -646,6 +666,8 @@ module snd_top (
       .acc_ref           (),
       .acc_operand0      (),
       .acc_operand1      (),
+      .acc_operand2      (),
+      .acc_operand3      (),
       .acc_wdata         (),
       .acc_wstrb         (),
       .ret_lookup_valid  (ret_lookup[1]),

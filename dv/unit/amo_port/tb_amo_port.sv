@@ -44,6 +44,8 @@ module tb_amo_port;
   logic [ 39:0] amo_req_addr;
   logic [127:0] amo_req_operand0;
   logic [127:0] amo_req_operand1;
+  logic [127:0] amo_req_operand2;
+  logic [127:0] amo_req_operand3;
   wire          amo0_valid;
   logic         amo0_ready;
   wire  [ 32:0] amo0_line;
@@ -53,6 +55,8 @@ module tb_amo_port;
   wire  [  9:0] amo0_tag;
   wire  [127:0] amo0_operand0;
   wire  [127:0] amo0_operand1;
+  wire  [127:0] amo0_operand2;
+  wire  [127:0] amo0_operand3;
   wire          amo1_valid;
   logic         amo1_ready;
   wire  [ 32:0] amo1_line;
@@ -62,6 +66,8 @@ module tb_amo_port;
   wire  [  9:0] amo1_tag;
   wire  [127:0] amo1_operand0;
   wire  [127:0] amo1_operand1;
+  wire  [127:0] amo1_operand2;
+  wire  [127:0] amo1_operand3;
   wire          decerr_valid;
   logic         decerr_ready;
   wire  [  9:0] decerr_tag;
@@ -77,6 +83,8 @@ module tb_amo_port;
       .amo_req_addr    (amo_req_addr),
       .amo_req_operand0(amo_req_operand0),
       .amo_req_operand1(amo_req_operand1),
+      .amo_req_operand2(amo_req_operand2),
+      .amo_req_operand3(amo_req_operand3),
       .amo0_valid      (amo0_valid),
       .amo0_ready      (amo0_ready),
       .amo0_line       (amo0_line),
@@ -86,6 +94,8 @@ module tb_amo_port;
       .amo0_tag        (amo0_tag),
       .amo0_operand0   (amo0_operand0),
       .amo0_operand1   (amo0_operand1),
+      .amo0_operand2   (amo0_operand2),
+      .amo0_operand3   (amo0_operand3),
       .amo1_valid      (amo1_valid),
       .amo1_ready      (amo1_ready),
       .amo1_line       (amo1_line),
@@ -95,6 +105,8 @@ module tb_amo_port;
       .amo1_tag        (amo1_tag),
       .amo1_operand0   (amo1_operand0),
       .amo1_operand1   (amo1_operand1),
+      .amo1_operand2   (amo1_operand2),
+      .amo1_operand3   (amo1_operand3),
       .decerr_valid    (decerr_valid),
       .decerr_ready    (decerr_ready),
       .decerr_tag      (decerr_tag)
@@ -111,6 +123,8 @@ module tb_amo_port;
     logic [39:0]  addr;
     logic [127:0] operand0;
     logic [127:0] operand1;
+    logic [127:0] operand2;
+    logic [127:0] operand3;
     int           accepted;
     bit           strict;
   } request_t;
@@ -118,8 +132,10 @@ module tb_amo_port;
   // 0 and 1 are the pipelines, 2 the decode error path
   function automatic int destination(input request_t r);
     bit legal;
-    legal = r.op <= 4'd10 && r.size >= 3'd2 && r.size <= 3'd4 && !(r.op == 4'd10 && r.size == 3'd4) &&
-        (r.addr % (40'd1 << r.size)) == 0;
+    bit vector;
+    vector = r.op == 4'd11 || r.op == 4'd12;
+    legal = r.op <= 4'd12 && ((r.size >= 3'd2 && r.size <= 3'd4) || r.size == 3'd6) &&
+        !(r.op == 4'd10 && r.size == 3'd4) && (vector == (r.size == 3'd6)) && (r.addr % (40'd1 << r.size)) == 0;
     return legal ? int'(r.addr[6]) : DEST_DECERR;
   endfunction
 
@@ -141,7 +157,8 @@ module tb_amo_port;
 
   task automatic compare_pipe(input int dest, input logic [32:0] line, input logic [5:0] offset, input logic [3:0] op,
                               input logic [2:0] size, input logic [9:0] tag, input logic [127:0] operand0,
-                              input logic [127:0] operand1);
+                              input logic [127:0] operand1, input logic [127:0] operand2,
+                              input logic [127:0] operand3);
     request_t r;
     if (expected[dest].size() == 0) begin
       fail($sformatf("pipeline %0d request with none expected", dest));
@@ -149,7 +166,7 @@ module tb_amo_port;
     end
     r = expected[dest].pop_front();
     if (line !== r.addr[39:7] || offset !== r.addr[5:0] || op !== r.op || size !== r.size || tag !== r.tag ||
-        operand0 !== r.operand0 || operand1 !== r.operand1) begin
+        operand0 !== r.operand0 || operand1 !== r.operand1 || operand2 !== r.operand2 || operand3 !== r.operand3) begin
       fail($sformatf("pipeline %0d: expected tag %h op %0d size %0d addr %h, seen tag %h op %0d size %0d line %h offset %h",
                      dest, r.tag, r.op, r.size, r.addr, tag, op, size, line, offset));
     end
@@ -169,10 +186,12 @@ module tb_amo_port;
   always @(posedge clk) begin
     if (rst_n) begin
       if (amo0_valid && amo0_ready) begin
-        compare_pipe(0, amo0_line, amo0_offset, amo0_op, amo0_size, amo0_tag, amo0_operand0, amo0_operand1);
+        compare_pipe(0, amo0_line, amo0_offset, amo0_op, amo0_size, amo0_tag, amo0_operand0, amo0_operand1,
+                     amo0_operand2, amo0_operand3);
       end
       if (amo1_valid && amo1_ready) begin
-        compare_pipe(1, amo1_line, amo1_offset, amo1_op, amo1_size, amo1_tag, amo1_operand0, amo1_operand1);
+        compare_pipe(1, amo1_line, amo1_offset, amo1_op, amo1_size, amo1_tag, amo1_operand0, amo1_operand1,
+                     amo1_operand2, amo1_operand3);
       end
       if (decerr_valid && decerr_ready) begin
         request_t r;
@@ -197,6 +216,8 @@ module tb_amo_port;
         r.addr     = amo_req_addr;
         r.operand0 = amo_req_operand0;
         r.operand1 = amo_req_operand1;
+        r.operand2 = amo_req_operand2;
+        r.operand3 = amo_req_operand3;
         r.accepted = cycles;
         dest       = destination(r);
         r.strict   = (mode == MODE_ALWAYS) && (expected[dest].size() == 0);
@@ -227,8 +248,23 @@ module tb_amo_port;
     size             = 3'($urandom_range(2, 4));
     amo_req_operand0 = {$urandom, $urandom, $urandom, $urandom};
     amo_req_operand1 = {$urandom, $urandom, $urandom, $urandom};
+    amo_req_operand2 = {$urandom, $urandom, $urandom, $urandom};
+    amo_req_operand3 = {$urandom, $urandom, $urandom, $urandom};
     amo_req_addr     = {$urandom, $urandom};
-    if (kind < 70) begin
+    if (kind < 10) begin
+      // Vector ops, legal or with a misaligned address, a wrong size or a
+      // scalar op at the line size
+      amo_req_op   = 4'($urandom_range(11, 12));
+      size         = 3'd6;
+      amo_req_addr = amo_req_addr & ~40'h3f;
+      case ($urandom_range(0, 5))
+        0: amo_req_addr[5:0] = 6'($urandom_range(1, 63));
+        1: size = 3'($urandom_range(2, 4));
+        2: amo_req_op = 4'($urandom_range(0, 10));
+        3: size = 3'd5;
+        default: ;
+      endcase
+    end else if (kind < 70) begin
       if (amo_req_op == 4'd10 && size == 3'd4) size = 3'($urandom_range(2, 3));
       amo_req_addr = amo_req_addr & ~((40'd1 << size) - 40'd1);
     end else if (kind < 78) begin
@@ -258,6 +294,8 @@ module tb_amo_port;
     amo_req_addr     = {$urandom, $urandom};
     amo_req_operand0 = {4{$urandom}};
     amo_req_operand1 = {4{$urandom}};
+    amo_req_operand2 = {4{$urandom}};
+    amo_req_operand3 = {4{$urandom}};
   endtask
 
   function automatic logic sink_ready();

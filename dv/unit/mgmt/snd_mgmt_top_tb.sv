@@ -123,6 +123,8 @@ module snd_mgmt_top_tb;
       .amo_req_addr      (40'h0),
       .amo_req_operand0  (128'h0),
       .amo_req_operand1  (128'h0),
+      .amo_req_operand2  (128'h0),
+      .amo_req_operand3  (128'h0),
       .amo_rsp_valid     (amo_rsp_valid),
       .amo_rsp_ready     (1'b1),
       .amo_rsp_tag       (amo_rsp_tag),

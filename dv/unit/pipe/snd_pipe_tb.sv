@@ -65,6 +65,8 @@ module snd_pipe_tb;
   logic [  9:0] amo_tag;
   logic [127:0] amo_operand0;
   logic [127:0] amo_operand1;
+  logic [127:0] amo_operand2;
+  logic [127:0] amo_operand3;
   logic         rd_valid = 1'b0;
   logic         rd_ready;
   logic [ 32:0] rd_line;
@@ -102,6 +104,8 @@ module snd_pipe_tb;
   logic [  9:0] acc_ref;
   logic [127:0] acc_operand0;
   logic [127:0] acc_operand1;
+  logic [127:0] acc_operand2;
+  logic [127:0] acc_operand3;
   logic [511:0] acc_wdata;
   logic [ 63:0] acc_wstrb;
   logic         ret_lookup_valid;
@@ -145,6 +149,8 @@ module snd_pipe_tb;
       .amo_tag          (amo_tag),
       .amo_operand0     (amo_operand0),
       .amo_operand1     (amo_operand1),
+      .amo_operand2     (amo_operand2),
+      .amo_operand3     (amo_operand3),
       .rd_valid         (rd_valid),
       .rd_ready         (rd_ready),
       .rd_line          (rd_line),
@@ -182,6 +188,8 @@ module snd_pipe_tb;
       .acc_ref          (acc_ref),
       .acc_operand0     (acc_operand0),
       .acc_operand1     (acc_operand1),
+      .acc_operand2     (acc_operand2),
+      .acc_operand3     (acc_operand3),
       .acc_wdata        (acc_wdata),
       .acc_wstrb        (acc_wstrb),
       .ret_lookup_valid (ret_lookup_valid),
@@ -267,6 +275,8 @@ module snd_pipe_tb;
         amo_tag      <= amo_q[0].tag;
         amo_operand0 <= amo_q[0].operand0;
         amo_operand1 <= amo_q[0].operand1;
+        amo_operand2 <= amo_q[0].operand2;
+        amo_operand3 <= amo_q[0].operand3;
       end
       rd_valid <= (rd_q.size() != 0) && ($urandom_range(99) >= gap_pct);
       if (rd_q.size() != 0) begin

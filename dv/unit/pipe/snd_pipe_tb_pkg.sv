@@ -40,6 +40,8 @@ package snd_pipe_tb_pkg;
     bit [9:0]   tag;
     opnd_t      operand0;
     opnd_t      operand1;
+    opnd_t      operand2;
+    opnd_t      operand3;
   } amo_req_t;
 
   typedef struct {
