@@ -26,6 +26,7 @@ rtl/pipe/snd_merge.v
 rtl/pipe/snd_op_pool.v
 rtl/pipe/snd_line_buffer.v
 rtl/pipe/snd_seq_context.v
+rtl/pipe/snd_vec_operand.v
 rtl/pipe/snd_replay_seq.v
 rtl/pipe/snd_buf_ctrl.v
 rtl/pipe/snd_entry_table.v

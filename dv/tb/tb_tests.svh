@@ -825,8 +825,9 @@ task automatic t_store_full();
     wait_amo(e);
   end
 
-  // 24 lines with an atomic queued ahead of four partial writes each
-  for (int i = 0; i < 24; i++) begin
+  // 34 lines with an atomic queued ahead of four partial writes each, more
+  // than the 128 entries of the store
+  for (int i = 0; i < 34; i++) begin
     bit [39:0] l = fresh_line(0);
     amo_send(amo_op(OP_ADD, 2, l, 128'd1));
     for (int k = 0; k < 4; k++) axi_write(wr_bytes(l + 40'(16 * k), 3, gen.rand_line()));

@@ -330,6 +330,8 @@ module snd_pipe #(
   wire trk_entry_free;
   wire trk_buf_free;
   wire trk_buf_free_next;
+  wire trk_vec_stall;
+  wire trk_vec_room_next;
 
   // A source held up by a missing entry or buffer sits out until one frees,
   // so the other sources go on. A source waiting for a buffer is back in the
@@ -338,13 +340,15 @@ module snd_pipe #(
   // registered free flags of the two banks.
   reg [SOURCES-1:0] ar_wait_entry_q;
   reg [SOURCES-1:0] ar_wait_buf_q;
+  reg ar_wait_vec_q;
   reg [SCRUB_WAIT_W-1:0] ar_scrub_wait_q;
   reg [SOURCES-1:0] ar_grant_q;
 
   wire [SOURCES-1:0] ar_grant = ar_grant_q;
 
   wire [SOURCES-1:0] ar_elig = in_valid & ~ar_wait_entry_q & ~(ar_wait_buf_q & {SOURCES{!trk_buf_free}}) &
-      {SOURCES{pool_slot_valid}} & ~({SOURCES{!store_valid}} & (4'b0001 << SRC_WRITE));
+      {SOURCES{pool_slot_valid}} & ~({SOURCES{!store_valid}} & (4'b0001 << SRC_WRITE)) &
+      ~({SOURCES{ar_wait_vec_q}} & (4'b0001 << SRC_AMO));
 
   // The scrubber goes when no other source is ready, or when it has waited
   // its turn, so it is never starved.
@@ -360,6 +364,11 @@ module snd_pipe #(
   wire [SOURCES-1:0] ar_wait_buf_next = trk_buf_free ? {SOURCES{1'b0}} :
       (ar_wait_buf_q | ({SOURCES{trk_stall_buf}} & ar_grant));
 
+  // A vector op that finds its pipeline's vector ops at their store limit,
+  // or no store entry free, holds back the atomic source until one retires
+  wire ar_vec_room_next = trk_vec_room_next && store_valid_next;
+  wire ar_wait_vec_next = !ar_vec_room_next && (ar_wait_vec_q || (trk_vec_stall && ar_grant[SRC_AMO]));
+
   reg [SOURCES-1:0] in_valid_next;
   integer src;
   always @(*) begin
@@ -371,7 +380,7 @@ module snd_pipe #(
 
   wire [SOURCES-1:0] ar_elig_next = in_valid_next & ~ar_wait_entry_next &
       ~(ar_wait_buf_next & {SOURCES{!trk_buf_free_next}}) & {SOURCES{pool_slot_valid_next}} &
-      ~({SOURCES{!store_valid_next}} & (4'b0001 << SRC_WRITE));
+      ~({SOURCES{!store_valid_next}} & (4'b0001 << SRC_WRITE)) & ~({SOURCES{ar_wait_vec_next}} & (4'b0001 << SRC_AMO));
   wire ar_others_next = (ar_elig_next & ~(4'b0001 << SRC_SCRUB)) != {SOURCES{1'b0}};
   wire ar_scrub_turn_next = !ar_others_next || (ar_scrub_wait_next == SCRUB_TURN);
   wire [SOURCES-1:0] ar_req_next = ar_elig_next & ~({SOURCES{!ar_scrub_turn_next}} & (4'b0001 << SRC_SCRUB));
@@ -391,11 +400,13 @@ module snd_pipe #(
     if (!rst_n) begin
       ar_wait_entry_q <= {SOURCES{1'b0}};
       ar_wait_buf_q   <= {SOURCES{1'b0}};
+      ar_wait_vec_q   <= 1'b0;
       ar_scrub_wait_q <= {SCRUB_WAIT_W{1'b0}};
       ar_grant_q      <= {SOURCES{1'b0}};
     end else begin
       ar_wait_entry_q <= ar_wait_entry_next;
       ar_wait_buf_q   <= ar_wait_buf_next;
+      ar_wait_vec_q   <= ar_wait_vec_next;
       ar_scrub_wait_q <= ar_scrub_wait_next;
       ar_grant_q      <= ar_grant_next;
     end
@@ -449,6 +460,7 @@ module snd_pipe #(
   end
 
   wire rq_valid = (ar_grant != {SOURCES{1'b0}});
+  wire rq_vec = ar_grant[SRC_AMO] && ((rq_op == OP_VFADD32) || (rq_op == OP_VFADDBF16));
 
   // Accept interface
   assign acc_valid    = trk_accept;
@@ -612,6 +624,7 @@ module snd_pipe #(
   wire [LINE_W-1:0] seq_rob_data;
   wire seq_rob_poison;
   wire seq_rob_error;
+  wire seq_vec_retire;
 
   // ==========================================================================
   // Op pool
@@ -673,6 +686,7 @@ module snd_pipe #(
       .req_kind         (rq_kind),
       .req_line         (rq_line),
       .req_rob          (rq_ref[ROB_W-1:0]),
+      .req_vec          (rq_vec),
       .trk_accept       (trk_accept),
       .trk_pre          (trk_pre),
       .trk_stall_entry  (trk_stall_entry),
@@ -680,6 +694,9 @@ module snd_pipe #(
       .trk_entry_free   (trk_entry_free),
       .trk_buf_free     (trk_buf_free),
       .trk_buf_free_next(trk_buf_free_next),
+      .trk_vec_stall    (trk_vec_stall),
+      .trk_vec_room_next(trk_vec_room_next),
+      .vec_retire       (seq_vec_retire),
       .pool_slot_valid  (pool_slot_valid),
       .pool_slot        (pool_slot),
       .store_valid      (store_valid),
@@ -936,6 +953,7 @@ module snd_pipe #(
       .slot_free       (seq_slot_free),
       .store_free_valid(seq_store_free_valid),
       .store_free      (seq_store_free),
+      .vec_retire      (seq_vec_retire),
       .rob_valid       (seq_rob_valid),
       .rob_slot        (seq_rob_slot),
       .rob_data        (seq_rob_data),

@@ -62,6 +62,7 @@ module snd_replay_seq (
     slot_free,
     store_free_valid,
     store_free,
+    vec_retire,
     rob_valid,
     rob_slot,
     rob_data,
@@ -147,6 +148,7 @@ module snd_replay_seq (
   output wire [SLOT_W-1:0] slot_free;
   output wire store_free_valid;
   output wire [STORE_W-1:0] store_free;
+  output wire vec_retire;
 
   // Read lines to the reorder buffer
   output wire rob_valid;
@@ -163,6 +165,7 @@ module snd_replay_seq (
   output wire [STATUS_W-1:0] rsp_status;
 
   localparam FP_META_W = CTX_W;
+  localparam VEC_META_W = CTX_W + 1;
   localparam [RSPQ_CNT_W:0] RSPQ_LIMIT = RSPQ_DEPTH;
 
   // Byte mask of an op, for overlap with FP adds in flight. Scrubs touch no
@@ -177,6 +180,7 @@ module snd_replay_seq (
           case (size)
             SIZE_4:  op_bytes = {{(STRB_W - 4) {1'b0}}, 4'hf} << offset;
             SIZE_8:  op_bytes = {{(STRB_W - 8) {1'b0}}, 8'hff} << offset;
+            SIZE_64: op_bytes = {STRB_W{1'b1}};
             default: op_bytes = {{(STRB_W - 16) {1'b0}}, 16'hffff} << offset;
           endcase
         end
@@ -277,7 +281,6 @@ module snd_replay_seq (
       );
 
       assign ctx_head[c*SLOT_W+:SLOT_W] = sq_fetch_ptr[c];
-      assign ctx_data[c*LINE_W+:LINE_W] = sq_line[c];
       assign sq_fetch_land[c]           = sq_f1_valid_q && (sq_f1_ctx_q == c);
     end
   endgenerate
@@ -349,10 +352,22 @@ module snd_replay_seq (
   wire [CTX_W-1:0] sq_fa3_ctx = sq_fp_out_meta;
   wire sq_fa3_valid = sq_fp_out_valid;
 
+  // Vector shadow, as for FP adds. A vector result replaces the whole line.
+  reg [FP_STAGES-1:1] sq_va_valid_q;
+  reg [CTX_W-1:0] sq_va_ctx_q[1:FP_STAGES-1];
+  reg sq_va_write_q[1:FP_STAGES-1];
+
+  wire sq_vec_out_valid;
+  wire [VEC_META_W-1:0] sq_vec_out_meta;
+  wire [LINE_W-1:0] sq_vec_out_line;
+  wire [CTX_W-1:0] sq_va3_ctx = sq_vec_out_meta[CTX_W-1:0];
+  wire sq_va3_write = sq_vec_out_valid && sq_vec_out_meta[CTX_W];
+
   wire [KIND_W-1:0] sq_s1_kind = sq_s1_qop_q[PAY_KIND_LSB+:KIND_W];
   wire [OP_W-1:0] sq_s1_op = sq_s1_qop_q[PAY_OP_LSB+:OP_W];
   wire sq_s1_amo = sq_s1_valid_q && (sq_s1_kind == KIND_AMO);
   wire sq_s1_fadd = sq_s1_amo && (sq_s1_op == OP_FADD);
+  wire sq_s1_vec = sq_s1_amo && ((sq_s1_op == OP_VFADD32) || (sq_s1_op == OP_VFADDBF16));
 
   // ==========================================================================
   // Issue: one op per cycle, round-robin among contexts with one ready
@@ -363,6 +378,10 @@ module snd_replay_seq (
 
   wire [CONTEXTS-1:0] sq_cand;
   wire [STRB_W-1:0] sq_head_bytes[0:CONTEXTS-1];
+  wire [CONTEXTS-1:0] sq_head_vec;
+  wire [CONTEXTS-1:0] sq_head_write;
+  wire [CONTEXTS*STORE_W-1:0] sq_head_store;
+  wire [CONTEXTS-1:0] sq_vec_ready;
 
   generate
     for (c = 0; c < CONTEXTS; c = c + 1) begin : g_cand
@@ -375,9 +394,20 @@ module snd_replay_seq (
       wire fp_wait = (sq_s1_fadd && (sq_s1_ctx_q == c) && ((sq_s1_bytes_q & sq_head_bytes[c]) != {STRB_W{1'b0}})) ||
           (sq_fa_valid_q[1] && (sq_fa_ctx_q[1] == c) && ((sq_fa1_bytes_q & sq_head_bytes[c]) != {STRB_W{1'b0}}));
 
+      // A vector op covers the line. A vector op behind it takes the result
+      // at the adder input as it leaves the adder, any other op once it is
+      // in the working line. A scrub waits too, because its execute stage
+      // writes the line back unchanged.
+      wire vec_wait = (sq_s1_vec && (sq_s1_ctx_q == c)) || (sq_va_valid_q[1] && (sq_va_ctx_q[1] == c)) ||
+          (!sq_head_vec[c] && sq_va_valid_q[2] && (sq_va_ctx_q[2] == c));
+
       assign sq_head_bytes[c] = op_bytes(kind, offset, size);
-      assign sq_cand[c] = sq_head_valid[c] && sq_line_ready[c] && !fp_wait && ((kind != KIND_AMO) || sq_rsp_room) &&
-          !((kind == KIND_READ) && rob_busy);
+      assign sq_head_vec[c] = sq_head_valid[c] && (kind == KIND_AMO) && (size == SIZE_64);
+      assign sq_head_write[c] = sq_head_valid[c] && sq_line_ready[c] && ((kind == KIND_PWRITE) || (kind == KIND_FWRITE));
+      assign sq_head_store[c*STORE_W+:STORE_W] = sq_head_qop[c][PAY_STORE_LSB+:STORE_W];
+      assign sq_cand[c] = sq_head_valid[c] && sq_line_ready[c] && !fp_wait && !vec_wait &&
+          ((kind != KIND_AMO) || sq_rsp_room) && !((kind == KIND_READ) && rob_busy) &&
+          (!sq_head_vec[c] || sq_vec_ready[c]);
     end
   endgenerate
 
@@ -408,9 +438,39 @@ module snd_replay_seq (
   wire [ QOP_W-1:0] sq_s0_qop = sq_head_qop[sq_s0_ctx];
   wire [KIND_W-1:0] sq_s0_kind = sq_s0_qop[PAY_KIND_LSB+:KIND_W];
 
+  wire              sq_s0_vec = sq_s0_valid && sq_head_vec[sq_s0_ctx];
+  wire              sq_s0_write = sq_s0_valid && ((sq_s0_kind == KIND_PWRITE) || (sq_s0_kind == KIND_FWRITE));
+
   assign sq_issue_pop = sq_issue_pick;
-  assign st_rd_valid  = sq_s0_valid && ((sq_s0_kind == KIND_PWRITE) || (sq_s0_kind == KIND_FWRITE));
-  assign st_rd_idx    = sq_s0_qop[PAY_STORE_LSB+:STORE_W];
+
+  // ==========================================================================
+  // Vector operands, read ahead of issue
+  // ==========================================================================
+
+  // The store has one read port. A write reads it in its issue cycle, and
+  // a vector op reads it ahead into a register of its context, so that the
+  // adder takes its operand from a flop.
+  wire               sq_vo_rd_valid;
+  wire [STORE_W-1:0] sq_vo_rd_idx;
+  wire [ LINE_W-1:0] sq_vec_operand;
+
+  snd_vec_operand u_vec_operand (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .head_want  (sq_head_vec),
+      .head_store (sq_head_store),
+      .write_head (sq_head_write != {CONTEXTS{1'b0}}),
+      .issue_valid(sq_s0_vec),
+      .issue_ctx  (sq_s0_ctx),
+      .ready      (sq_vec_ready),
+      .rd_valid   (sq_vo_rd_valid),
+      .rd_idx     (sq_vo_rd_idx),
+      .rd_data    (st_rd_data),
+      .operand    (sq_vec_operand)
+  );
+
+  assign st_rd_valid = sq_s0_write || sq_vo_rd_valid;
+  assign st_rd_idx   = sq_vo_rd_valid ? sq_vo_rd_idx : sq_s0_qop[PAY_STORE_LSB+:STORE_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,7 +501,7 @@ module snd_replay_seq (
   wire                sq_s1_fw = sq_s1_valid_q && (sq_s1_kind == KIND_FWRITE);
   wire                sq_s1_read = sq_s1_valid_q && (sq_s1_kind == KIND_READ);
   wire                sq_s1_scrub = sq_s1_valid_q && (sq_s1_kind == KIND_SCRUB);
-  wire                sq_s1_int = sq_s1_amo && !sq_s1_fadd;
+  wire                sq_s1_int = sq_s1_amo && !sq_s1_fadd && !sq_s1_vec;
   wire                sq_s1_poison = ctx_poison[sq_s1_ctx_q];
   wire [STATUS_W-1:0] sq_s1_status = !sq_s1_poison ? ST_OKAY : cfg_ue_error ? ST_SLVERR : ST_POISON;
 
@@ -510,16 +570,30 @@ module snd_replay_seq (
       wire s1_here = sq_s1_valid_q && (sq_s1_ctx_q == c);
       wire fa_here = sq_fa3_valid && (sq_fa3_ctx == c);
 
-      assign sq_upd_valid[c] = s1_here || fa_here;
-      assign sq_upd_line[c] = s1_here ? sq_s1_line : sq_fp_line;
-      assign sq_upd_dirty[c] = (s1_here && sq_s1_dirty) || (fa_here && sq_fa3_write);
-      assign sq_upd_clean[c] = s1_here && sq_s1_fw && !st_rd_cancel;
-      // An FP result landing this cycle does not hold the end back. The
-      // tracker grants such an end only as a write-back, which reads the
-      // line once the result is in it, and the line counts as dirty now.
+      wire va_here = sq_va3_write && (sq_va3_ctx == c);
+      wire va_soon = sq_va_valid_q[2] && (sq_va_ctx_q[2] == c) && sq_va_write_q[2];
+      wire va_busy = (sq_va_valid_q[1] && (sq_va_ctx_q[1] == c)) ||
+          (sq_va_valid_q[2] && (sq_va_ctx_q[2] == c) && !sq_va_write_q[2]) ||
+          (sq_vec_out_valid && (sq_va3_ctx == c) && !sq_va3_write);
+
+      // A vector op changes its line only as it leaves the adder
+      wire s1_upd = s1_here && !sq_s1_vec;
+
+      assign sq_upd_valid[c] = s1_upd || fa_here || va_here;
+      assign sq_upd_line[c] = s1_upd ? sq_s1_line : va_here ? sq_vec_out_line : sq_fp_line;
+      assign sq_upd_dirty[c] = (s1_upd && sq_s1_dirty) || (fa_here && sq_fa3_write) || va_here;
+      assign sq_upd_clean[c] = s1_upd && sq_s1_fw && !st_rd_cancel;
+      // An FP or vector result landing this cycle, or a vector result
+      // landing in the next, does not hold the end back. The tracker grants
+      // such an end only as a write-back, which the encoder reads no earlier
+      // than the landing cycle, and the line counts as dirty now.
       assign sq_exec_busy[c] = s1_here || (sq_fa_valid_q[1] && (sq_fa_ctx_q[1] == c)) ||
-          (sq_fa_valid_q[2] && (sq_fa_ctx_q[2] == c)) || (fa_here && !sq_fa3_write);
-      assign ctx_land[c] = fa_here && sq_fa3_write;
+          (sq_fa_valid_q[2] && (sq_fa_ctx_q[2] == c)) || (fa_here && !sq_fa3_write) || va_busy;
+      assign ctx_land[c] = (fa_here && sq_fa3_write) || va_here || va_soon;
+
+      // A vector result is shown as it lands, so that a write-back granted
+      // a cycle ahead of it reads the new line
+      assign ctx_data[c*LINE_W+:LINE_W] = va_here ? sq_vec_out_line : sq_line[c];
       assign ctx_dirty[c] = sq_dirty[c] || ctx_land[c];
     end
   endgenerate
@@ -527,8 +601,9 @@ module snd_replay_seq (
   // Returns to the pool
   assign slot_free_valid  = sq_s1_valid_q;
   assign slot_free        = sq_s1_slot;
-  assign store_free_valid = sq_s1_pw || sq_s1_fw;
+  assign store_free_valid = sq_s1_pw || sq_s1_fw || sq_s1_vec;
   assign store_free       = sq_s1_store;
+  assign vec_retire       = sq_s1_vec;
 
   // Reads
   assign rob_valid        = sq_s1_read;
@@ -582,13 +657,57 @@ module snd_replay_seq (
   end
 
   // ==========================================================================
+  // Vector adds
+  // ==========================================================================
+
+  // A vector op right behind another on its line takes that result as it
+  // leaves the adder, so dependent vector ops retire one every 3 cycles
+  wire sq_vec_fwd = sq_va3_write && (sq_va3_ctx == sq_s1_ctx_q);
+  wire [LINE_W-1:0] sq_vec_in_line = sq_vec_fwd ? sq_vec_out_line : sq_s1_view;
+
+  snd_vec_fp_add #(
+      .META_W(VEC_META_W)
+  ) u_vec_add (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (sq_s1_vec),
+      .in_bf16   (sq_s1_op == OP_VFADDBF16),
+      .in_line   (sq_vec_in_line),
+      .in_operand(sq_vec_operand),
+      .in_meta   ({!sq_s1_poison, sq_s1_ctx_q}),
+      .out_valid (sq_vec_out_valid),
+      .out_line  (sq_vec_out_line),
+      .out_meta  (sq_vec_out_meta)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_va_valid_q <= {(FP_STAGES - 1) {1'b0}};
+    end else begin
+      sq_va_valid_q <= {sq_va_valid_q[FP_STAGES-2:1], sq_s1_vec};
+    end
+  end
+
+  always @(posedge clk) begin
+    sq_va_ctx_q[1]   <= sq_s1_ctx_q;
+    sq_va_write_q[1] <= !sq_s1_poison;
+    for (k = 2; k < FP_STAGES; k = k + 1) begin
+      sq_va_ctx_q[k]   <= sq_va_ctx_q[k-1];
+      sq_va_write_q[k] <= sq_va_write_q[k-1];
+    end
+  end
+
+  // ==========================================================================
   // Responses
   // ==========================================================================
 
   // Every atomic responds from the execute stage, an FP add too, because
   // its response is the old value. One push per cycle never leaves a backlog
   // behind a response while rsp_ready is high.
-  wire [RSP_W-1:0] sq_rsp_in = {sq_s1_ref, sq_old_value, sq_s1_status};
+  // A vector op answers with data 0 and its status, in its execute stage
+  // like every atomic.
+  wire [OPND_W-1:0] sq_rsp_data = sq_s1_vec ? {OPND_W{1'b0}} : sq_old_value;
+  wire [RSP_W-1:0] sq_rsp_in = {sq_s1_ref, sq_rsp_data, sq_s1_status};
   wire [RSP_W-1:0] sq_rsp_out;
   wire sq_rspq_ready_unused;
 

@@ -7,6 +7,9 @@ rtl/ecc/snd_ecc_encoder.v
 rtl/ecc/snd_ecc_decoder.v
 rtl/amo/snd_amo_alu.v
 rtl/amo/snd_fp_add.v
+rtl/amo/snd_vec_fp_adder.v
+rtl/amo/snd_vec_fp_lane.v
+rtl/amo/snd_vec_fp_add.v
 rtl/pipe/snd_sched_if.v
 rtl/pipe/snd_retain_cache.v
 rtl/pipe/snd_free_list.v
@@ -16,6 +19,7 @@ rtl/pipe/snd_merge.v
 rtl/pipe/snd_op_pool.v
 rtl/pipe/snd_line_buffer.v
 rtl/pipe/snd_seq_context.v
+rtl/pipe/snd_vec_operand.v
 rtl/pipe/snd_replay_seq.v
 rtl/pipe/snd_buf_ctrl.v
 rtl/pipe/snd_entry_table.v

@@ -435,6 +435,46 @@ module snd_pipe_tb;
     endcase
   endfunction
 
+  // Vector lanes. A binary32 lane goes through the host adder. A bfloat16
+  // lane is summed in binary64 and rounded once more, which gives the
+  // correctly rounded sum for a format of 8 significand bits.
+  function automatic bit [15:0] bf16_round(bit [63:0] d);
+    bit [10:0] exp = d[62:52];
+    bit [127:0] m = {75'd0, 1'b1, d[51:0]};
+    int e = int'(exp) - 1023;
+    int sh;
+    bit [127:0] n;
+    bit [127:0] r;
+    bit [127:0] half;
+    if (exp == 11'h7ff) return (d[51:0] != 0) ? 16'h7fc0 : {d[63], 15'h7f80};
+    if (exp == 0) return {d[63], 15'h0};
+    sh = 45 + ((e < -126) ? (-126 - e) : 0);
+    if (sh > 100) return {d[63], 15'h0};
+    n = m >> sh;
+    r = m - (n << sh);
+    half = 128'd1 << (sh - 1);
+    if (r > half || (r == half && n[0])) n++;
+    if (e < -126) return {d[63], n[14:0]};
+    if (e + 127 + int'(n >> 8) >= 255) return {d[63], 15'h7f80};
+    return {d[63], 15'((e + 127) * 128 + int'(n) - 128)};
+  endfunction
+
+  function automatic bit [63:0] bf16_wide(bit [15:0] h);
+    return $realtobits(real'($bitstoshortreal({h, 16'h0})));
+  endfunction
+
+  function automatic line_t vec_result(line_t old, line_t opnd, bit bf16);
+    line_t nv;
+    for (int i = 0; i < 16; i++) nv[32*i+:32] = snd_fp_add32(old[32*i+:32], opnd[32*i+:32]);
+    if (bf16) begin
+      for (int i = 0; i < 32; i++) begin
+        bit [63:0] sum = snd_fp_add64(bf16_wide(old[16*i+:16]), bf16_wide(opnd[16*i+:16]));
+        nv[16*i+:16] = bf16_round(sum);
+      end
+    end
+    return nv;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && acc_valid) begin
       line_addr_t line;
@@ -449,12 +489,13 @@ module snd_pipe_tb;
           bit wr;
           exp_rsp_t e;
           int n;
-          n = 1 << acc_size;
+          n = (acc_size == SIZE_LINE) ? 0 : 1 << acc_size;
           if (amo_sent.size() == 0) fail("atomic accepted that was never sent");
           else begin
             r = amo_sent.pop_front();
             if (r.line != acc_line || r.offset != acc_offset || r.op != acc_op || r.size != acc_size ||
-                r.tag != acc_ref || r.operand0 != acc_operand0 || r.operand1 != acc_operand1) begin
+                r.tag != acc_ref || r.operand0 != acc_operand0 || r.operand1 != acc_operand1 ||
+                (acc_size == SIZE_LINE && (r.operand2 != acc_operand2 || r.operand3 != acc_operand3))) begin
               fail($sformatf("atomic accepted out of order: tag %0d, expected tag %0d", acc_ref, r.tag));
             end
           end
@@ -462,8 +503,13 @@ module snd_pipe_tb;
           e.data = old;
           e.accept_cycle = cyc;
           amo_acc_cycle[acc_ref] = cyc;
+          if (acc_size == SIZE_LINE) e.data = '0;
           if (ref_poison[line]) begin
             e.status = cfg_ue_error ? ST_SLVERR : ST_POISON;
+          end else if (acc_size == SIZE_LINE) begin
+            e.status = ST_OKAY;
+            ref_data[line] = vec_result(ref_data[line], {acc_operand3, acc_operand2, acc_operand1, acc_operand0},
+                                        acc_op == OP_VFADDBF16);
           end else begin
             e.status = ST_OKAY;
             amo_result(acc_op, acc_size, old, acc_operand0, acc_operand1, nv, wr);
@@ -690,6 +736,44 @@ module snd_pipe_tb;
     endcase
   endfunction
 
+  // A vector op; the operand bytes 0 to 63 go out on operand0 to operand3
+  task automatic send_vec(line_addr_t line, bit bf16, line_t opnd, output bit [9:0] tag);
+    amo_req_t r;
+    get_tag(tag);
+    r.line     = line;
+    r.offset   = 6'd0;
+    r.op       = bf16 ? OP_VFADDBF16[3:0] : OP_VFADD32[3:0];
+    r.size     = SIZE_LINE[2:0];
+    r.tag      = tag;
+    r.operand0 = opnd[0+:128];
+    r.operand1 = opnd[128+:128];
+    r.operand2 = opnd[256+:128];
+    r.operand3 = opnd[384+:128];
+    amo_q.push_back(r);
+  endtask
+
+  // Lane values of moderate exponent, with a few special and subnormal ones
+  function automatic line_t rand_vec_line(bit bf16);
+    line_t d;
+    for (int i = 0; i < 32; i++) begin
+      bit [15:0] h = {1'($urandom()), 8'(120 + $urandom_range(14)), 7'($urandom())};
+      case ($urandom_range(40))
+        0: h = 16'h7f80;
+        1: h = 16'h0001 + 16'($urandom_range(126));
+        2: h = 16'h8000;
+        3: h = 16'h7fc1;
+        default: ;
+      endcase
+      d[16*i+:16] = h;
+    end
+    if (!bf16) begin
+      for (int i = 0; i < 16; i++) d[32*i+:16] = 16'($urandom());
+    end
+    return d;
+  endfunction
+
+  int vec_pct = 0;
+
   // A legal random atomic on a line, with the word picked from a few
   task automatic rand_amo(line_addr_t line, int words = 4);
     int size = rand_size();
@@ -697,6 +781,11 @@ module snd_pipe_tb;
     int offset;
     bit [9:0] tag;
     opnd_t o0 = rand_opnd();
+    if ($urandom_range(99) < vec_pct) begin
+      bit bf16 = $urandom_range(1);
+      send_vec(line, bf16, rand_vec_line(bf16), tag);
+      return;
+    end
     if (op == OP_FADD && size == 4) size = 3;
     offset = ((($urandom_range(words - 1)) * 16) + ($urandom_range(15) & ~((1 << size) - 1))) % 64;
     if ((op == OP_CAS) && $urandom_range(1)) begin
@@ -907,6 +996,142 @@ module snd_pipe_tb;
     if (rate < 0.5) fail("RMW rate below 0.5 lines per cycle");
   endtask
 
+  // ==========================================================================
+  // Vector reduce ops
+  // ==========================================================================
+
+  // A vector op hitting a buffered line, and one behind an FP add in flight.
+  // The pipeline target is the 9 cycles at the ports less the port register
+  // and the response return, as for the integer hit.
+  task automatic test_vec_latency();
+    line_addr_t line = 33'h0_0004_4000;
+    bit [9:0] tag;
+    int worst = 0;
+    cfg_wb_delay <= 16'd2000;
+    for (int round = 0; round < 8; round++) begin
+      send_amo(line + round, 0, OP_ADD, 3, 5, 0, tag);
+      drain_responses();
+      repeat (20) @(posedge clk);
+      send_vec(line + round, round % 2, rand_vec_line(round % 2), tag);
+      drain_responses();
+      report_latency(tag, "vector op, IDLE line", worst);
+      repeat (10) @(posedge clk);
+      send_amo(line + round, 8, OP_FADD, 3, 64'h3ff0_0000_0000_0000, 0, tag);
+      send_vec(line + round, round % 2, rand_vec_line(round % 2), tag);
+      drain_responses();
+      repeat (10) @(posedge clk);
+    end
+    $display("MEASURE vec_latency worst %0d cycles (target 7)", worst);
+    if (worst > 7) fail($sformatf("vector hit latency %0d cycles exceeds 7", worst));
+  endtask
+
+  // 64 vector ops to one filling line, one every 3 cycles from the fill
+  task automatic test_vec_fold();
+    bit [9:0] tags[64];
+    int worst = -100;
+    int gap = 0;
+    fold_line = 33'h0_0002_4000;
+    u_dram.rd_lat_min = 120;
+    u_dram.rd_lat_max = 120;
+    for (int k = 0; k < 64; k++) send_vec(fold_line, k % 3 == 0, rand_vec_line(k % 3 == 0), tags[k]);
+    drain_responses();
+    for (int k = 0; k < 64; k++) begin
+      int slack = rsp_cycle[tags[k]] - (fold_fill_cycle + 3 * (k + 1) + 7);
+      if (slack > worst) worst = slack;
+      if (k > 0 && rsp_cycle[tags[k]] - rsp_cycle[tags[k-1]] > gap) gap = rsp_cycle[tags[k]] - rsp_cycle[tags[k-1]];
+    end
+    $display("MEASURE vec_fold: fill at %0d, first response at %0d, last at %0d, worst k-th response %0d cycles %s d+3k+7",
+             fold_fill_cycle, rsp_cycle[tags[0]], rsp_cycle[tags[63]], (worst < 0) ? -worst : worst,
+             (worst <= 0) ? "within" : "past");
+    $display("MEASURE vec_fold: dependent vector ops one every %0d cycles at worst (target 3)", gap);
+    if (worst > 0) fail("folded vector responses miss d+3k+7");
+    if (gap > 3) fail("dependent vector ops slower than one every 3 cycles");
+  endtask
+
+  // Vector ops queued on four lines in the four contexts retire one per cycle
+  task automatic test_vec_contexts();
+    line_addr_t line = 33'h0_0005_4000;
+    bit [9:0] tags[128];
+    int first;
+    int last;
+    cfg_wb_delay <= 16'd2000;
+    for (int i = 0; i < 4; i++) send_amo(line + i, 0, OP_ADD, 3, 1, 0, tags[0]);
+    drain_responses();
+    for (int k = 0; k < 128; k++) send_vec(line + (k % 4), k % 2, rand_vec_line(k % 2), tags[k]);
+    drain_responses();
+    first = rsp_cycle[tags[16]];
+    last  = rsp_cycle[tags[111]];
+    $display("MEASURE vec_contexts: 96 vector ops retired in %0d cycles (target 96)", last - first + 1);
+    if (last - first + 1 > 100) fail("vector ops of four contexts retire slower than one per cycle");
+  endtask
+
+  // Peak of the store entries held by vector ops
+  int vec_held_max = 0;
+  always @(posedge clk) begin
+    if (rst_n && int'(u_dut.u_tracker.tk_vec_count_q) > vec_held_max) vec_held_max = int'(u_dut.u_tracker.tk_vec_count_q);
+  end
+
+  // One vector op per line, R = W = 120: the RMW rate and the buffer hold
+  task automatic test_vec_rmw();
+    int lines = n_ops;
+    int start;
+    int first;
+    int last;
+    real rate;
+    bit [9:0] tag;
+    u_dram.rd_lat_min = 120;
+    u_dram.rd_lat_max = 120;
+    u_dram.wr_lat_min = 120;
+    u_dram.wr_lat_max = 120;
+    u_dram.rd_credits = 200;
+    u_dram.wr_credits = 96;
+    reset_engine();
+    repeat (220) @(posedge clk);
+    start = cyc;
+    hold_sum = 0;
+    hold_max = 0;
+    hold_n = 0;
+    vec_held_max = 0;
+    wr_cmd_cycle.delete();
+    for (int i = 0; i < lines; i++) send_vec(33'h0_0110_0000 + i, i % 2, rand_vec_line(i % 2), tag);
+    while ((amo_q.size() || wr_cmd_cycle.size() < lines) && cyc - start < 40 * lines) @(posedge clk);
+    if (wr_cmd_cycle.size() < lines) begin
+      fail($sformatf("%0d of %0d vector lines written back", wr_cmd_cycle.size(), lines));
+      return;
+    end
+    first = lines / 10;
+    last  = lines * 9 / 10;
+    rate  = real'(last - first) / real'(wr_cmd_cycle[last] - wr_cmd_cycle[first]);
+    $display("MEASURE vec_rmw: %0.3f lines per cycle (target 0.5), buffer hold mean %0.1f longest %0d, peak %0d store entries held by vector ops",
+             rate, real'(hold_sum) / real'((hold_n == 0) ? 1 : hold_n), hold_max, vec_held_max);
+    if (rate < 0.5) fail("vector RMW rate below 0.5 lines per cycle");
+  endtask
+
+  // Vector ops on a hot filling line reach the store limit; partial writes
+  // to other lines are still accepted at once
+  task automatic test_vec_limit();
+    line_addr_t hot = 33'h0_0006_4000;
+    bit [9:0] tag;
+    int t0;
+    int waited = 0;
+    u_dram.rd_lat_min = 600;
+    u_dram.rd_lat_max = 600;
+    for (int k = 0; k < 110; k++) send_vec(hot, k % 2, rand_vec_line(k % 2), tag);
+    t0 = cyc;
+    while (u_dut.u_tracker.tk_vec_count_q != 7'd96 && cyc - t0 < 400) @(posedge clk);
+    if (u_dut.u_tracker.tk_vec_count_q != 7'd96) fail("vector ops never reached the store limit");
+    repeat (20) @(posedge clk);
+    for (int i = 0; i < 24; i++) send_write(33'h0_0007_4000 + i, rand_line(), 64'h00ff_0000_0000_ff00);
+    t0 = cyc;
+    while (wr_q.size() != 0 && cyc - t0 < 200) begin
+      @(posedge clk);
+      if (u_dut.u_tracker.tk_vec_count_q != 7'd96) waited = 1;
+    end
+    $display("MEASURE vec_limit: %0d store entries held by vector ops, 24 partial writes accepted in %0d cycles%s",
+             vec_held_max, cyc - t0, waited ? ", a vector op retired meanwhile" : "");
+    if (wr_q.size() != 0 || waited) fail("partial writes waited for a vector op to retire");
+  endtask
+
   // A dirty IDLE line's write-back, with ops at every offset around it
   task automatic test_wb_race();
     bit [9:0] tag;
@@ -1056,14 +1281,14 @@ module snd_pipe_tb;
     cfg_wb_delay <= 16'd5000;
     for (int i = 0; i < 4; i++) send_amo(33'h0_0009_0000 + i, 0, OP_ADD, 3, 1, 0, tag);
     drain_responses();
-    u_dram.rd_lat_min = 400;
-    u_dram.rd_lat_max = 400;
-    for (int i = 0; i < 100; i++) begin
+    u_dram.rd_lat_min = 500;
+    u_dram.rd_lat_max = 500;
+    for (int i = 0; i < 160; i++) begin
       line_addr_t line = 33'h0_0008_0000 + (i % 20);
       if (i < 20) send_read(line);
       send_write(line, rand_line(), 64'h0f << (i % 8));
     end
-    repeat (150) @(posedge clk);
+    repeat (220) @(posedge clk);
     if (u_dut.u_pool.store_valid) fail("write store not full as the test intends");
     rsp_before = n_rsp;
     for (int i = 0; i < 40; i++) begin
@@ -1291,6 +1516,7 @@ module snd_pipe_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     void'($value$plusargs("n=%d", n_ops));
     void'($value$plusargs("gap=%d", gap_pct));
+    void'($value$plusargs("vec=%d", vec_pct));
     void'($value$plusargs("watchdog=%d", watchdog));
     if ($test$plusargs("strict")) cfg_strict <= 1;
     if ($test$plusargs("retain")) cfg_retain_enable <= 1;
@@ -1338,6 +1564,11 @@ module snd_pipe_tb;
       "exhaust":        test_exhaust();
       "retain_latency": test_retain_latency();
       "retain_toggle":  test_retain_toggle();
+      "vec_latency":    test_vec_latency();
+      "vec_fold":       test_vec_fold();
+      "vec_contexts":   test_vec_contexts();
+      "vec_rmw":        test_vec_rmw();
+      "vec_limit":      test_vec_limit();
       default:          fail({"unknown test ", test_name});
     endcase
 

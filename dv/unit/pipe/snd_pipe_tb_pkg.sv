@@ -26,6 +26,9 @@ package snd_pipe_tb_pkg;
   localparam int OP_MAXU = 8;
   localparam int OP_CAS = 9;
   localparam int OP_FADD = 10;
+  localparam int OP_VFADD32 = 11;
+  localparam int OP_VFADDBF16 = 12;
+  localparam int SIZE_LINE = 6;
 
   // Response status
   localparam int ST_OKAY = 0;
