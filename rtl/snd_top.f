@@ -31,6 +31,7 @@ rtl/pipe/snd_replay_seq.v
 rtl/pipe/snd_buf_ctrl.v
 rtl/pipe/snd_entry_table.v
 rtl/pipe/snd_context_load.v
+rtl/pipe/snd_vec_count.v
 rtl/pipe/snd_hazard_tracker.v
 rtl/pipe/snd_pipe.v
 rtl/mgmt/snd_regs.v

@@ -7,7 +7,9 @@ module snd_pipe_cov #(
     parameter int FREE_CNT_W   = 7,
     parameter int BUF_LOW_MARK = 8,
     parameter int LINE_W       = 33,
-    parameter int CONTEXTS     = 4
+    parameter int CONTEXTS     = 4,
+    parameter int VEC_STORE_MAX = 96,
+    parameter int VEC_CNT_W    = 7
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -77,6 +79,12 @@ module snd_pipe_cov #(
     input logic                       fp_result,
     input logic [                1:0] fp_ctx,
     input logic [       CONTEXTS-1:0] ctx_end_req,
+
+    // Vector ops
+    input logic [      VEC_CNT_W-1:0] vec_count,
+    input logic                       vec_source_held,
+    input logic                       s1_vec,
+    input logic                       vec_forward,
 
     // Scheduler interface
     input logic                       sif_rd_valid,
@@ -216,5 +224,16 @@ module snd_pipe_cov #(
   c_pipe_store_full_amo : cover property (@(posedge clk) rst_n && !store_valid && acc_valid && acc_kind == KIND_AMO);
   c_pipe_no_rd_credit : cover property (@(posedge clk) rst_n && sif_rd_valid && !sif_rd_credit_held);
   c_pipe_no_wr_credit : cover property (@(posedge clk) rst_n && sif_wr_valid && !sif_wr_credit_held);
+
+  // --------------------------------------------------------------------------
+  // Vector ops
+  // --------------------------------------------------------------------------
+
+  c_pipe_vec_limit : cover property (@(posedge clk) rst_n && vec_count == VEC_CNT_W'(VEC_STORE_MAX));
+  c_pipe_vec_source_held : cover property (@(posedge clk) rst_n && vec_source_held);
+  // A vector op executed as an FP add ahead of it on its line lands
+  c_pipe_vec_behind_fadd : cover property (@(posedge clk) rst_n && s1_vec && fp_forward);
+  c_pipe_vec_forward : cover property (@(posedge clk) rst_n && s1_vec && vec_forward);
+  c_pipe_vec_poison : cover property (@(posedge clk) rst_n && s1_vec && s1_poison);
 
 endmodule

@@ -7,7 +7,9 @@ bind snd_pipe snd_pipe_cov #(
     .FREE_CNT_W  (FREE_CNT_W),
     .BUF_LOW_MARK(BUF_LOW_MARK),
     .LINE_W      (SUB_LINE_W),
-    .CONTEXTS    (CONTEXTS)
+    .CONTEXTS    (CONTEXTS),
+    .VEC_STORE_MAX(VEC_STORE_MAX),
+    .VEC_CNT_W   (VEC_CNT_W)
 ) u_snd_pipe_cov (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -71,6 +73,10 @@ bind snd_pipe snd_pipe_cov #(
     .fp_result         (u_seq.sq_fa3_valid),
     .fp_ctx            (u_seq.sq_fa3_ctx),
     .ctx_end_req       (u_seq.ctx_end_req),
+    .vec_count         (u_tracker.u_vec_count.vc_count_q),
+    .vec_source_held   (ar_wait_vec_q),
+    .s1_vec            (u_seq.sq_s1_vec),
+    .vec_forward       (u_seq.sq_vec_fwd),
     .sif_rd_valid      (u_sched_if.rd_valid),
     .sif_rd_credit_held(u_sched_if.sif_rd_credit_held),
     .sif_wr_valid      (u_sched_if.wr_valid),

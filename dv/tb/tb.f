@@ -23,6 +23,8 @@ dv/checkers/snd_retain_cache_chk.sv
 dv/checkers/snd_retain_cache_bind.sv
 dv/checkers/snd_pipe_chk.sv
 dv/checkers/snd_pipe_bind.sv
+dv/checkers/snd_vec_store_chk.sv
+dv/checkers/snd_vec_store_bind.sv
 dv/checkers/snd_regs_chk.sv
 dv/checkers/snd_regs_bind.sv
 dv/checkers/snd_resp_return_chk.sv

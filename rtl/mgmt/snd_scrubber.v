@@ -111,14 +111,17 @@ module snd_scrubber (
     end
   end
 
-  // Pass count, cleared before the wrap of the same cycle is counted
-  wire [PASSES_W-1:0] scr_passes_base = cmd_passes_clear ? {PASSES_W{1'b0}} : scr_passes_q;
+  // Pass count, cleared before the wrap of the same cycle is counted. The
+  // clear comes from the register port, so it selects after the increment
+  // and reaches only the last multiplexer.
+  wire [PASSES_W-1:0] scr_passes_up = (scr_passes_q == PASSES_MAX) ? PASSES_MAX : scr_passes_q + 1'b1;
+  wire [PASSES_W-1:0] scr_passes_one = {{(PASSES_W - 1) {1'b0}}, 1'b1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scr_passes_q <= {PASSES_W{1'b0}};
     end else if (scr_raise && scr_wrap) begin
-      scr_passes_q <= (scr_passes_base == PASSES_MAX) ? PASSES_MAX : scr_passes_base + 1'b1;
+      scr_passes_q <= cmd_passes_clear ? scr_passes_one : scr_passes_up;
     end else if (cmd_passes_clear) begin
       scr_passes_q <= {PASSES_W{1'b0}};
     end

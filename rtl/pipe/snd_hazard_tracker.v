@@ -537,8 +537,7 @@ module snd_hazard_tracker (
 
   // A vector op holds its store entry until it retires. Vector ops hold at
   // most VEC_STORE_MAX entries, so partial writes always find the rest.
-  reg [VEC_CNT_W-1:0] tk_vec_count_q;
-  reg tk_vec_room_q;
+  wire tk_vec_room;
 
   wire [BANKS-1:0] tk_alloc_req_avail = tk_bank_has & ~tk_banks_after_reread & (tk_merge ? ~wr_save : {BANKS{1'b1}});
   wire tk_alloc_req_ok = (tk_alloc_req_avail != {BANKS{1'b0}});
@@ -547,7 +546,7 @@ module snd_hazard_tracker (
   wire tk_port_ok = !(tk_hit && tk_hit_merge) || !wr_save[tk_hit_buf[0]];
 
   wire tk_go = req_valid && !tk_collide && (tk_hit || tk_free_any) && (!tk_need_buf || tk_alloc_req_ok) && tk_port_ok &&
-      (!tk_enq || pool_slot_valid) && (!tk_need_store || store_valid) && (!req_vec || tk_vec_room_q);
+      (!tk_enq || pool_slot_valid) && (!tk_need_store || store_valid) && (!req_vec || tk_vec_room);
   wire tk_acc = tk_go && !(tk_hit && tk_hit_pre);
   wire tk_pre_go = tk_go && tk_hit && tk_hit_pre;
   wire tk_alloc_buf = tk_go && tk_need_buf;
@@ -560,30 +559,23 @@ module snd_hazard_tracker (
   assign trk_entry_free    = tk_free_any;
   assign trk_buf_free      = (tk_bank_has != {BANKS{1'b0}});
   assign trk_buf_free_next = (tk_bank_has_next != {BANKS{1'b0}});
-  assign trk_vec_stall     = req_valid && req_vec && (!tk_vec_room_q || !store_valid);
+  assign trk_vec_stall     = req_valid && req_vec && (!tk_vec_room || !store_valid);
 
   // ==========================================================================
   // Vector store count
   // ==========================================================================
 
-  localparam [VEC_CNT_W-1:0] VEC_LIMIT = VEC_STORE_MAX;
-
-  wire tk_vec_take = tk_go && tk_need_store && req_vec;
-  wire [VEC_CNT_W-1:0] tk_vec_count_next = tk_vec_count_q + {{(VEC_CNT_W - 1) {1'b0}}, tk_vec_take} -
-      {{(VEC_CNT_W - 1) {1'b0}}, vec_retire};
-  wire tk_vec_room_next = (tk_vec_count_next < VEC_LIMIT);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tk_vec_count_q <= {VEC_CNT_W{1'b0}};
-      tk_vec_room_q  <= 1'b1;
-    end else begin
-      tk_vec_count_q <= tk_vec_count_next;
-      tk_vec_room_q  <= tk_vec_room_next;
-    end
-  end
-
-  assign trk_vec_room_next = tk_vec_room_next;
+  snd_vec_count #(
+      .LIMIT(VEC_STORE_MAX),
+      .W    (VEC_CNT_W)
+  ) u_vec_count (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .take     (tk_go && tk_need_store && req_vec),
+      .retire   (vec_retire),
+      .room     (tk_vec_room),
+      .room_next(trk_vec_room_next)
+  );
 
   // A hit on a buffered line loads it into a free context at once
   wire tk_hit_buffered = (tk_hit_state == ENT_READY) || ((tk_hit_state == ENT_IDLE) && !tk_hit_merge);

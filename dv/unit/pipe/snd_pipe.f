@@ -24,6 +24,7 @@ rtl/pipe/snd_replay_seq.v
 rtl/pipe/snd_buf_ctrl.v
 rtl/pipe/snd_entry_table.v
 rtl/pipe/snd_context_load.v
+rtl/pipe/snd_vec_count.v
 rtl/pipe/snd_hazard_tracker.v
 rtl/pipe/snd_pipe.v
 dv/checkers/snd_fifo_chk.sv
@@ -36,6 +37,8 @@ dv/checkers/snd_retain_cache_chk.sv
 dv/checkers/snd_retain_cache_bind.sv
 dv/checkers/snd_pipe_chk.sv
 dv/checkers/snd_pipe_bind.sv
+dv/checkers/snd_vec_store_chk.sv
+dv/checkers/snd_vec_store_bind.sv
 dv/checkers/snd_hazard_tracker_chk.sv
 dv/checkers/snd_hazard_tracker_bind.sv
 dv/checkers/snd_entry_table_chk.sv

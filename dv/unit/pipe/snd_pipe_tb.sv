@@ -1068,7 +1068,7 @@ module snd_pipe_tb;
   // Peak of the store entries held by vector ops
   int vec_held_max = 0;
   always @(posedge clk) begin
-    if (rst_n && int'(u_dut.u_tracker.tk_vec_count_q) > vec_held_max) vec_held_max = int'(u_dut.u_tracker.tk_vec_count_q);
+    if (rst_n && int'(u_dut.u_tracker.u_vec_count.vc_count_q) > vec_held_max) vec_held_max = int'(u_dut.u_tracker.u_vec_count.vc_count_q);
   end
 
   // One vector op per line, R = W = 120: the RMW rate and the buffer hold
@@ -1118,14 +1118,14 @@ module snd_pipe_tb;
     u_dram.rd_lat_max = 600;
     for (int k = 0; k < 110; k++) send_vec(hot, k % 2, rand_vec_line(k % 2), tag);
     t0 = cyc;
-    while (u_dut.u_tracker.tk_vec_count_q != 7'd96 && cyc - t0 < 400) @(posedge clk);
-    if (u_dut.u_tracker.tk_vec_count_q != 7'd96) fail("vector ops never reached the store limit");
+    while (u_dut.u_tracker.u_vec_count.vc_count_q != 7'd96 && cyc - t0 < 400) @(posedge clk);
+    if (u_dut.u_tracker.u_vec_count.vc_count_q != 7'd96) fail("vector ops never reached the store limit");
     repeat (20) @(posedge clk);
     for (int i = 0; i < 24; i++) send_write(33'h0_0007_4000 + i, rand_line(), 64'h00ff_0000_0000_ff00);
     t0 = cyc;
     while (wr_q.size() != 0 && cyc - t0 < 200) begin
       @(posedge clk);
-      if (u_dut.u_tracker.tk_vec_count_q != 7'd96) waited = 1;
+      if (u_dut.u_tracker.u_vec_count.vc_count_q != 7'd96) waited = 1;
     end
     $display("MEASURE vec_limit: %0d store entries held by vector ops, 24 partial writes accepted in %0d cycles%s",
              vec_held_max, cyc - t0, waited ? ", a vector op retired meanwhile" : "");
