@@ -57,12 +57,13 @@ Every ready output comes from a flop that reset clears.
      - Intake FIFOs, source arbitration, fill data merge, unit wiring
    * - Hazard tracker
      - ``hazard_tracker``, ``entry_table``, ``context_load``,
-       ``wr_pending``, ``buf_ctrl``, ``rr_pick``
+       ``wr_pending``, ``buf_ctrl``, ``rr_pick``, ``vec_count``
      - per pipeline
      - 128-entry line CAM and entry state, accept decision, context choice,
        buffer allocation and watermark, idle timers, DRAM read issue, every
-       release and write-back decision, and the 128-slot write-pending table
-       of lines with a write in flight. The ordering point
+       release and write-back decision, the 128-slot write-pending table
+       of lines with a write in flight, and the count of store entries held
+       by vector ops. The ordering point
    * - Line buffer
      - ``line_buffer``
      - per pipeline
@@ -70,15 +71,16 @@ Every ready output comes from a flop that reset clears.
        corrected flags
    * - Op pool and replay sequencer
      - ``op_pool``, ``free_list``, ``replay_seq``, ``seq_context``,
-       ``merge``
+       ``merge``, ``vec_operand``
      - per pipeline
-     - 512-slot pool of per-line linked queues, 64-entry write data store,
-       four working-line contexts, one op issued per cycle, lane merge,
-       atomic response queue
+     - 512-slot pool of per-line linked queues, 128-entry write data store,
+       four working-line contexts with a vector operand register each, one
+       op issued per cycle, lane merge, atomic response queue
    * - Atomic ALU
-     - ``amo_alu``, ``fp_add``
+     - ``amo_alu``, ``fp_add``, ``vec_fp_add``
      - per pipeline
-     - Single-cycle integer and CAS unit, three-stage FP32 and FP64 adder
+     - Single-cycle integer and CAS unit, three-stage FP32 and FP64 adder,
+       three-stage vector adder of 16 binary32 or 32 bfloat16 lanes
    * - Chipkill decoder
      - ``ecc_decoder``
      - per pipeline
@@ -216,8 +218,14 @@ Signal         Width  Dir  Meaning
 ``size``       3      out  Size code
 ``tag``        10     out  Request tag
 ``operand0``   128    out  First operand as received
-``operand1``   128    out  Second operand as received
+``operand1``   128    out  Second operand as received, or vector bytes 16
+                           to 31
+``operand2``   128    out  Vector bytes 32 to 47
+``operand3``   128    out  Vector bytes 48 to 63
 =============  =====  ===  ===================================================
+
+A vector op carries line bytes 0 to 15 of its operand on ``operand0``. Scalar
+ops carry ``operand2`` and ``operand3`` as received, and nothing reads them.
 
 2.2 DECERR path
 ---------------
@@ -634,8 +642,10 @@ Signal             Width  Dir  Meaning
 
 The atomic port registers each request and decodes it in the next cycle. An
 illegal op, an illegal op and size pair or a misaligned address goes to the
-response return as DECERR and never reaches a pipeline. A legal request
-goes to the intake of its pipeline.
+response return as DECERR and never reaches a pipeline. The vector ops
+(VFADD32, VFADDBF16) are legal with size code 6 and a line-aligned address
+only, and size code 6 with any other op is illegal. A legal request goes to
+the intake of its pipeline, which holds all four operands.
 
 The AXI front end splits each burst into beats, one line each. A read beat
 first reserves a reorder slot. A write beat whose 64 strobes are all set is
@@ -700,9 +710,27 @@ request only in a cycle where no request for the same line is presented. A
 release therefore never leaves a newly queued op behind.
 
 Every resource an accepted request needs is reserved at acceptance: the pool
-slot, the store entry of a queued write, the tracker entry and, where one is
-needed, a line buffer. Nothing after the tracker can refuse a request. The
-tracker stalls instead of accepting when a resource is missing.
+slot, the store entry of a queued write or of a vector op, the tracker entry
+and, where one is needed, a line buffer. Nothing after the tracker can refuse
+a request. The tracker stalls instead of accepting when a resource is
+missing.
+
+A vector op never merges at acceptance. It takes a pool slot and a write
+data store entry, and its 64-byte operand is written into the entry through
+the store's one write port, which AXI write data never needs in the same
+cycle because the tracker accepts one request per cycle. The pool slot holds
+the store index in place of the operands, as for a queued partial write.
+The entry is held until the op retires in the execute stage, performed or
+answered POISON or SLVERR. The counter ``snd_vec_count`` counts the entries
+held by vector ops in the pipeline: one up at acceptance, one down at
+retirement. Its room flag is a register, set while the count is below
+VEC_STORE_MAX (96). A vector op is accepted only with room and a free entry.
+A vector op refused for either reason keeps the atomic source out of
+arbitration until the count or the free list has room again, so the atomics
+behind it wait in order, and the other sources go on. The 32 entries that
+vector ops never hold keep queued partial writes going beside them. A
+vector op is an atomic for the cancel rule, so it closes a run of partial
+writes.
 
 A write whose line has a buffer and an empty queue merges into the buffer
 at once and sets the byte-valid bits of its bytes. When the fill arrives,
@@ -749,6 +777,10 @@ Full write       Line replaced, poison cleared   none
 Atomic           Lane read, ALU result merged    Old value and status to the
                  by byte mask, skipped on a      response queue
                  poisoned line
+Vector op        Whole line replaced by the      Data 0 and status to the
+                 vector adder's sum 3 cycles     response queue
+                 later, skipped on a poisoned
+                 line
 Scrub            Dirty if the fill was           none
                  corrected on an unmarked
                  device
@@ -1013,6 +1045,13 @@ than scrubs issued in the turn, up to 255, and holds the line's hot flag
 * An op that overlaps the bytes of an FP add in flight waits for its result.
   Dependent FP adds therefore issue one every 3 cycles, and independent ones
   every cycle.
+* A vector op covers every byte of its line. A vector op behind it on the
+  line takes its sum at the adder input as the sum leaves the adder, so
+  dependent vector ops issue one every 3 cycles. Any other op, a scrub
+  included, waits one cycle more, until the sum is in the working line.
+* A vector op issues only once its operand is in its context's operand
+  register or arrives from the store in that cycle (Line Pipeline document,
+  section 3.6).
 * FP results carry their context, so a result always lands in its own line.
 * An atomic issues only while the response queue of the pipeline has room
   for it and for every response already in flight.
@@ -1100,15 +1139,16 @@ pipeline unless noted.
      - 20 macros of 128 x 64 (4 deep, 5 wide)
      - Write: enqueue. Read: queue walk.
    * - Write data store
-     - 64 x 576 bits (data and strobes)
-     - 9 macros of 64 x 64
-     - Write: queued writes. Read: issue.
+     - 128 x 576 bits (data and strobes)
+     - 9 macros of 128 x 64
+     - Write: queued writes and vector operands. Read: issue of a write,
+       operand read of a vector op.
    * - Pool slot free queue
      - 512 x 9 bits
      - 4 macros of 128 x 64
      - Write: returned slots. Read: prefetch.
    * - Store free queue
-     - 64 x 6 bits
+     - 128 x 7 bits
      - Flops
      - Write: returned entries. Read: prefetch.
    * - Reorder slot lines, in the AXI front end, one bank per pipeline
@@ -1144,8 +1184,11 @@ The structures below are flops outside the wrapper.
    * - Contexts
      - 4 working lines and 3 fetched ops each
      - Read and written by the execute stage in every cycle
+   * - Vector operand registers
+     - 4 x 512 bits
+     - The vector adder takes its operand from a register
    * - Cancel marks
-     - 64 store entries
+     - 128 store entries
      - Compared with the entry of a full write in one cycle
    * - Retained line cache tags
      - 16 entries

@@ -37,9 +37,13 @@ Module                    Function
                           and line flags
 ``snd_op_pool``           512 op slots, next pointers, write data store, free
                           lists, cancel marks
+``snd_vec_count``         Store entries held by vector ops, and the room flag
+                          of their limit
 ``snd_replay_seq``        Four contexts, queue walk, issue, execute, FP shadow,
                           response queue (``snd_fifo``)
 ``snd_seq_context``       One context: working line, op queue, turn limits
+``snd_vec_operand``       Vector operand reads ahead of issue, one operand
+                          register per context
 ``snd_merge``             Lane extract, lane and strobe merge
 ``snd_free_list``         Count-up free list with a RAM queue of returned
                           indices
@@ -48,8 +52,8 @@ Module                    Function
                           replacement order (section 14)
 ========================  ======================================================
 
-The decoder, encoder, atomic ALU, FP adder and scheduler interface are
-instantiated from their own units. ``snd_pipe`` also holds the register of
+The decoder, encoder, atomic ALU, FP adder, vector adder and scheduler
+interface are instantiated from their own units. ``snd_pipe`` also holds the register of
 the retain write ahead of the encoder (section 14.3).
 
 2. Accept interface
@@ -68,6 +72,9 @@ A source is left out of arbitration while its next request cannot be taken.
 * Every source waits while no pool slot is free.
 * The write source alone waits while the write data store is full, so atomics
   and reads go on.
+* The atomic source waits after a vector op at its head was refused for lack
+  of room below VEC_STORE_MAX or of a free store entry, until a vector op
+  retires or an entry is returned.
 * A source whose request stalled for lack of a tracker entry sits out until
   one is freed. A source that stalled for lack of a buffer sits out until a
   buffer is free, and is back in that cycle, so that a buffer freed under
@@ -106,6 +113,8 @@ Signal            Width   Meaning
 ``acc_ref``       10      Atomic tag, or the reorder slot of a read
 ``acc_operand0``  128     First atomic operand
 ``acc_operand1``  128     Second atomic operand
+``acc_operand2``  128     Third atomic operand, vector bytes 32 to 47
+``acc_operand3``  128     Fourth atomic operand, vector bytes 48 to 63
 ``acc_wdata``     512     Write data, byte n in bits 8n+7 to 8n
 ``acc_wstrb``     64      Write strobes
 ================  ======  ===================================================
@@ -214,6 +223,72 @@ A lone read's fill is written to its reorder slot from the decoder output and
 cannot wait. A read replayed in a context writes its slot from S1. The
 sequencer does not issue a read in the cycle before a fill of a lone read
 leaves the decoder, so the two never meet. ``rob_wr_*`` is registered.
+
+3.6 Vector ops
+--------------
+
+A vector op reads its operand from the write data store one cycle ahead of
+issue, into the operand register of its context (``snd_vec_operand``). The
+read is made as soon as the op is at the head of its context's op queue,
+while no write is at the head of any context, because a write reads the
+store in its issue cycle. An operand that arrives in the cycle its op issues
+goes straight to the execute stage. In the execute stage the vector adder
+takes the operand from a register and the working line as seen by an
+integer op, and the response (data 0) is pushed and the store entry freed
+as for any atomic. The sum replaces the whole working line 3 cycles later.
+
+The stages of a vector op that hits a buffered line are listed below, with
+cycle *a* the handshake at the pipeline as in section 3.1.
+
+=====  =====================================================================
+Cycle  Action
+=====  =====================================================================
+a      Request written into the atomic intake FIFO
+a+1    Accept: store entry taken and the operand written into it, op
+       forwarded into the op queue of a context loaded in this cycle
+a+2    Operand read from the store, the line arrives in the context
+a+3    Issue (S0), the operand arrives
+a+4    Execute (S1): operand register and working line into the adder,
+       response pushed, store entry freed
+a+5    ``rsp_valid``
+a+7    Sum written into the working line, line dirty
+=====  =====================================================================
+
+For a line that is filling, the stages below were read from the trace of
+``pipe_vec_fold``, with cycle *d* the cycle of ``sch_rd_data_valid``. The
+head op reaches the op queue of its context with the line, so its operand
+is read in that cycle and the op issues one cycle after an integer op would.
+
+=====  =====================================================================
+Cycle  Action
+=====  =====================================================================
+d      Codeword into the decoder, context reserved
+d+1    Pool read of the head op
+d+3    Head op in the op queue, line in the context, operand read
+d+4    Issue (S0), the operand arrives
+d+5    Execute (S1), response pushed
+d+6    ``rsp_valid`` of the first op
+d+7    A write-back at once may be granted, as the sum is one cycle away
+d+8    Sum written into the working line and taken by the encoder
+=====  =====================================================================
+
+A vector op behind a vector op on its line issues 3 cycles after it and
+takes the sum at the adder input (section 3.3), so the k-th folded vector
+op answers at d+3k+3. Any other op behind a vector op waits until the sum
+is in the working line. A scrub waits too, because its execute stage writes
+the working line back unchanged and would overwrite the sum. A vector op
+behind an FP add on its line executes as the FP result lands and takes it
+by the bypass of section 3.3.
+
+A context may be granted its end while the sum of its last vector op is in
+the adder's last stage, but only as a write-back at once with no ops left in
+its queue. The context shows the sum on its line output in the landing
+cycle, so the encoder that takes the line in that cycle encodes the sum.
+This keeps a context for 8 cycles from a fill to the encoder, one cycle
+less than an end granted as the sum lands. An integer op keeps it for 6.
+
+On a poisoned line the vector op answers POISON or SLVERR by the UE mode in
+S1, and the sum is dropped, so the line and its dirty flag are unchanged.
 
 4. Tracker entries
 ==================
@@ -452,7 +527,7 @@ offset            6      Byte offset of an atomic
 op                4      Atomic op
 size              3      Atomic size
 ref               10     Tag, or reorder slot of a read
-store             6      Write data store index
+store             7      Write data store index, also of a vector op's operand
 operand0          128    First operand
 operand1          128    Second operand
 ================  =====  ====================================================
@@ -481,9 +556,10 @@ Line buffer, bank 0/1  2 x 32 x 512 bits,  W: fill (first), immediate merge,
                        byte mask           save. R: fill merge (first),
                                            context load, IDLE write-back
 Pool payload           512 x 288 bits      W: enqueue. R: queue walk
-Write data store       64 x 576 bits       W: queued write. R: issue
+Write data store       128 x 576 bits      W: queued write, vector operand.
+                                           R: issue, vector operand
 Slot free queue        512 x 9 bits        W: return. R: prefetch
-Store free queue       64 x 6 bits         W: return. R: prefetch
+Store free queue       128 x 7 bits        W: return. R: prefetch
 Retained line cache    16 x 640 bits       W: encoder output. R: served read
 =====================  ==================  ==================================
 
@@ -685,7 +761,35 @@ cache on and no hits, R = 120, W = 40
 RMW lines per cycle with a read miss        0.5        0.500                ``pipe_rmw_mixed_retain``
 between lines, cache on and no hits,
 R = 120, W = 40
+Vector op on a buffered line, cycles        7          5                    ``pipe_vec_latency``
+from pipeline input to rsp_valid
+k-th of 64 folded vector ops, rsp_valid     d+3k+7     d+3k+3 (k = 1..64)   ``pipe_vec_fold``
+after the fill (R = 120)
+Dependent vector ops to one line            1 per 3    1 per 3              ``pipe_vec_fold``
+Vector ops queued on four lines in          1 per 1    96 in 96 cycles      ``pipe_vec_contexts``
+contexts
+RMW lines per cycle, one vector op per      0.5        0.498 (fails)        ``pipe_vec_rmw``
+line, R = W = 120
+Buffer hold with one vector op per line,    128 at     126.6 mean, 208      ``pipe_vec_rmw``
+allocation to release, R = W = 120          most       longest
+Store entries held by vector ops at that    about 65   67 at peak           ``pipe_vec_rmw``
+rate
+Partial writes beside vector ops holding    no wait    24 accepted in 25    ``pipe_vec_limit``
+96 entries                                             cycles, no vector
+                                                       op retired
 ==========================================  =========  ===================  ========================
+
+The vector targets at the pipeline are those of the Interface Specification,
+section 15.6, less the port register and the response return, the two cycles
+by which the integer hit differs between ``pipe_hit_latency`` and
+``meas_hit_latency`` (one cycle, the response return, for the fold). A vector
+op takes a context for 8 cycles from its fill to the encoder against 6 for
+an integer op (section 3.6), so at 0.5 lines per cycle the four contexts are
+busy nearly all the time. Fills that find no context free wait in their
+buffers as READY lines, the mean buffer hold rises from 125.0 to 126.6
+cycles, and the rate falls to 0.498, below the target. ``pipe_vec_rmw`` is
+listed as a known issue. The buffer hold counted here ends when a line enters
+its context, and the longest hold is that of a READY line.
 
 Each RMW test queues all 2,000 lines at once, so the sources stay full and
 the pipeline runs at its own pace, and it measures the write commands per
@@ -729,7 +833,13 @@ own line. ``snd_entry_table_chk`` checks the registered read command: it
 names an entry that still has its read pending, in FILL, with that entry's
 line and patrol flag, it is offered in every cycle with a read pending, a
 pending read leaves only when its command is taken, and no entry's read is
-taken again before its fill has left the decoder.
+taken again before its fill has left the decoder. ``snd_vec_store_chk``
+checks that no store entry is taken while held or returned while free, that
+the count of ``snd_vec_count`` equals the entries held by vector ops and
+never exceeds VEC_STORE_MAX, and that a vector result leaves the adder 3
+cycles after its op, into the context and entry it was issued from. The
+pipeline testbench applies vector ops in its reference model with the host's
+binary32 add and, for bfloat16 lanes, a binary64 sum rounded once more.
 
 Three deliberate test bugs were applied by hand to copies of the entry table
 to show that these checks fire, and none is part of a make target. A

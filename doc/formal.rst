@@ -87,14 +87,17 @@ The sizes of each group are listed below.
      - 128 slots, 33-bit lines
    * - ``snd_op_pool``
      - 4 slots, 4 store entries, 4 entries, narrow payload and store words
-     - 512 slots, 64 store entries
+     - 512 slots, 128 store entries
    * - ``snd_axi_read``
      - 2 reorder slots per bank, 1-bit IDs, 12-bit addresses, 4-bit burst
        lengths, 8-bit data
      - 80 slots per bank, 8-bit IDs
    * - ``snd_free_list``
      - N 4, W 2
-     - N 512 and 64
+     - N 512 and 128
+   * - ``snd_vec_count``
+     - 8 store entries, limit 6, 3-bit count
+     - 128 store entries, limit 96, 7-bit count
    * - ``snd_fifo``
      - WIDTH 2, DEPTH 3 and 4
      - as instantiated
@@ -177,6 +180,13 @@ below, in every test that binds its checker.
      - The caller takes an index only while one is offered, and returns only
        an index that it holds.
      - ``a_take_valid``, ``a_free_held`` of ``snd_free_list_chk``
+   * - ``snd_vec_count``
+     - A store entry is taken only while it is not held, and returned only
+       while held. A vector op takes one only while the count leaves room
+       below the limit. A return frees a vector op's entry exactly when the
+       entry was taken by a vector op.
+     - ``a_take_free``, ``a_free_held``, ``a_free_kind`` of
+       ``snd_vec_store_chk``, and the accept condition of the hazard tracker
    * - ``snd_retain_cache``
      - The scheduler interface takes a store read only in a cycle whose
        lookup hits.
@@ -316,6 +326,15 @@ counterparts.
      - The next-cycle flag equals the valid output of the next cycle, and
        the registered flag of fresh indices follows their count
      - ``a_out_next``, ``a_out_none``, ``a_fresh_flag``
+   * - ``snd_vec_count``
+     - ``f_vec_count``
+     - The count equals the store entries held by vector ops
+     - ``a_vec_count``
+   * -
+     - ``f_vec_limit``, ``f_vec_room``
+     - The count never exceeds the limit, and the registered room flag is
+       set exactly while it is below the limit
+     - ``a_vec_limit``
    * - ``snd_sched_if``
      - ``f_sif_rd_cmd_credit``, ``f_sif_wr_cmd_credit``
      - No command is sent without a credit granted and not yet spent
@@ -442,6 +461,11 @@ the task.
      - unbounded
      - 5
      - proved
+   * - ``snd_vec_count``
+     - ``abc pdr``
+     - unbounded
+     - 3
+     - proved
    * - ``snd_sched_if``
      - ``abc pdr``
      - unbounded
@@ -463,9 +487,9 @@ the task.
      - 6
      - proved
 
-All 80 property instances in 16 tasks passed: 79 proved for every reachable
-state and one to its bound. The run was ``make formal`` in the CI script on a
-clean clone of this revision.
+All 83 property instances in 17 tasks passed: 82 proved for every reachable
+state and one to its bound. The run was ``make formal`` in the work tree of
+this revision.
 
 4 Planted Faults
 ================
@@ -598,6 +622,12 @@ The following is not proved, or proved only in part:
   line and entry at full size in ``dv/lists/retain.list``. That a store read
   comes only with a hit is the obligation of the scheduler interface, which
   does not drive the unit in this revision.
+* The vector store count is proved for the counter and its room flag, with
+  the store's free list and the neighbours replaced by the assumptions of
+  section 2.3. That the tracker takes a vector op's entry only with room,
+  and that the sequencer retires each vector op once, are checked in
+  simulation by ``a_vec_count`` and ``a_vec_limit`` of
+  ``snd_vec_store_chk``, in every test that binds it.
 * The write-pending table's lookup result is proved only through
   ``f_wp_unique``, which makes the OR of matching indices exact. The lookup
   itself is checked by ``a_wp_lookup`` in simulation.

@@ -385,6 +385,26 @@ point. Random tests hit most points as well.
      - 14.5
      - ``retain_enable_toggle``
      - None
+   * - Vector ops at the pipeline: random traffic with vector ops of both
+       formats among scalar ops, reads, writes and scrubs, with errors,
+       in strict mode and with the retained line cache, checked against
+       the pipeline testbench's reference model
+     - 15.1 to 15.4
+     - ``pipe_vec_random``, ``pipe_vec_hot``, ``pipe_vec_strict``,
+       ``pipe_vec_retain``
+     - ``c_pipe_vec_poison``, ``c_pipe_vec_forward``,
+       ``c_pipe_vec_behind_fadd``
+   * - Vector ops holding VEC_STORE_MAX store entries, the atomic source
+       held, partial writes accepted beside them
+     - 15.5
+     - ``pipe_vec_limit``
+     - ``c_pipe_vec_limit``, ``c_pipe_vec_source_held``
+   * - Vector op figures at the pipeline (Line Pipeline document,
+       section 12)
+     - 15.6
+     - ``pipe_vec_latency``, ``pipe_vec_fold``, ``pipe_vec_contexts``,
+       ``pipe_vec_rmw`` (known issue)
+     - None
 
 4 Corner Cases
 ==============

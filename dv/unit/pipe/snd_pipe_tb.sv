@@ -1021,6 +1021,16 @@ module snd_pipe_tb;
       drain_responses();
       repeat (10) @(posedge clk);
     end
+    // Poisoned lines: answered by the UE mode, line unchanged
+    for (int i = 0; i < 4; i++) begin
+      u_dram.make_poisoned(line + 16 + i);
+      cfg_ue_error <= (i >= 2);
+      @(posedge clk);
+      send_vec(line + 16 + i, i % 2, rand_vec_line(i % 2), tag);
+      send_vec(line + 16 + i, i % 2, rand_vec_line(i % 2), tag);
+      drain_responses();
+    end
+    cfg_ue_error <= 1'b0;
     $display("MEASURE vec_latency worst %0d cycles (target 7)", worst);
     if (worst > 7) fail($sformatf("vector hit latency %0d cycles exceeds 7", worst));
   endtask
