@@ -13,7 +13,7 @@ open.
 1 Missed Targets
 ================
 
-No target of the requirements is missed by the runs of this revision. The
+One target of the vector reduce ops is missed at the pipeline (below). The
 whole engine meets 320 MHz at the ASAP7 slow corner with 9 ps to spare by
 the estimate of synthesis (``make synth``). That margin is smaller than the
 20 ps to 25 ps by which the estimate of one path has moved between runs of
@@ -30,7 +30,24 @@ Synthesis and Timing document, sections 4.2 and 5.
    * - 320 MHz for the whole engine at full size, by the estimate of
        synthesis at the ASAP7 slow corner
      - Met with 9 ps to spare (``make synth`` on this revision, with the
-       retained line cache). Release 1.0 missed by 26 ps on the read pick.
+       vector reduce ops). Release 1.0 missed by 26 ps on the read pick.
+   * - 0.5 lines per cycle per pipeline with one vector op per line at
+       R = W = 120 (Interface Specification, section 15.6)
+     - Missed at the pipeline: 0.498 (``pipe_vec_rmw``, a known issue of
+       ``make test``). A vector op keeps its context 8 cycles from the fill
+       to the encoder against 6 for an integer op, because its operand is
+       read from the store only once the head op reaches its context's op
+       queue, in the cycle the line arrives. Fills then find the four
+       contexts busy more often and wait as READY lines.
+   * - Each line buffer held at most 128 cycles from allocation to encoder
+       capture in that case
+     - Not met at the pipeline: the mean hold to the context is 126.6
+       cycles, and a line that waits as READY holds its buffer up to 208
+       cycles (``pipe_vec_rmw``). The integer RMW test has READY lines too,
+       with a longest hold of 180 cycles.
+   * - Vector targets at the ports
+     - Not measured in this revision's tests. The pipeline figures are in
+       the Line Pipeline document, section 12.
 
 2 Checks Not Run or Partly Run
 ==============================
