@@ -53,11 +53,14 @@ The issues that remain are listed at the end of this file.
   80-slot reorder buffer per pipeline, RUSER poison flag.
 - Atomic channel with 10-bit tags: SWAP, ADD, AND, OR, XOR, MIN, MAX, MINU,
   MAXU and CAS of 4, 8 and 16 bytes, FP32 and FP64 add rounded to nearest-even
-  with RISC-V NaN rules. Illegal requests are answered with DECERR.
+  with RISC-V NaN rules, and the vector reduce ops VFADD32 and VFADDBF16,
+  which add a 64-byte vector to a whole line in binary32 or bfloat16 lanes.
+  Illegal requests are answered with DECERR.
 - Two line pipelines (address bit 6), each with a 128-entry hazard tracker,
   a 128-slot write-pending table that holds a line from its write-back
   decision to its write completion, 64 line buffers, a 512-slot op pool with
-  a 64-entry write data store and a replay sequencer with four contexts.
+  a 128-entry write data store, of which vector ops hold at most 96, and a
+  replay sequencer with four contexts and a vector adder.
   Strict and folding coalescing modes.
 - Chipkill ECC of eight RS(10,8) codewords per line over ten x4 devices, with
   the cross-check of the error location, device marking with erasure
@@ -132,14 +135,14 @@ in `syn/`.
 
 ## Layout
 
-The whole engine has 547,812 cells after synthesis, more than ten times the
+The whole engine has 632,486 cells after synthesis, more than ten times the
 40,000 cells up to which a block is laid out whole, so `make pnr` lays it out
 at reduced sizes: 32 tracker entries, 32 line buffers, 64 pool slots,
 16 store entries, 16 reorder slots and 32 write-pending slots per pipeline.
 Every unit and every datapath is kept, the retained line caches at their
-full 16 lines. The table gives the run of `make pnr` on the RTL of this
-revision, at 320 MHz, with slacks in picoseconds after routing and
-extraction.
+full 16 lines. The table gives the run of `make pnr` on the RTL before the
+vector reduce ops, at 320 MHz, with slacks in picoseconds after routing and
+extraction. Layout has not been run on the vector reduce ops.
 
 | Run | Cells | Core area | Utilization | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
 |---|---|---|---|---|---|---|---|---|---|
