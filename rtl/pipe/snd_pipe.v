@@ -27,6 +27,8 @@ module snd_pipe #(
     amo_tag,
     amo_operand0,
     amo_operand1,
+    amo_operand2,
+    amo_operand3,
     rd_valid,
     rd_ready,
     rd_line,
@@ -64,6 +66,8 @@ module snd_pipe #(
     acc_ref,
     acc_operand0,
     acc_operand1,
+    acc_operand2,
+    acc_operand3,
     acc_wdata,
     acc_wstrb,
     ret_lookup_valid,
@@ -115,6 +119,8 @@ module snd_pipe #(
   input wire [TAG_W-1:0] amo_tag;
   input wire [OPND_W-1:0] amo_operand0;
   input wire [OPND_W-1:0] amo_operand1;
+  input wire [OPND_W-1:0] amo_operand2;
+  input wire [OPND_W-1:0] amo_operand3;
 
   // AXI read beats
   input wire rd_valid;
@@ -166,6 +172,8 @@ module snd_pipe #(
   output wire [TAG_W-1:0] acc_ref;
   output wire [OPND_W-1:0] acc_operand0;
   output wire [OPND_W-1:0] acc_operand1;
+  output wire [OPND_W-1:0] acc_operand2;
+  output wire [OPND_W-1:0] acc_operand3;
   output wire [LINE_W-1:0] acc_wdata;
   output wire [STRB_W-1:0] acc_wstrb;
 
@@ -195,7 +203,7 @@ module snd_pipe #(
   localparam SOURCES = 4;
   localparam INTAKE_DEPTH = 2;
   localparam INTAKE_CNT_W = 2;
-  localparam AMO_REQ_W = SUB_LINE_W + OFFSET_W + OP_W + SIZE_W + TAG_W + 2 * OPND_W;
+  localparam AMO_REQ_W = SUB_LINE_W + OFFSET_W + OP_W + SIZE_W + TAG_W + 4 * OPND_W;
   localparam RD_REQ_W = SUB_LINE_W + ROB_W;
   localparam WR_REQ_W = SUB_LINE_W + LINE_W + STRB_W;
 
@@ -242,6 +250,10 @@ module snd_pipe #(
   assign in_offer[SRC_WRITE] = wr_valid && in_run_q;
   assign in_offer[SRC_SCRUB] = scrub_valid && in_run_q;
 
+  wire [AMO_REQ_W-1:0] in_amo_req = {
+    amo_line, amo_offset, amo_op, amo_size, amo_tag, amo_operand0, amo_operand1, amo_operand2, amo_operand3
+  };
+
   snd_fifo #(
       .WIDTH(AMO_REQ_W),
       .DEPTH(INTAKE_DEPTH)
@@ -250,7 +262,7 @@ module snd_pipe #(
       .rst_n    (rst_n),
       .in_valid (in_offer[SRC_AMO]),
       .in_ready (in_ready[SRC_AMO]),
-      .in_data  ({amo_line, amo_offset, amo_op, amo_size, amo_tag, amo_operand0, amo_operand1}),
+      .in_data  (in_amo_req),
       .out_valid(in_valid[SRC_AMO]),
       .out_ready(in_pop[SRC_AMO]),
       .out_data (in_amo),
@@ -322,6 +334,8 @@ module snd_pipe #(
   wire trk_entry_free;
   wire trk_buf_free;
   wire trk_buf_free_next;
+  wire trk_vec_stall;
+  wire trk_vec_room_next;
 
   // A source held up by a missing entry or buffer sits out until one frees,
   // so the other sources go on. A source waiting for a buffer is back in the
@@ -330,13 +344,15 @@ module snd_pipe #(
   // registered free flags of the two banks.
   reg [SOURCES-1:0] ar_wait_entry_q;
   reg [SOURCES-1:0] ar_wait_buf_q;
+  reg ar_wait_vec_q;
   reg [SCRUB_WAIT_W-1:0] ar_scrub_wait_q;
   reg [SOURCES-1:0] ar_grant_q;
 
   wire [SOURCES-1:0] ar_grant = ar_grant_q;
 
   wire [SOURCES-1:0] ar_elig = in_valid & ~ar_wait_entry_q & ~(ar_wait_buf_q & {SOURCES{!trk_buf_free}}) &
-      {SOURCES{pool_slot_valid}} & ~({SOURCES{!store_valid}} & (4'b0001 << SRC_WRITE));
+      {SOURCES{pool_slot_valid}} & ~({SOURCES{!store_valid}} & (4'b0001 << SRC_WRITE)) &
+      ~({SOURCES{ar_wait_vec_q}} & (4'b0001 << SRC_AMO));
 
   // The scrubber goes when no other source is ready, or when it has waited
   // its turn, so it is never starved.
@@ -352,6 +368,11 @@ module snd_pipe #(
   wire [SOURCES-1:0] ar_wait_buf_next = trk_buf_free ? {SOURCES{1'b0}} :
       (ar_wait_buf_q | ({SOURCES{trk_stall_buf}} & ar_grant));
 
+  // A vector op that finds its pipeline's vector ops at their store limit,
+  // or no store entry free, holds back the atomic source until one retires
+  wire ar_vec_room_next = trk_vec_room_next && store_valid_next;
+  wire ar_wait_vec_next = !ar_vec_room_next && (ar_wait_vec_q || (trk_vec_stall && ar_grant[SRC_AMO]));
+
   reg [SOURCES-1:0] in_valid_next;
   integer src;
   always @(*) begin
@@ -363,7 +384,7 @@ module snd_pipe #(
 
   wire [SOURCES-1:0] ar_elig_next = in_valid_next & ~ar_wait_entry_next &
       ~(ar_wait_buf_next & {SOURCES{!trk_buf_free_next}}) & {SOURCES{pool_slot_valid_next}} &
-      ~({SOURCES{!store_valid_next}} & (4'b0001 << SRC_WRITE));
+      ~({SOURCES{!store_valid_next}} & (4'b0001 << SRC_WRITE)) & ~({SOURCES{ar_wait_vec_next}} & (4'b0001 << SRC_AMO));
   wire ar_others_next = (ar_elig_next & ~(4'b0001 << SRC_SCRUB)) != {SOURCES{1'b0}};
   wire ar_scrub_turn_next = !ar_others_next || (ar_scrub_wait_next == SCRUB_TURN);
   wire [SOURCES-1:0] ar_req_next = ar_elig_next & ~({SOURCES{!ar_scrub_turn_next}} & (4'b0001 << SRC_SCRUB));
@@ -383,11 +404,13 @@ module snd_pipe #(
     if (!rst_n) begin
       ar_wait_entry_q <= {SOURCES{1'b0}};
       ar_wait_buf_q   <= {SOURCES{1'b0}};
+      ar_wait_vec_q   <= 1'b0;
       ar_scrub_wait_q <= {SCRUB_WAIT_W{1'b0}};
       ar_grant_q      <= {SOURCES{1'b0}};
     end else begin
       ar_wait_entry_q <= ar_wait_entry_next;
       ar_wait_buf_q   <= ar_wait_buf_next;
+      ar_wait_vec_q   <= ar_wait_vec_next;
       ar_scrub_wait_q <= ar_scrub_wait_next;
       ar_grant_q      <= ar_grant_next;
     end
@@ -407,6 +430,8 @@ module snd_pipe #(
   reg [     TAG_W-1:0] rq_ref;
   reg [    OPND_W-1:0] rq_operand0;
   reg [    OPND_W-1:0] rq_operand1;
+  reg [    OPND_W-1:0] rq_operand2;
+  reg [    OPND_W-1:0] rq_operand3;
   reg [    LINE_W-1:0] rq_wdata;
   reg [    STRB_W-1:0] rq_wstrb;
 
@@ -419,11 +444,15 @@ module snd_pipe #(
     rq_ref      = {TAG_W{1'b0}};
     rq_operand0 = {OPND_W{1'b0}};
     rq_operand1 = {OPND_W{1'b0}};
+    rq_operand2 = {OPND_W{1'b0}};
+    rq_operand3 = {OPND_W{1'b0}};
     rq_wdata    = {LINE_W{1'b0}};
     rq_wstrb    = {STRB_W{1'b0}};
     if (ar_grant[SRC_AMO]) begin
-      rq_kind                                                                = KIND_AMO;
-      {rq_line, rq_offset, rq_op, rq_size, rq_ref, rq_operand0, rq_operand1} = in_amo;
+      rq_kind = KIND_AMO;
+      {rq_line, rq_offset, rq_op, rq_size, rq_ref, rq_operand0, rq_operand1, rq_operand2, rq_operand3} = in_amo;
+      // A vector operand goes to the write data store like write data
+      rq_wdata = {rq_operand3, rq_operand2, rq_operand1, rq_operand0};
     end else if (ar_grant[SRC_READ]) begin
       rq_kind = KIND_READ;
       rq_line = in_rd[ROB_W+:SUB_LINE_W];
@@ -435,6 +464,7 @@ module snd_pipe #(
   end
 
   wire rq_valid = (ar_grant != {SOURCES{1'b0}});
+  wire rq_vec = ar_grant[SRC_AMO] && ((rq_op == OP_VFADD32) || (rq_op == OP_VFADDBF16));
 
   // Accept interface
   assign acc_valid    = trk_accept;
@@ -446,6 +476,8 @@ module snd_pipe #(
   assign acc_ref      = rq_ref;
   assign acc_operand0 = rq_operand0;
   assign acc_operand1 = rq_operand1;
+  assign acc_operand2 = rq_operand2;
+  assign acc_operand3 = rq_operand3;
   assign acc_wdata    = rq_wdata;
   assign acc_wstrb    = rq_wstrb;
   assign wr_accept    = trk_accept && ar_grant[SRC_WRITE];
@@ -604,6 +636,7 @@ module snd_pipe #(
   wire [LINE_W-1:0] seq_rob_data;
   wire seq_rob_poison;
   wire seq_rob_error;
+  wire seq_vec_retire;
 
   // ==========================================================================
   // Op pool
@@ -665,6 +698,7 @@ module snd_pipe #(
       .req_kind         (rq_kind),
       .req_line         (rq_line),
       .req_rob          (rq_ref[ROB_W-1:0]),
+      .req_vec          (rq_vec),
       .trk_accept       (trk_accept),
       .trk_pre          (trk_pre),
       .trk_stall_entry  (trk_stall_entry),
@@ -672,6 +706,9 @@ module snd_pipe #(
       .trk_entry_free   (trk_entry_free),
       .trk_buf_free     (trk_buf_free),
       .trk_buf_free_next(trk_buf_free_next),
+      .trk_vec_stall    (trk_vec_stall),
+      .trk_vec_room_next(trk_vec_room_next),
+      .vec_retire       (seq_vec_retire),
       .pool_slot_valid  (pool_slot_valid),
       .pool_slot        (pool_slot),
       .store_valid      (store_valid),
@@ -943,6 +980,7 @@ module snd_pipe #(
       .slot_free       (seq_slot_free),
       .store_free_valid(seq_store_free_valid),
       .store_free      (seq_store_free),
+      .vec_retire      (seq_vec_retire),
       .rob_valid       (seq_rob_valid),
       .rob_slot        (seq_rob_slot),
       .rob_data        (seq_rob_data),

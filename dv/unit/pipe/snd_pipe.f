@@ -8,6 +8,9 @@ rtl/ecc/snd_ecc_decoder.v
 rtl/ecc/snd_ecc_extract.v
 rtl/amo/snd_amo_alu.v
 rtl/amo/snd_fp_add.v
+rtl/amo/snd_vec_fp_adder.v
+rtl/amo/snd_vec_fp_lane.v
+rtl/amo/snd_vec_fp_add.v
 rtl/pipe/snd_sched_if.v
 rtl/pipe/snd_retain_cache.v
 rtl/pipe/snd_free_list.v
@@ -17,10 +20,12 @@ rtl/pipe/snd_merge.v
 rtl/pipe/snd_op_pool.v
 rtl/pipe/snd_line_buffer.v
 rtl/pipe/snd_seq_context.v
+rtl/pipe/snd_vec_operand.v
 rtl/pipe/snd_replay_seq.v
 rtl/pipe/snd_buf_ctrl.v
 rtl/pipe/snd_entry_table.v
 rtl/pipe/snd_context_load.v
+rtl/pipe/snd_vec_count.v
 rtl/pipe/snd_hazard_tracker.v
 rtl/pipe/snd_pipe.v
 dv/checkers/snd_fifo_chk.sv
@@ -33,6 +38,8 @@ dv/checkers/snd_retain_cache_chk.sv
 dv/checkers/snd_retain_cache_bind.sv
 dv/checkers/snd_pipe_chk.sv
 dv/checkers/snd_pipe_bind.sv
+dv/checkers/snd_vec_store_chk.sv
+dv/checkers/snd_vec_store_bind.sv
 dv/checkers/snd_hazard_tracker_chk.sv
 dv/checkers/snd_hazard_tracker_bind.sv
 dv/checkers/snd_entry_table_chk.sv

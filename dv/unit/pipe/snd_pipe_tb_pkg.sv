@@ -26,6 +26,9 @@ package snd_pipe_tb_pkg;
   localparam int OP_MAXU = 8;
   localparam int OP_CAS = 9;
   localparam int OP_FADD = 10;
+  localparam int OP_VFADD32 = 11;
+  localparam int OP_VFADDBF16 = 12;
+  localparam int SIZE_LINE = 6;
 
   // Response status
   localparam int ST_OKAY = 0;
@@ -40,6 +43,8 @@ package snd_pipe_tb_pkg;
     bit [9:0]   tag;
     opnd_t      operand0;
     opnd_t      operand1;
+    opnd_t      operand2;
+    opnd_t      operand3;
   } amo_req_t;
 
   typedef struct {
