@@ -8,6 +8,7 @@ rtl/ecc/snd_ecc_decoder.v
 rtl/ecc/snd_ecc_extract.v
 rtl/amo/snd_amo_alu.v
 rtl/amo/snd_fp_add.v
+rtl/amo/snd_vec_fp_lzc.v
 rtl/amo/snd_vec_fp_adder.v
 rtl/amo/snd_vec_fp_lane.v
 rtl/amo/snd_vec_fp_add.v
