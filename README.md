@@ -108,7 +108,7 @@ its plan, stated in the Interface Specification, section 14.2.
 | DRAM reads of 16 hot lines per pipeline after their first, hit again after each write-back | 0 | 0 | `meas_retain_rate` |
 | Lines per cycle per pipeline of those 16 hot lines at W = 120 | N / (W + 12) = 0.121, a budget | 0.117 | `meas_retain_rate` |
 | RMW lines per cycle per pipeline, cache on and no hits: atomics, partial writes, lone reads beside | 0.5 | 0.504, 0.504, 0.500 | `pipe_rmw_amo_retain`, `pipe_rmw_pwrite_retain`, `pipe_rmw_mixed_retain` |
-| RMW lines per cycle per pipeline, cache on and no hits: one FP add per line, lone reads beside, partial writes, R = W = 120 | 0.5 | RC3 | `retain_rc3`, `retain_rc3_reads`, `retain_rc3_pwrite` |
+| RMW lines per cycle per pipeline, cache on and no hits: one FP add per line, lone reads beside, partial writes, R = W = 120 | 0.5 | 0.50, 0.50, 0.51 | `retain_rc3`, `retain_rc3_reads`, `retain_rc3_pwrite` |
 
 The cache is off after reset, so the first table was measured with it off.
 The pipeline tests of the hit latency, folding, dependent FP adds and the RMW
