@@ -4,12 +4,18 @@
 # ============================================================================
 """Draws lines once and appends rows to the mutant table.
 
-Usage: draw_mutants.py [--files FILE,FILE...] TABLE COUNT SEED [CONTROL]
+Usage: draw_mutants.py [--files FILE,FILE...] [--lines LIST] TABLE COUNT SEED [CONTROL]
 
 CONTROL is the number of control lines in the draw, half of COUNT by
 default, so that a later draw can restore the balance of the table.
 --files keeps only the candidate lines of the unit files it lists, so that a
 draw can be taken on new RTL. The draw itself is unchanged.
+--lines keeps only the candidate lines named in LIST, either a unified diff
+(git diff OLD NEW -- rtl/) or FILE:LINE pairs, one a line. Of a diff, the
+lines it adds are taken, except those whose text, whitespace aside, it also
+removes from the same file, which were realigned or moved. Each line is found
+in the current tree at its number, or else as the one line of its file with
+that text. A line found neither way stops the draw.
 
 Each row names the test that should catch it: the unit's own test from
 TESTS_BY_FILE, or the default for the file's folder.
@@ -137,6 +143,68 @@ def mutate(text, pattern, replacement):
     return head + sep + substitute(tail, pattern, replacement)
 
 
+def listed_lines(path):
+    """(file, line) pairs of a diff's added lines or of a FILE:LINE list, as found in the current tree."""
+    from run_mutants import strict_key
+
+    with open(path) as handle:
+        text = handle.read()
+    wanted = []
+    if re.search(r"^\+\+\+ ", text, re.M):
+        added, removed, name, number = [], {}, None, 0
+        for line in text.splitlines():
+            if line.startswith("--- "):
+                continue
+            if line.startswith("+++ "):
+                name = line[6:].strip() if line.startswith("+++ b/") else None
+                continue
+            hunk = re.match(r"@@ -\S+ \+(\d+)", line)
+            if hunk:
+                number = int(hunk.group(1))
+                continue
+            if name is None or line.startswith("\\"):
+                continue
+            if line.startswith("+"):
+                added.append((name, number, line[1:]))
+                number += 1
+            elif line.startswith("-"):
+                removed.setdefault(name, set()).add(strict_key(line[1:]))
+            else:
+                number += 1
+        wanted = [(name, number, body) for name, number, body in added
+                  if strict_key(body) and strict_key(body) not in removed.get(name, set())]
+    else:
+        for line in text.splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                name, _, number = line.rpartition(":")
+                if not name or not number.isdigit():
+                    raise SystemExit(f"--lines: not a FILE:LINE pair: {line}")
+                wanted.append((os.path.normpath(name), int(number), None))
+
+    found, files = set(), {}
+    for name, number, body in wanted:
+        if not os.path.isfile(name):
+            raise SystemExit(f"--lines: {name} is not in the current tree")
+        if name not in files:
+            with open(name) as handle:
+                files[name] = handle.readlines()
+        lines = files[name]
+        if body is None:
+            if not 1 <= number <= len(lines):
+                raise SystemExit(f"--lines: {name}:{number} is past the end of the file")
+            found.add((name, number))
+            continue
+        if number <= len(lines) and strict_key(lines[number - 1]) == strict_key(body):
+            found.add((name, number))
+            continue
+        hits = [i + 1 for i, other in enumerate(lines) if strict_key(other) == strict_key(body)]
+        if len(hits) != 1:
+            raise SystemExit(f"--lines: {name}:{number} is found {len(hits)} times in the current tree: {body.strip()}")
+        found.add((name, hits[0]))
+    return found
+
+
 def shuf(lines, count, seed):
     source = subprocess.run(["openssl", "enc", "-aes-128-ctr", "-pass", "pass:" + seed, "-nosalt", "-pbkdf2"],
                             input=b"\0" * 65536, capture_output=True, check=True).stdout
@@ -163,6 +231,13 @@ def main():
         unknown = [path for path in only if path not in units]
         if unknown or not only:
             raise SystemExit(f"--files: not unit RTL files: {' '.join(unknown) or 'none given'}")
+    allowed = None
+    if "--lines" in argv:
+        at = argv.index("--lines")
+        if at + 1 >= len(argv):
+            raise SystemExit("--lines needs a diff or a file of FILE:LINE pairs")
+        allowed = listed_lines(argv[at + 1])
+        del argv[at:at + 2]
     table, count, seed = argv[0], int(argv[1]), argv[2]
     control = int(argv[3]) if len(argv) > 3 else count // 2
     rows, _ = read_table(table) if os.path.exists(table) else ([], [])
@@ -179,6 +254,8 @@ def main():
             raise SystemExit(f"{row['id']}: {problem}; relocate the table before a draw")
         taken.add((place.path, place.line))
     pool = [c for c in candidates(only) if (c[0], c[1]) not in taken]
+    if allowed is not None:
+        pool = [c for c in pool if (c[0], c[1]) in allowed]
 
     picked = []
     for kind in ("control", "data"):
@@ -211,6 +288,8 @@ def main():
             handle.write("\t".join(fields) + "\n")
             next_id += 1
     scope = ",".join(only) if only else "every unit file"
+    if allowed is not None:
+        scope += f", {len(pool)} candidate lines of the list"
     print(f"draw: {len(picked)} rows appended, seed {seed}, {control} control and {count - control} data asked, "
           f"on {scope}")
 
