@@ -166,6 +166,7 @@ synth-units:
 MUTANT_TABLE   ?= dv/mutants/mutants.tsv
 MUTANT_ENABLED ?= dv/mutants/enabled.txt
 MUTANT_OPEN    ?= dv/mutants/open.txt
+MUTANT_WAIVED  ?= dv/mutants/waived.txt
 MUTANT_JOBS    ?= $(or $(JOBS),$(shell nproc))
 
 # MUTANTS=<ids> runs those rows only. mutants-relocate writes each row's
@@ -174,7 +175,7 @@ MUTANT_JOBS    ?= $(or $(JOBS),$(shell nproc))
 mutants:
 	SIM_CMD='$(SIM) $(SIM_FLAGS)' SIM_ARGS='$(SIM_ARGS)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' \
 	    JOBS='$(MUTANT_JOBS)' MUTANTS='$(MUTANTS)' BUILD=$(abspath $(BUILD))/mutants \
-	    python3 scripts/run_mutants.py $(MUTANT_TABLE) $(MUTANT_ENABLED) $(MUTANT_OPEN)
+	    python3 scripts/run_mutants.py $(MUTANT_TABLE) $(MUTANT_ENABLED) $(MUTANT_OPEN) $(MUTANT_WAIVED)
 
 mutants-relocate:
 	python3 scripts/run_mutants.py --relocate $(MUTANT_TABLE) $(MUTANT_ENABLED)

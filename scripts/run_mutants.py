@@ -2,7 +2,7 @@
 # ============================================================================
 # run_mutants.py : apply each mutant to a copy and run its test
 # ============================================================================
-"""Usage: run_mutants.py [--relocate] TABLE ENABLED_FILE [OPEN_FILE]
+"""Usage: run_mutants.py [--relocate] TABLE ENABLED_FILE [OPEN_FILE [WAIVED_FILE]]
 
 Every row is found in the RTL by its old text before it is applied. The named
 file is searched first and then every other file under rtl/, so a line that
@@ -21,7 +21,9 @@ applied to it again, and says so in its note.
 OPEN_FILE lists survivors that still wait for a test or a proof, one id and
 its reason a line. A survivor with a proof file dv/mutants/proofs/<id>.sby has
 its equivalence proof run (dv/mutants/proofs/prove.py) and counts as proved
-only when the proof passes. Any other survivor fails the run.
+only when the proof passes. WAIVED_FILE lists survivors that are waived, one id
+and its reason a line, at most MAX_WAIVERS of them. Any other survivor fails
+the run, and so does a waiver without a reason or past the limit.
 
 Only rows whose file is listed in the enabled file run. A mutant is killed
 when its test prints TEST FAILED (a failed check or the cycle watchdog) or the
@@ -43,6 +45,7 @@ from draw_mutants import OPERATORS, mutate  # noqa: E402
 
 COLUMNS = ["id", "file", "line", "class", "operator", "old", "new", "test", "context", "note"]
 CONTEXT_SEP = r" \n "
+MAX_WAIVERS = 2
 RUNTIME_ERROR = re.compile(r"^ERROR: .*\n\s+Time: \d+", re.M)
 
 # ============================================================================
@@ -365,13 +368,23 @@ def main():
     only = set(os.environ.get("MUTANTS", "").split())
     with open(enabled_file) as handle:
         enabled = {line.split("#", 1)[0].strip() for line in handle} - {""}
-    open_ids = {}
-    if len(argv) > 2 and os.path.exists(argv[2]):
-        with open(argv[2]) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    ident, _, reason = line.strip().partition(" ")
-                    open_ids[ident] = reason.strip()
+    def reasons(path):
+        listed = {}
+        if path and os.path.exists(path):
+            with open(path) as handle:
+                for line in handle:
+                    if line.strip() and not line.startswith("#"):
+                        ident, _, reason = line.strip().partition(" ")
+                        listed[ident] = reason.strip()
+        return listed
+
+    open_ids = reasons(argv[2] if len(argv) > 2 else None)
+    waived_ids = reasons(argv[3] if len(argv) > 3 else None)
+    bad_waivers = [ident for ident, reason in waived_ids.items() if not reason]
+    if len(waived_ids) > MAX_WAIVERS or bad_waivers:
+        print(f"waivers: {len(waived_ids)} listed, at most {MAX_WAIVERS}, each with its reason; "
+              f"without a reason: {' '.join(bad_waivers) or 'none'}")
+        return 1
     tests = load_tests()
     started = time.time()
 
@@ -415,6 +428,7 @@ def main():
         return ident, proc.returncode == 0, f"{first}  {time.time() - begin:.0f} s"
 
     provable = [row["id"] for row, _ in active if results[row["id"]] == "survived" and row["id"] not in open_ids
+                and row["id"] not in waived_ids
                 and os.path.isfile(os.path.join("dv", "mutants", "proofs", row["id"].lower() + ".sby"))]
     proved = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(jobs, len(provable)))) as pool:
@@ -426,11 +440,16 @@ def main():
     killed = [ident for ident, verdict in results.items() if verdict == "killed"]
     survivors = [ident for ident, verdict in results.items() if verdict == "survived"]
     listed = [ident for ident in survivors if ident in open_ids]
+    waived = [ident for ident in survivors if ident in waived_ids and ident not in listed]
     unexpected = failed + [ident for ident, verdict in results.items()
-                           if verdict != "killed" and ident not in proved and ident not in listed]
+                           if verdict != "killed" and ident not in proved and ident not in listed and ident not in waived]
     for ident in listed:
         print(f"{ident:4s} open: {open_ids[ident]}")
-    print(f"mutants: {len(killed)} killed, {len(proved)} proved equivalent, {len(listed)} open, "
+    for ident in waived:
+        print(f"{ident:4s} waived: {waived_ids[ident]}")
+    for ident in sorted(set(killed) & set(waived_ids)):
+        print(f"{ident:4s} killed, its waiver is no longer needed")
+    print(f"mutants: {len(killed)} killed, {len(proved)} proved equivalent, {len(waived)} waived, {len(listed)} open, "
           f"{len(unexpected)} failed ({' '.join(sorted(unexpected)) or 'none'}), {not_run} not yet run, "
           f"{time.time() - started:.0f} s")
     return 1 if unexpected else 0
