@@ -133,13 +133,20 @@ the RTL of this revision.
      - The proof of ``snd_retain_cache`` runs at 4 entries, and at 8 and 16
        entries ``abc pdr`` had not finished after 900 s.
    * - Mutant rows of the retained line cache
-     - The draw of M34 to M41 was limited to ``snd_retain_cache.v`` and
-       ``snd_sched_if.v`` by file, not by line. Three rows landed on new
-       logic of the cache. The five rows in the scheduler interface landed on
-       lines that the cache did not change, so its lookup, serve and served
-       codeword queue lines have no row, and neither has the cache logic in
-       the pipeline, the sequencer contexts and the registers (Mutant Table,
-       section 8).
+     - The draw of M34 to M41 was limited by file, and that of M42 to M49 by
+       line to what release 1.1 added. Five rows lie on new logic of the
+       cache unit (M37, M38, M40, M42 and M45). The lines that release 1.1
+       added are mostly in the renamed tracker, so the draw of M42 to M49
+       fell there and on the cache unit. The lookup, serve and served codeword
+       queue lines of the scheduler interface, and the cache logic in the
+       pipeline, the sequencer contexts and the registers, still have no
+       row (Mutant Table, section 8).
+   * - Mutant rows M47 and M48
+     - M47 survives its test and is open. Its equivalence proof, written
+       for an 8-entry build of the tracker, has not finished. M48 is waived,
+       because it changes only the order of read commands in a corner after
+       reset, and the Interface Specification sets no such order (Mutant
+       Table, sections 6.5 and 7).
    * - Cover points of the retained line cache
      - Four of the nine cover points of the cache are taken at the ports and
        observation points, not inside the cache: a served codeword that

@@ -265,6 +265,9 @@ def main():
             path, number = key.rsplit(":", 1)
             picked.append(next(c for c in pool if c[0] == path and c[1] == int(number)))
 
+    if len(picked) < count:
+        raise SystemExit(f"draw: {len(picked)} lines drawn of {count} asked, too few candidates; nothing appended")
+
     files = rtl_files(".")
     next_id = max(ids, default=0) + 1
     with open(table, "a") as handle:

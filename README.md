@@ -121,8 +121,10 @@ of its branches (1,015 of 1,017) over every test list, against 90%, and hit
 all 104 cover points of the test plan.
 `make formal` proves 80 properties in 16 tasks at reduced sizes, 79 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
-`make mutants` runs 38 deliberate one-line faults, each on a copy of the
-RTL: 36 are killed by their tests and 2 are proved equivalent, none waived.
+`make mutants` runs 46 deliberate one-line faults, each on a copy of the
+RTL: 42 are killed by their tests, 2 are proved equivalent, 1 is waived,
+and 1 (M47) is open while its equivalence proof has not finished (Mutant
+Table document).
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
 (`make synth-units`). The whole engine at full size, with the retained line
@@ -224,9 +226,12 @@ The Known Issues document in `doc/` holds, in short:
 - mutant M22 is proved equivalent at reduced size only, and the protocol
   models hold the retained line cache at cut-down sizes only;
 - the proof of the retained line cache runs at 4 entries, its mutant rows
-  cover three lines of new logic, four of its cover points are inferred at
-  the ports, and the reference model cannot follow a retained line whose
-  DRAM copy became uncorrectable;
+  cover five lines of the cache unit and none of its logic in the scheduler
+  interface, the pipeline, the contexts or the registers, four of its cover
+  points are inferred at the ports, and the reference model cannot follow a
+  retained line whose DRAM copy became uncorrectable;
+- mutant M47 is open, because its equivalence proof has not finished, and
+  M48 is waived;
 - limits stated in the specification: poison against proportional errors,
   the buffer margin above a 123-cycle read, write-backs without credits, the
   wait with every write-pending slot busy, device faults under a retained
