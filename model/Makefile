@@ -18,45 +18,76 @@ OUT   := $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/model
 # ----------------------------------------------------------------------------
 
 MODELS := msg_line msg_lines cycle cycle_progress cycle_contexts cycle_wp_full \
-          msg_cache cycle_cache cycle_cache_data cycle_cache_progress
+          msg_cache cycle_cache cycle_cache_data cycle_cache_progress \
+          msg_repair cycle_repair msg_vector cycle_vector cycle_vector_progress
+
+# Covers of the parts that a run leaves out
+NO_NEW := DROP=faults DROP=vector DROP='left out'
 
 msg_line_SRC       := snd_msg.m
-msg_line_SET       := OTHER_LINES=false REQS=3 SLOTS=3 BUFFERS=1 DROP='other lines' \
+msg_line_SET       := $(NO_NEW) OTHER_LINES=false REQS=3 SLOTS=3 BUFFERS=1 DROP='other lines' \
                       DROP=cache
 msg_lines_SRC      := snd_msg.m
-msg_lines_SET      := DROP=cache
+msg_lines_SET      := $(NO_NEW) DROP=cache
 cycle_SRC          := snd_cycle.m
-cycle_SET          := OTHER_FEW=true DROP='two buffers' DROP='one slot' DROP=cache
+cycle_SET          := $(NO_NEW) OTHER_FEW=true DROP='two buffers' DROP='one slot' DROP=cache
 cycle_progress_SRC := snd_cycle.m
-cycle_progress_SET := DATA_LINES=0 BUFFERS=2 STALL_CHECK=true MAX_STALL=12 \
+cycle_progress_SET := $(NO_NEW) DATA_LINES=0 BUFFERS=2 STALL_CHECK=true MAX_STALL=12 \
                       DROP='one buffer' DROP='one slot' DROP=cache
 cycle_contexts_SRC := snd_cycle.m
-cycle_contexts_SET := CONTEXTS=2 DATA_LINES=0 STALL_CHECK=true MAX_STALL=14 \
+cycle_contexts_SET := $(NO_NEW) CONTEXTS=2 DATA_LINES=0 STALL_CHECK=true MAX_STALL=14 \
                       DROP='two buffers' DROP='one context' DROP='one slot' \
                       DROP=cache
 cycle_wp_full_SRC  := snd_cycle.m
-cycle_wp_full_SET  := WP_SLOTS=1 WP_IDLE=1 DATA_LINES=0 STALL_CHECK=true \
+cycle_wp_full_SET  := $(NO_NEW) WP_SLOTS=1 WP_IDLE=1 DATA_LINES=0 STALL_CHECK=true \
                       MAX_STALL=15 DROP='two buffers' DROP=cache
 
 # Retained line cache
 msg_cache_SRC            := snd_msg.m
-msg_cache_SET            := CACHE=true OTHER_LINES=false REQS=2 SLOTS=2 BUFFERS=1 \
+msg_cache_SET            := $(NO_NEW) CACHE=true OTHER_LINES=false REQS=2 SLOTS=2 BUFFERS=1 \
                             DROP='other lines'
 cycle_cache_SRC          := snd_cycle.m
-cycle_cache_SET          := CACHE=true RD_LAT=2 OTHER_FEW=true DATA_LINES=0 \
+cycle_cache_SET          := $(NO_NEW) CACHE=true RD_LAT=2 OTHER_FEW=true DATA_LINES=0 \
                             WP_SLOTS=1 WP_IDLE=1 FP_ADDS=false \
                             DROP='two buffers' DROP='one slot' DROP='fp adds'
 cycle_cache_data_SRC     := snd_cycle.m
-cycle_cache_data_SET     := CACHE=true ENABLE_FIXED=true FULL_LINES=0 WORDS=1 \
+cycle_cache_data_SET     := $(NO_NEW) CACHE=true ENABLE_FIXED=true FULL_LINES=0 WORDS=1 \
                             WP_SLOTS=1 WP_IDLE=1 FP_ADDS=false \
                             DROP='two buffers' DROP='one slot' DROP='fp adds' \
                             DROP='few kinds' DROP='one cycle reads' DROP='fixed enable'
 cycle_cache_progress_SRC := snd_cycle.m
-cycle_cache_progress_SET := CACHE=true ENABLE_FIXED=true RD_LAT=2 OTHER_FEW=true \
+cycle_cache_progress_SET := $(NO_NEW) CACHE=true ENABLE_FIXED=true RD_LAT=2 OTHER_FEW=true \
                             DATA_LINES=0 WP_SLOTS=1 WP_IDLE=1 FP_ADDS=false \
                             STALL_CHECK=true MAX_STALL=15 \
                             DROP='two buffers' DROP='one slot' DROP='fp adds' \
                             DROP='fixed enable'
+
+# Repair of a retained line that patrol finds uncorrectable
+msg_repair_SET   := CACHE=true FAULTS=true OTHER_LINES=false REQS=2 SLOTS=2 \
+                    BUFFERS=1 WORDS=1 DROP='other lines' DROP=vector
+cycle_repair_SET := CACHE=true ENABLE_FIXED=true FAULTS=true ONE_READ_UE=false \
+                    FIRST_FEW=true WORDS=1 WP_SLOTS=1 WP_IDLE=1 OTHER_FEW=true \
+                    FP_ADDS=false DROP='two buffers' DROP='one slot' \
+                    DROP='fp adds' DROP='fixed enable' DROP='one cycle reads' \
+                    DROP='few kinds' DROP='first few' DROP=vector DROP='left out'
+msg_repair_SRC   := snd_msg.m
+cycle_repair_SRC := snd_cycle.m
+
+# Vector adds, the write data store and the vector limit
+msg_vector_SRC            := snd_msg.m
+msg_vector_SET            := VECTOR=true OTHER_LINES=false REQS=2 SLOTS=2 BUFFERS=1 INTAKE=2 \
+                             WORDS=1 DROP='other lines' DROP=cache DROP=faults
+cycle_vector_SRC          := snd_cycle.m
+cycle_vector_SET          := VECTOR=true OTHER_FEW=true WORDS=1 FP_ADDS=false \
+                             WP_SLOTS=1 WP_IDLE=1 \
+                             DROP='two buffers' DROP='one slot' DROP=cache \
+                             DROP='fp adds' DROP=faults DROP='left out'
+cycle_vector_progress_SRC := snd_cycle.m
+cycle_vector_progress_SET := VECTOR=true OTHER_FEW=true DATA_LINES=0 WORDS=1 \
+                             WP_SLOTS=1 WP_IDLE=1 \
+                             FP_ADDS=false STALL_CHECK=true MAX_STALL=20 \
+                             DROP='two buffers' DROP='one slot' DROP=cache \
+                             DROP='fp adds' DROP=faults DROP='left out'
 
 # Rules that each give a counterexample when taken out
 MSG_RULES         := RULE_LONE_READ_AHEAD RULE_FULL_BEATS_FILL
@@ -66,11 +97,16 @@ CYCLE_RULES       := RULE_LONE_READ_AHEAD RULE_FULL_BEATS_FILL \
 MSG_CACHE_RULES   := RULE_RC1_NO_POISON RULE_RC4_ENABLE RULE_RC5_QUEUE_EMPTY
 CYCLE_CACHE_RULES := RULE_RC1_NO_POISON RULE_RC4_ENABLE RULE_RC5_QUEUE_EMPTY \
                      RULE_WRITE_MISS RULE_VICTIM_NOT_READ
+REPAIR_RULES      := RULE_PATROL_REPAIR
+VECTOR_RULES      := RULE_VEC_LEFT_OUT
 
 COUNTEREXAMPLES := $(addprefix msg_lines-no-,$(MSG_RULES)) \
                    $(addprefix cycle-no-,$(CYCLE_RULES)) \
                    $(addprefix msg_cache-no-,$(MSG_CACHE_RULES)) \
-                   $(addprefix cycle_cache-no-,$(CYCLE_CACHE_RULES))
+                   $(addprefix cycle_cache-no-,$(CYCLE_CACHE_RULES)) \
+                   $(addprefix msg_repair-no-,$(REPAIR_RULES)) \
+                   $(addprefix cycle_repair-no-,$(REPAIR_RULES)) \
+                   $(addprefix cycle_vector_progress-no-,$(VECTOR_RULES))
 
 .PHONY: all check counterexamples clean FORCE
 .SECONDARY:
@@ -101,7 +137,8 @@ $$(OUT)/$(1)-no-%.m: FORCE | $$(OUT)
 	mv $$@.tmp $$@
 endef
 
-$(foreach run,msg_lines cycle msg_cache cycle_cache,$(eval $(call no_rule,$(run))))
+$(foreach run,msg_lines cycle msg_cache cycle_cache msg_repair cycle_repair \
+              cycle_vector_progress,$(eval $(call no_rule,$(run))))
 
 $(OUT)/%.c: $(OUT)/%.m
 	@command -v $(RUMUR) > /dev/null || { echo "model: no $(RUMUR), install the Debian package rumur"; exit 1; }

@@ -31,6 +31,14 @@ const
   CACHE       : false;  -- retained line cache
   WAYS        : 1;      -- cache entries
   ENABLE_FIXED: false;  -- ENABLE set before the first request, never written
+  FAULTS      : false;  -- DRAM faults of the first line, until the next write
+  ONE_READ_UE : true;   -- a UE on one returned codeword, with no stored fault
+  FIRST_FEW   : false;  -- the first line sees reads, adds and scrubs, no corrections
+  VECTOR_FEW  : false;  -- the first line sees writes and atomics, no corrections
+  VECTOR      : false;  -- vector adds, the write data store and its limit
+  STORE       : 2;      -- write data store entries
+  VEC_MAX     : 1;      -- store entries that vector adds may hold
+  INTAKE      : 1;      -- atomic intake FIFO
 
   -- Rules found by the models. Each false brings back its counterexample.
   RULE_LONE_READ_AHEAD : true;   -- a lone read counts as an op ahead
@@ -52,6 +60,10 @@ const
   -- Rules of the cache timing
   RULE_WRITE_MISS      : true;   -- a lookup beside a write of its entry misses
   RULE_VICTIM_NOT_READ : true;   -- no allocation over the entry being read
+  RULE_PATROL_REPAIR   : true;   -- a patrol UE under a retained line writes it back
+
+  -- Rule of the vector adds. False shows the fault the rule avoids.
+  RULE_VEC_LEFT_OUT    : true;   -- a vector add held at the limit is not presented
 
 type
   line_t   : 0..LINES-1;
@@ -72,12 +84,16 @@ type
   stall_t  : 0..MAX_STALL;
   way_t    : 0..WAYS-1;
   waits_t  : 0..LINES+1;
+  stores_t : 0..STORE;
+  vec_t    : 0..VEC_MAX;
+  intake_t : 0..INTAKE;
 
-  kind_t  : enum {K_READ, K_PWRITE, K_FWRITE, K_ADD, K_FADD, K_SCRUB};
+  kind_t  : enum {K_READ, K_PWRITE, K_FWRITE, K_ADD, K_FADD, K_SCRUB, K_VADD};
   fill_t  : enum {F_CLEAN, F_CORRECTED, F_UE, F_POISON};
   state_t : enum {E_MISS, E_FILL, E_READY, E_RUN, E_IDLE, E_WB_WAIT, E_REREAD};
   end_t   : enum {END_NONE, END_EMPTY, END_YIELD, END_STRICT};
   enable_t: enum {EN_KEEP, EN_CLEAR, EN_SET};
+  fault_t : enum {FAULT_NONE, FAULT_STORED, FAULT_FOUND};
   decide_t: enum {D_NONE, D_RELEASE, D_WB, D_SAVE_IDLE, D_SAVE_READY, D_REREAD,
                   D_IDLE_WB};
 
@@ -89,6 +105,13 @@ type
     applied  : boolean;
     answered : boolean;
     cancel   : boolean;
+    stored   : boolean;   -- holds a write data store entry
+  end;
+
+  -- Atomic waiting in the intake FIFO, not yet accepted
+  atomic_t : record
+    kind     : kind_t;
+    line     : line_t;
   end;
 
   entry_t : record
@@ -115,6 +138,7 @@ type
     from_cache: boolean;      -- the codeword in the decoder was served
     hot       : boolean;      -- a turn of the residency was hot
     patrol    : boolean;      -- first read of an entry a scrub created
+    patrol_rd : boolean;      -- the read in flight is a patrol read
   end;
 
   context_t : record
@@ -133,11 +157,14 @@ type
     hot_ok    : boolean;      -- the turn issued an op other than a scrub
   end;
 
-  -- A read carries the entry index, which is the line here
+  -- A read carries the entry index, which is the line here. A stored fault
+  -- makes every DRAM read of the line UE until the next write, and is found
+  -- once a patrol read meets it while the cache holds the line.
   dram_t : record
     current  : boolean;   -- DRAM holds the reference line
     poison   : boolean;
     rd_left  : 0..RD_LAT; -- read in flight, 1 is the return cycle
+    fault    : fault_t;
   end;
 
   -- Write-pending table and the write commands the scheduler holds, by slot
@@ -197,7 +224,7 @@ type
   end;
 
   choice_t : enum {N_NONE, N_READ, N_PWRITE0, N_PWRITE1, N_FWRITE, N_ADD,
-                   N_FADD, N_SCRUB};
+                   N_FADD, N_SCRUB, N_ATOMIC};
 
 var
   req        : array[req_t] of request_t;
@@ -220,6 +247,10 @@ var
   served     : served_t;
   rq         : array[line_t] of line_t;   -- reads waiting for the lookup
   rq_n       : lines_t;
+  free_store : stores_t;
+  vec_held   : vec_t;                     -- store entries held by vector adds
+  intake     : array[0..INTAKE-1] of atomic_t;
+  intake_n   : intake_t;
 
 -- ----------------------------------------------------------------------------
 -- Values and reference memory
@@ -253,6 +284,10 @@ begin
     p := false;
   case K_ADD, K_FADD:
     if !p then d[req[r].word] := added(r, d[req[r].word]); end;
+  case K_VADD:
+    if !p then
+      for w: word_t do d[w] := added(r, d[w]); end;
+    end;
   else
   end;
 end;
@@ -342,9 +377,26 @@ begin
   req[r].applied := true;
 end;
 
+procedure answer_vadd(r: req_t; p: boolean);
+var rd: data_t; rp: boolean;
+begin
+  assert req[r].busy & req[r].kind = K_VADD "vector answer to no vector add";
+  assert !req[r].answered "second vector answer";
+  ref_before(req[r].line, r, rd, rp);
+  assert rp = p "vector add status differs from reference";
+  req[r].answered := true;
+  req[r].applied := true;
+end;
+
 -- ----------------------------------------------------------------------------
 -- Tables
 -- ----------------------------------------------------------------------------
+
+-- A queued write and a vector add take a write data store entry
+function needs_store(k: kind_t; queued: boolean): boolean;
+begin
+  return VECTOR & (k = K_VADD | (queued & (k = K_PWRITE | k = K_FWRITE)));
+end;
 
 procedure enqueue(l: line_t; r: req_t);
 var stop: boolean; q: req_t;
@@ -357,12 +409,21 @@ begin
       if i < entry[l].length & !stop then
         q := entry[l].queue[i];
         if req[q].kind = K_READ | req[q].kind = K_ADD | req[q].kind = K_FADD
-           | req[q].kind = K_SCRUB then
+           | req[q].kind = K_SCRUB | req[q].kind = K_VADD then
           stop := true;
         elsif req[q].kind = K_PWRITE then
           req[q].cancel := true;
         end;
       end;
+    end;
+  end;
+  if needs_store(req[r].kind, true) then
+    assert free_store > 0 "store entry taken with none free";
+    free_store := free_store - 1;
+    req[r].stored := true;
+    if req[r].kind = K_VADD then
+      assert vec_held < VEC_MAX "vector add past the limit";
+      vec_held := vec_held + 1;
     end;
   end;
   entry[l].queue[entry[l].length] := r;
@@ -697,6 +758,7 @@ begin
     dram[l].current := true;
     dram[l].poison := false;
     dram[l].rd_left := 0;
+    dram[l].fault := FAULT_NONE;
     for w: word_t do ghost[l].data[w] := 0; end;
     undefine ghost[l].poison;
     undefine ghost[l].pend;
@@ -726,6 +788,10 @@ begin
   clear_served();
   undefine rq;
   rq_n := 0;
+  free_store := STORE;
+  vec_held := 0;
+  undefine intake;
+  intake_n := 0;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -790,6 +856,7 @@ end;
 function fp_blocks(c: ctx_t; r: req_t): boolean;
 begin
   if ctx[c].fp_left = 0 then return false; end;
+  if req[ctx[c].fp_req].kind = K_VADD then return true; end;
   switch req[r].kind
   case K_PWRITE:
     return req[r].word = req[ctx[c].fp_req].word;
@@ -935,6 +1002,7 @@ begin
   case N_FWRITE:           return K_FWRITE;
   case N_ADD:              return K_ADD;
   case N_FADD:             return K_FADD;
+  case N_ATOMIC:           return intake[0].kind;
   else                     return K_SCRUB;
   end;
 end;
@@ -950,7 +1018,7 @@ begin
   switch entry[l].state
   case E_MISS:
     needs_buf := k != K_READ & !wr_out(l);
-    needs_slot := k = K_ADD | k = K_FADD | k = K_SCRUB | wr_out(l);
+    needs_slot := k = K_ADD | k = K_FADD | k = K_SCRUB | k = K_VADD | wr_out(l);
   case E_FILL:
     needs_buf := !entry[l].has_buf;
     needs_slot := !merges_now(l, k);
@@ -961,7 +1029,36 @@ begin
     needs_buf := false;
     needs_slot := true;
   end;
+  if needs_store(k, needs_slot) & free_store = 0 then return false; end;
+  if k = K_VADD & vec_held = VEC_MAX then return false; end;
   return !(needs_buf & bufs_for_accept() = 0) & !(needs_slot & free_slots = 0);
+end;
+
+-- The tracker takes the head of the intake in a cycle with no other accept
+-- once nothing stalls it
+function head_accepted(): boolean;
+begin
+  if intake_n = 0 then return false; end;
+  return accepts_now(N_ATOMIC, intake[0].line);
+end;
+
+-- Line of the accept choice. Atomics come from the head of the intake.
+function choice_line(nc: choice_t; nl: line_t): line_t;
+begin
+  if nc = N_ATOMIC then return intake[0].line; end;
+  return nl;
+end;
+
+-- A vector add held at the limit at the head of the intake, presented to the
+-- tracker in a cycle in which no other request is accepted
+function vector_presented(nc: choice_t; var l: line_t): boolean;
+begin
+  if !VECTOR | RULE_VEC_LEFT_OUT | nc != N_NONE | intake_n = 0 then
+    return false;
+  end;
+  if intake[0].kind != K_VADD | vec_held < VEC_MAX then return false; end;
+  l := intake[0].line;
+  return true;
 end;
 
 -- A clean hot line that leaves with no op queued and no poison is also
@@ -999,22 +1096,35 @@ ruleset nc: choice_t; nl: line_t; fk: fill_t; strict: boolean;
 rule "cycle"
   (nc != N_NONE | nl = 0)
   & (nc != N_FADD | FP_ADDS)
+  & (nc != N_PWRITE1 | WORDS > 1)
+  & (VECTOR ? (nc != N_ADD & nc != N_FADD) : nc != N_ATOMIC)
+  & (nc != N_ATOMIC | (intake_n > 0 & nl = 0))
+  & (nc != N_NONE | !head_accepted())
+  & (nc = N_NONE | nc = N_READ | nc = N_SCRUB | nc = N_ADD | nc = N_ATOMIC
+     | nl > 0 | !FIRST_FEW)
+  & (nc = N_NONE | nc = N_PWRITE0 | nc = N_FWRITE | nc = N_ATOMIC
+     | nl > 0 | !VECTOR_FEW)
+  & (fk != F_CORRECTED | !VECTOR_FEW)
+  & (fk != F_CORRECTED | !FIRST_FEW)
   & (!hot | CACHE & exists c: ctx_t do ctx[c].valid & ctx[c].hot_ok end)
   & (eo = EN_KEEP | CACHE & !ENABLE_FIXED & ((eo = EN_CLEAR) = enable))
   & (forall l: line_t do (entry[l].dec_left = 1 & entry[l].from_cache)
        -> (fk = F_CLEAN | fk = F_POISON) end)
   & (nl < FULL_LINES
-     | nc = N_NONE | nc = N_PWRITE0 | nc = N_ADD
+     | nc = N_NONE | nc = N_PWRITE0 | nc = N_ADD | nc = N_ATOMIC
      | ((nc = N_READ | nc = N_FWRITE) & !OTHER_FEW))
   & (fk = F_CLEAN | fk = F_CORRECTED
      | exists l: line_t do entry[l].dec_left = 1 & l < FULL_LINES end)
+  & (forall l: line_t do (entry[l].dec_left = 1 & !entry[l].from_cache)
+       -> (dram[l].fault != FAULT_NONE ? fk = F_UE : (fk != F_UE | ONE_READ_UE)) end)
   & (exists l: line_t do entry[l].dec_left = 1
-       & ((fk = F_POISON) = dram[l].poison) end
+       & ((fk = F_POISON)
+          = (dram[l].poison & (entry[l].from_cache | dram[l].fault = FAULT_NONE))) end
      | (fk = F_CLEAN & forall l: line_t do entry[l].dec_left != 1 end))
   & (!demand | exists l: line_t do entry[l].dec_left = 1 end)
   & (!strict | (free_context()
                 & (ready_n > 0 | exists l: line_t do entry[l].dec_left = 1 end)))
-  & (nc = N_NONE | accepts_now(nc, nl))
+  & (nc = N_NONE | accepts_now(nc, choice_line(nc, nl)))
 ==>
 var
   E          : array[line_t] of entry_t;   -- state at the start of the cycle
@@ -1066,6 +1176,16 @@ var
   ll         : line_t;                     -- line looked up
   sl         : line_t;                     -- line of the served codeword
   outstanding: waits_t;
+  repair     : boolean;                    -- patrol UE taken from the cache
+  rp_way     : way_t;
+  from_dram  : boolean;
+  patrol     : boolean;
+  fh         : way_t;
+  store_back : stores_t;
+  vec_back   : vec_t;
+  vp         : boolean;                    -- a vector add presented, held
+  vpl        : line_t;
+  from_intake: boolean;
 begin
   -- ------------------------------------------------------------------
   -- Everything decided from the start of the cycle
@@ -1081,13 +1201,25 @@ begin
   bufs_back := 0;
   waiting0 := unapplied();
 
+  store_back := 0;
+  vec_back := 0;
   acc := nc != N_NONE;
+  from_intake := nc = N_ATOMIC;
   if acc then
-    al := nl;
+    al := choice_line(nc, nl);
     ak := choice_kind(nc);
     ar := lowest_free_id();
     aw := (nc = N_PWRITE1 ? 1 : 0);
   end;
+  if from_intake then
+    cover "a vector add accepted from a full intake" ak = K_VADD & intake_n = INTAKE; -- vector
+    for i: 0..INTAKE-1 do
+      if i + 1 < intake_n then intake[i] := intake[i + 1]; end;
+    end;
+    intake_n := intake_n - 1;
+    undefine intake[intake_n];
+  end;
+  vp := vector_presented(nc, vpl);
 
   issuing := false;
   for i: ctx_t do
@@ -1098,10 +1230,20 @@ begin
   end;
 
   port_pick(pk, pc, pl);
-  granted := pk != D_NONE & !(RULE_DR2_REFUSE & acc & al = pl);
+  granted := pk != D_NONE & !(RULE_DR2_REFUSE & acc & al = pl)
+             & !(RULE_DR2_REFUSE & vp & vpl = pl);
+  cover "a grant refused beside a held vector add" pk != D_NONE & vp & vpl = pl; -- vector, left out
   cover "a release or write-back refused beside an accept" pk != D_NONE & acc & al = pl;
 
   out_any := decoding_line(ol);
+
+  -- A patrol read that decodes UE while the cache holds its line reads the
+  -- retained codeword in the decoder output cycle
+  repair := false;
+  if out_any & FAULTS then
+    repair := RULE_PATROL_REPAIR & fk = F_UE & !E[ol].from_cache
+              & E[ol].patrol_rd & enable & holds(ol, rp_way);
+  end;
 
   ret_any := false;
   for l: line_t do
@@ -1120,8 +1262,10 @@ begin
     elsif leaving.hot then
       wr_way := victim();
       writes := !(RULE_VICTIM_NOT_READ & served.busy & !served.read
-                  & served.way = wr_way);
+                  & served.way = wr_way)
+                & !(RULE_VICTIM_NOT_READ & repair & rp_way = wr_way);
       cover "an allocation skipped over the entry being read" !writes; -- cache
+      cover "an allocation skipped over the entry read for a repair" repair & rp_way = wr_way; -- faults
     end;
   end;
 
@@ -1129,6 +1273,15 @@ begin
   -- read data return takes it
   served_in := false;
   waiting := false;
+  if repair then
+    if writes & wr_way = rp_way then
+      error "store entry read and written in one cycle";
+    end;
+    if served.busy & !served.read then
+      error "two store reads in one cycle";
+    end;
+  end;
+
   if served.busy then
     sl := served.line;
     if !served.read then
@@ -1180,10 +1333,22 @@ begin
   for c: ctx_t do
     if C[c].valid & C[c].fp_left = 1 then
       r := ctx[c].fp_req;
-      answer_atomic(r, ctx[c].fp_old, ctx[c].fp_poison);
-      if !ctx[c].fp_poison then
-        ctx[c].data[req[r].word] := added(r, ctx[c].fp_old);
-        ctx[c].dirty := true;
+      if req[r].kind = K_VADD then
+        -- the vector add retires and frees its store entry
+        cover "a vector add on a poisoned line" ctx[c].fp_poison; -- vector
+        answer_vadd(r, ctx[c].fp_poison);
+        if !ctx[c].fp_poison then
+          for i: word_t do ctx[c].data[i] := added(r, ctx[c].data[i]); end;
+          ctx[c].dirty := true;
+        end;
+        store_back := store_back + 1;
+        vec_back := vec_back + 1;
+      else
+        answer_atomic(r, ctx[c].fp_old, ctx[c].fp_poison);
+        if !ctx[c].fp_poison then
+          ctx[c].data[req[r].word] := added(r, ctx[c].fp_old);
+          ctx[c].dirty := true;
+        end;
       end;
       ctx[c].fp_left := 0;
       undefine ctx[c].fp_req;
@@ -1203,7 +1368,7 @@ begin
         answer_read(r, cx.data, cx.poison);
       case K_PWRITE:
         cover "a partial write issued beside an FP add in flight" cx.fp_left > 0; -- fp adds
-        cover "a cancelled partial write skipped" req[r].cancel;
+        cover "a cancelled partial write skipped" req[r].cancel; -- first few
         if !req[r].cancel then
           cx.data[req[r].word] := written(r);
           cx.dirty := true;
@@ -1226,9 +1391,17 @@ begin
         cx.fp_req := r;
         cx.fp_old := cx.data[req[r].word];
         cx.fp_poison := cx.poison;
+      case K_VADD:
+        cover "a vector add issued on its own fill in strict mode" cx.strict; -- vector
+        cx.fp_left := FP_LAT - 1;
+        cx.fp_req := r;
+        cx.fp_poison := cx.poison;
       case K_SCRUB:
         if cx.corrected then cx.dirty := true; end;
         req[r].applied := true;
+      end;
+      if req[r].stored & req[r].kind != K_VADD then
+        store_back := store_back + 1;
       end;
       if cx.issued < YIELD_OPS then
         cx.issued := cx.issued + 1;
@@ -1299,7 +1472,7 @@ begin
   -- re-reads take buffers ahead of the accept, and wait while a request for
   -- their line is presented
   for l: line_t do
-    if E[l].state = E_REREAD & free_bufs > 0 & !(acc & al = l) then
+    if E[l].state = E_REREAD & free_bufs > 0 & !(acc & al = l) & !(vp & vpl = l) then
       free_bufs := free_bufs - 1;
       new_buf(l);
       entry[l].state := E_FILL;
@@ -1324,6 +1497,7 @@ begin
     req[ar].applied := false;
     req[ar].answered := false;
     req[ar].cancel := false;
+    req[ar].stored := false;
     assert ghost[al].count < REQS "reference order overflow";
     ghost[al].pend[ghost[al].count] := ar;
     ghost[al].count := ghost[al].count + 1;
@@ -1469,6 +1643,9 @@ begin
       touch(h);
     else
       dram[ll].rd_left := RD_LAT;
+      if FAULTS then
+        entry[ll].patrol_rd := !isundefined(entry[ll].patrol);
+      end;
     end;
     undefine entry[ll].patrol;
   end;
@@ -1495,6 +1672,34 @@ begin
       error "decoded fill in a state that has no read";
     end;
     bad := fk = F_UE | fk = F_POISON;
+
+    -- A fault that a patrol read found under the retained line is never
+    -- seen by another read. The repair write removes it.
+    from_dram := !entry[ol].from_cache;
+    patrol := FAULTS & from_dram & entry[ol].patrol_rd;
+    undefine entry[ol].patrol_rd;
+    if from_dram & dram[ol].fault = FAULT_FOUND & !patrol then
+      error "read returns a found DRAM fault, not the line as last written";
+    end;
+    cover "a read served over a stored fault" !from_dram & dram[ol].fault != FAULT_NONE; -- faults
+    if patrol & dram[ol].fault = FAULT_STORED & enable & holds(ol, fh) then
+      dram[ol].fault := FAULT_FOUND;
+    end;
+    if repair then
+      cover "a patrol UE repaired from the retained line" true; -- faults
+      cover "a stored fault repaired" dram[ol].fault = FAULT_FOUND; -- faults
+      cover "a repaired line with ops queued" entry[ol].length > 1; -- faults
+      if store[rp_way].line != ol then
+        error "retained codeword for the repair of another line";
+      end;
+      if !store[rp_way].current then
+        error "retained line for the repair differs from the reference";
+      end;
+      if store[rp_way].poison != dram[ol].poison then
+        error "retained line for the repair decodes unlike the last write";
+      end;
+      bad := store[rp_way].poison;
+    end;
     assert ghost[ol].fill_due "fill with no fill due";
     if !dram[ol].current then
       error "DRAM line differs from reference";
@@ -1535,7 +1740,7 @@ begin
         entry[ol].poison := bad;
         entry[ol].dirty := scrub;
         if fill_ctx then
-          cover "a corrected lone read goes to a context" scrub & q_now = 0;
+          cover "a corrected lone read goes to a context" scrub & q_now = 0; -- first few
           load_ctx(fill_c, ol, fill, strict);
           if entry[ol].has_buf then
             clear_buf(ol);
@@ -1552,7 +1757,7 @@ begin
             entry[ol].idle_left := WB_DELAY;
           end;
         elsif free_bufs > 0 then
-          cover "a corrected lone read is saved as IDLE" true; -- one context
+          cover "a corrected lone read is saved as IDLE" true; -- one context, first few
           free_bufs := free_bufs - 1;
           new_buf(ol);
           entry[ol].buf_data := fill;
@@ -1560,7 +1765,7 @@ begin
           entry[ol].state := E_IDLE;
           entry[ol].idle_left := WB_DELAY;
         else
-          cover "a corrected lone read is read again" true; -- one context, one buffer
+          cover "a corrected lone read is read again" true; -- one context, one buffer, first few
           start_reread(ol);
         end;
       end;
@@ -1573,13 +1778,13 @@ begin
           d[i] := fill[i];
         end;
       end;
-      if RULE_FULL_BEATS_FILL then
+      if RULE_FULL_BEATS_FILL | repair then
         p := bad & !E[ol].snap_full;
       else
         p := (fk = F_UE & !E[ol].snap_full) | fk = F_POISON;
       end;
       entry[ol].poison := p;
-      entry[ol].dirty := entry[ol].dirty | (fk = F_CORRECTED & demand);
+      entry[ol].dirty := entry[ol].dirty | (fk = F_CORRECTED & demand) | repair;
       cover "a fill with no free context waits as READY" !fill_ctx; -- one context
       cover "a full write in the buffer beats a poisoned fill" bad & E[ol].snap_full; -- few kinds
       if E[ol].lone then
@@ -1596,7 +1801,7 @@ begin
         clear_buf(ol);
         bufs_back := bufs_back + 1;
       elsif q_now = 0 & !entry[ol].dirty then
-        cover "a clean fill with an empty queue is released" true; -- one context, one buffer
+        cover "a clean fill with an empty queue is released" true; -- one context, one buffer, first few
         clear_buf(ol);
         bufs_back := bufs_back + 1;
         line_gone(ol);
@@ -1642,6 +1847,8 @@ begin
       wp[s].busy := false;
       dram[rl].current := true;
       dram[rl].poison := W[s].poison;
+      cover "a write completes over a found fault" dram[rl].fault = FAULT_FOUND; -- faults
+      dram[rl].fault := FAULT_NONE;
       switch E[rl].state
       case E_MISS:
         cover "a write completes for a line with no entry" true;
@@ -1762,9 +1969,11 @@ begin
 
   free_slots := free_slots + slots_back;
   free_bufs := free_bufs + bufs_back;
+  free_store := free_store + store_back;
+  vec_held := vec_held - vec_back;
 
   -- progress is a request applied or answered
-  if !STALL_CHECK | unapplied() = 0
+  if !STALL_CHECK | unapplied() + intake_n = 0 | from_intake
      | unapplied() < waiting0 + (acc ? 1 : 0) then
     stall := 0;
   else
@@ -1772,6 +1981,37 @@ begin
     stall := stall + 1;
   end;
 end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Atomic port, between two cycles. A line past FULL_LINES takes scalar adds
+-- only with OTHER_FEW.
+-- ----------------------------------------------------------------------------
+
+ruleset l: line_t; vector: boolean do
+rule "atomic port"
+  VECTOR & intake_n < INTAKE & (l < FULL_LINES | !vector | !OTHER_FEW)
+==>
+begin
+  intake[intake_n].kind := (vector ? K_VADD : K_ADD);
+  intake[intake_n].line := l;
+  intake_n := intake_n + 1;
+end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- DRAM fault of the first line while the cache holds it, between two
+-- cycles, also after a repair
+-- ----------------------------------------------------------------------------
+
+rule "DRAM fault"
+  FAULTS & dram[0].fault != FAULT_STORED
+  & entry[0].state = E_MISS & dram[0].rd_left = 0 & !queued(0)
+  & exists i: way_t do tag[i].valid & tag[i].line = 0 end
+==>
+begin
+  cover "DRAM fails again after a repair" dram[0].fault = FAULT_FOUND; -- faults
+  dram[0].fault := FAULT_STORED;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -1894,3 +2134,51 @@ invariant "a retained line holds what DRAM holds"
 -- Interface Specification, section 14.2
 invariant "a served codeword waits one cycle at most per DRAM read"
   served.busy -> served.waited <= served.bound;
+
+-- ----------------------------------------------------------------------------
+-- Write data store and vector adds
+-- ----------------------------------------------------------------------------
+
+function stored_ops(): stores_t;
+var n: stores_t;
+begin
+  n := 0;
+  for r: req_t do
+    if req[r].busy & req[r].stored & !req[r].applied then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function vector_ops(): vec_t;
+var n: vec_t;
+begin
+  n := 0;
+  for r: req_t do
+    if req[r].busy & req[r].kind = K_VADD & !req[r].applied then n := n + 1; end;
+  end;
+  return n;
+end;
+
+-- Entries freed in a cycle are free from the next, so the counts are exact
+-- at the start of every cycle
+invariant "store and vector counts"
+  free_store + stored_ops() = STORE & vec_held = vector_ops();
+
+invariant "every vector add holds a store entry"
+  forall r: req_t do
+    (req[r].busy & !req[r].applied & req[r].kind = K_VADD) -> req[r].stored
+  end;
+
+function head_at_limit(): boolean;
+begin
+  return intake_n > 0 & intake[0].kind = K_VADD & vec_held = VEC_MAX;
+end;
+
+cover "a vector add held at the limit" head_at_limit(); -- vector
+cover "a full intake behind a vector add at the limit" head_at_limit() & intake_n = INTAKE; -- vector
+cover "a vector add held at the limit while its line re-reads" -- vector
+  head_at_limit() & entry[intake[0].line].state = E_REREAD; -- vector
+cover "the store full with a vector add queued" free_store = 0 & vec_held > 0; -- vector
+cover "a vector add queued behind a fill" exists r: req_t do req[r].busy -- vector
+  & req[r].kind = K_VADD & !req[r].applied & entry[req[r].line].state = E_FILL end; -- vector
+

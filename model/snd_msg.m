@@ -20,6 +20,11 @@ const
   WORDS       : 2;
   YIELD_OPS   : 1;      -- ops before a context yields to a waiting line
   CACHE       : false;  -- retained line cache
+  FAULTS      : false;  -- DRAM faults that last until the next write
+  VECTOR      : false;  -- vector adds, the write data store and its limit
+  STORE       : 2;      -- write data store entries
+  VEC_MAX     : 1;      -- store entries that vector adds may hold
+  INTAKE      : 1;      -- atomic intake FIFO
 
   -- Rules found by the models. Each false brings back its counterexample.
   RULE_LONE_READ_AHEAD : true;   -- a lone read counts as an op ahead
@@ -29,6 +34,7 @@ const
   RULE_RC1_NO_POISON   : true;   -- a poisoned clean line is never retained
   RULE_RC4_ENABLE      : true;   -- ENABLE tested at every write into the cache
   RULE_RC5_QUEUE_EMPTY : true;   -- no retain write with ops queued
+  RULE_PATROL_REPAIR   : true;   -- a patrol UE under a retained line writes it back
 
 type
   line_t   : 0..LINES-1;
@@ -45,15 +51,19 @@ type
   ctx_t    : 0..CONTEXTS-1;
   wp_t     : 0..WP_SLOTS-1;
   wps_t    : 0..WP_SLOTS;
+  store_t  : 0..STORE;
+  vec_t    : 0..VEC_MAX;
+  intake_t : 0..INTAKE;
 
   data_t : array[word_t] of value_t;
 
-  kind_t  : enum {K_READ, K_PWRITE, K_FWRITE, K_ADD, K_SCRUB};
+  kind_t  : enum {K_READ, K_PWRITE, K_FWRITE, K_ADD, K_SCRUB, K_VADD};
   fill_t  : enum {F_CLEAN, F_CORRECTED, F_UE, F_POISON};
   state_t : enum {E_MISS, E_FILL, E_READY, E_RUN, E_IDLE, E_WB_WAIT, E_REREAD};
   cstate_t: enum {C_FREE, C_RUN, C_ENDING, C_OTHER};
   reason_t: enum {END_EMPTY, END_YIELD, END_STRICT};
   source_t: enum {SRC_LOOKUP, SRC_DRAM, SRC_CACHE};
+  fault_t : enum {FAULT_NONE, FAULT_STORED, FAULT_FOUND};
 
   request_t : record
     busy     : boolean;
@@ -63,6 +73,14 @@ type
     applied  : boolean;   -- effect taken by the line
     answered : boolean;   -- read data or atomic response sent
     cancel   : boolean;   -- partial write cancelled by a later full write
+    stored   : boolean;   -- holds a write data store entry
+  end;
+
+  -- Atomic waiting in the intake FIFO, not yet accepted
+  atomic_t : record
+    kind     : kind_t;
+    line     : line_t;
+    word     : word_t;
   end;
 
   entry_t : record
@@ -100,13 +118,17 @@ type
   -- DRAM keeps no data of its own. It holds the reference line whenever
   -- current is set, and a fill of a line that is not current is an error.
   -- A read carries the entry index, which is the line here. With the cache
-  -- a read waits for its lookup, then goes to DRAM or is served.
+  -- a read waits for its lookup, then goes to DRAM or is served. A stored
+  -- fault makes every DRAM read of the line UE until the next write, and is
+  -- found once a patrol read meets it while the cache holds the line.
   dram_t : record
     current  : boolean;
     poison   : boolean;
     rd_out   : boolean;
     source   : source_t;
     served_poison : boolean;
+    patrol   : boolean;   -- the read in flight is a patrol read
+    fault    : fault_t;
   end;
 
   -- Retained line cache entry of a line, and the codeword of the line on its
@@ -167,6 +189,12 @@ var
   enable     : boolean;   -- RETAIN_CTRL.ENABLE
   cache      : array[line_t] of cache_t;
   encoded    : array[line_t] of encoded_t;
+  free_store : store_t;
+  vec_held   : vec_t;     -- store entries held by vector adds of line A
+  other_store: store_t;   -- store entries held by other lines
+  other_vec  : vec_t;     -- of which by their vector adds
+  intake     : array[0..INTAKE-1] of atomic_t;
+  intake_n   : intake_t;
 
 -- ----------------------------------------------------------------------------
 -- Values
@@ -196,6 +224,10 @@ begin
     p := false;
   case K_ADD:
     if !p then d[req[r].word] := added(d[req[r].word]); end;
+  case K_VADD:
+    if !p then
+      for w: word_t do d[w] := added(d[w]); end;
+    end;
   else
   end;
 end;
@@ -287,9 +319,28 @@ begin
   req[r].applied := true;
 end;
 
+-- A vector add answers with its status only
+procedure answer_vadd(r: req_t; p: boolean);
+var rd: data_t; rp: boolean;
+begin
+  assert req[r].busy & req[r].kind = K_VADD "vector answer to no vector add";
+  assert !req[r].answered "second vector answer";
+  ref_before(req[r].line, r, rd, rp);
+  assert rp = p "vector add status differs from reference";
+  req[r].answered := true;
+  req[r].applied := true;
+end;
+
 -- ----------------------------------------------------------------------------
 -- Queues and DRAM
 -- ----------------------------------------------------------------------------
+
+-- A queued write and a vector add take a write data store entry, and a
+-- vector add stalls while vector adds hold VEC_MAX entries
+function needs_store(l: line_t; k: kind_t; queued: boolean): boolean;
+begin
+  return VECTOR & (k = K_VADD | (queued & (k = K_PWRITE | k = K_FWRITE)));
+end;
 
 procedure enqueue(l: line_t; r: req_t);
 var stop: boolean; q: req_t;
@@ -304,13 +355,21 @@ begin
     for i := REQS-1 to 0 by -1 do
       if i < entry[l].length & !stop then
         q := entry[l].queue[i];
-        if req[q].kind = K_READ | req[q].kind = K_ADD | req[q].kind = K_SCRUB then
+        if req[q].kind = K_READ | req[q].kind = K_ADD | req[q].kind = K_SCRUB
+           | req[q].kind = K_VADD then
           stop := true;
         elsif req[q].kind = K_PWRITE then
           req[q].cancel := true;
         end;
       end;
     end;
+  end;
+
+  if needs_store(l, req[r].kind, true) then
+    assert free_store > 0 "store entry taken with none free";
+    free_store := free_store - 1;
+    req[r].stored := true;
+    if req[r].kind = K_VADD then vec_held := vec_held + 1; end;
   end;
 
   entry[l].queue[entry[l].length] := r;
@@ -612,6 +671,7 @@ begin
     dram[l].current := true;
     dram[l].poison := false;
     dram[l].rd_out := false;
+    dram[l].fault := FAULT_NONE;
     drop_entry(l);
     clear_encoded(l);
     for w: word_t do ghost[l].data[w] := 0; end;
@@ -633,6 +693,12 @@ begin
   other_ready := 0;
   other_slots := 0;
   enable := false;
+  free_store := STORE;
+  vec_held := 0;
+  other_store := 0;
+  other_vec := 0;
+  undefine intake;
+  intake_n := 0;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -655,7 +721,7 @@ begin
   switch entry[l].state
   case E_MISS:
     needs_buf := k != K_READ & !wr_out(l);
-    needs_slot := k = K_ADD | k = K_SCRUB | wr_out(l);
+    needs_slot := k = K_ADD | k = K_VADD | k = K_SCRUB | wr_out(l);
   case E_FILL:
     needs_buf := !entry[l].has_buf;
     needs_slot := !merges_now(l, k);
@@ -666,13 +732,12 @@ begin
     needs_buf := false;
     needs_slot := true;
   end;
+  if needs_store(l, k, needs_slot) & free_store = 0 then return false; end;
+  if k = K_VADD & vec_held + other_vec >= VEC_MAX then return false; end;
   return !(needs_buf & free_bufs = 0) & !(needs_slot & free_slots = 0);
 end;
 
-ruleset l: line_t; k: kind_t; w: word_t do
-rule "accept"
-  (w = 0 | k = K_PWRITE) & can_accept(l, k)
-==>
+procedure accept_req(l: line_t; k: kind_t; w: word_t);
 var r: req_t; merge_now: boolean;
 begin
   -- lowest free request id
@@ -689,6 +754,7 @@ begin
   req[r].applied := false;
   req[r].answered := false;
   req[r].cancel := false;
+  req[r].stored := false;
 
   assert ghost[l].count < REQS "reference order overflow";
   ghost[l].pend[ghost[l].count] := r;
@@ -793,6 +859,44 @@ begin
 
   fold(l);
 end;
+
+-- With VECTOR every atomic passes the atomic intake, and only its head can
+-- be accepted, so a vector add held at the limit holds the scalar adds
+-- behind it
+ruleset l: line_t; k: kind_t; w: word_t do
+rule "accept"
+  (w = 0 | k = K_PWRITE) & k != K_VADD & !(VECTOR & k = K_ADD) & can_accept(l, k)
+==>
+begin
+  accept_req(l, k, w);
+end;
+end;
+
+ruleset l: line_t; vector: boolean do
+rule "atomic port"
+  VECTOR & intake_n < INTAKE
+==>
+begin
+  intake[intake_n].kind := (vector ? K_VADD : K_ADD);
+  intake[intake_n].line := l;
+  intake[intake_n].word := 0;
+  intake_n := intake_n + 1;
+end;
+end;
+
+rule "accept atomic"
+  intake_n > 0 & can_accept(intake[0].line, intake[0].kind)
+==>
+var a: atomic_t;
+begin
+  a := intake[0];
+  for i: 0..INTAKE-1 do
+    if i + 1 < intake_n then intake[i] := intake[i + 1]; end;
+  end;
+  intake_n := intake_n - 1;
+  undefine intake[intake_n];
+  cover "a vector add accepted behind a full intake" a.kind = K_VADD & intake_n + 1 = INTAKE; -- vector
+  accept_req(a.line, a.kind, a.word);
 end;
 
 -- ----------------------------------------------------------------------------
@@ -805,19 +909,50 @@ end;
 ruleset l: line_t; f: fill_t; demand: boolean; strict: boolean do
 rule "fill"
   dram[l].rd_out
-  & (dram[l].source = SRC_DRAM & ((f = F_POISON) = dram[l].poison)
+  & (dram[l].source = SRC_DRAM
+     & (dram[l].fault != FAULT_NONE ? f = F_UE : (f = F_POISON) = dram[l].poison)
      | dram[l].source = SRC_CACHE
        & f = (dram[l].served_poison ? F_POISON : F_CLEAN))
 ==>
-var d, fill: data_t; p, bad: boolean; c: ctx_t; found: boolean;
+var d, fill: data_t; p, bad, patrol, repair, from_dram: boolean; c: ctx_t;
+    found: boolean;
 begin
+  from_dram := dram[l].source = SRC_DRAM;
+  patrol := from_dram & FAULTS & dram[l].patrol;
   dram[l].rd_out := false;
   undefine dram[l].source;
   undefine dram[l].served_poison;
+  undefine dram[l].patrol;
   bad := f = F_UE | f = F_POISON;
 
   if entry[l].state != E_FILL then
     error "fill in a state that has no read";
+  end;
+
+  -- A fault that a patrol read found under the retained line is never seen
+  -- by another read. The repair write removes it.
+  if from_dram & dram[l].fault = FAULT_FOUND & !patrol then
+    error "read returns a found DRAM fault, not the line as last written";
+  end;
+  cover "a read served over a stored fault" !from_dram & dram[l].fault != FAULT_NONE; -- faults
+  if patrol & dram[l].fault = FAULT_STORED & enable & cache[l].valid then
+    dram[l].fault := FAULT_FOUND;
+  end;
+
+  -- A patrol read found UE while the cache holds the line takes the
+  -- retained codeword instead, dirty, so that the residency writes it back
+  repair := RULE_PATROL_REPAIR & patrol & f = F_UE & enable & cache[l].valid;
+  if repair then
+    cover "a patrol UE repaired from the retained line" true; -- faults
+    cover "a stored fault repaired" dram[l].fault = FAULT_FOUND; -- faults
+    cover "a repaired line with ops queued" entry[l].length > 1; -- faults
+    if cache[l].data != ghost[l].data then
+      error "retained line for the repair differs from the reference";
+    end;
+    if cache[l].poison != dram[l].poison then
+      error "retained line for the repair decodes unlike the last write";
+    end;
+    bad := cache[l].poison;
   end;
 
   -- the fill decides the poison ahead of every request since the line left
@@ -875,13 +1010,13 @@ begin
         d[w] := fill[w];
       end;
     end;
-    if RULE_FULL_BEATS_FILL then
+    if RULE_FULL_BEATS_FILL | repair then
       p := bad & !entry[l].buf_full;
     else
       p := (f = F_UE & !entry[l].buf_full) | f = F_POISON;
     end;
     entry[l].poison := p;
-    entry[l].dirty := entry[l].dirty | (f = F_CORRECTED & demand);
+    entry[l].dirty := entry[l].dirty | (f = F_CORRECTED & demand) | repair;
     cover "a full write in the buffer beats a poisoned fill" bad & entry[l].buf_full;
     cover "a POISON fill" f = F_POISON;
     cover "a partial write merged ahead of a UE fill" f = F_UE & !entry[l].buf_full
@@ -937,6 +1072,8 @@ begin
     l := wr_cmd[s].line;
     dram[l].current := true;
     dram[l].poison := wr_cmd[s].poison;
+    cover "a write completes over a found fault" dram[l].fault = FAULT_FOUND; -- faults
+    dram[l].fault := FAULT_NONE;
     switch entry[l].state
     case E_MISS:
       normalize(l);
@@ -988,6 +1125,9 @@ begin
   else
     cover "a patrol read goes to DRAM past a retained line" enable & cache[l].valid; -- cache
     dram[l].source := SRC_DRAM;
+    if FAULTS then
+      dram[l].patrol := !isundefined(entry[l].patrol);
+    end;
   end;
   undefine entry[l].patrol;
 end;
@@ -1028,6 +1168,17 @@ begin
   cover "ENABLE cleared with a line retained" exists l: line_t do cache[l].valid end; -- cache
   enable := false;
   for l: line_t do drop_entry(l); end;
+end;
+
+-- A device fault in the stored copy, also after a repair
+ruleset l: line_t do
+rule "DRAM fault"
+  FAULTS & dram[l].fault != FAULT_STORED
+==>
+begin
+  cover "DRAM fails again after a repair" dram[l].fault = FAULT_FOUND; -- faults
+  dram[l].fault := FAULT_STORED;
+end;
 end;
 
 -- Another line takes the entry
@@ -1236,6 +1387,18 @@ begin
     end;
   case K_SCRUB:
     if ctx[c].corrected then ctx[c].dirty := true; end;
+  case K_VADD:
+    cover "a vector add on a poisoned line" ctx[c].poison; -- vector
+    answer_vadd(r, ctx[c].poison);
+    if !ctx[c].poison then
+      for i: word_t do ctx[c].data[i] := added(ctx[c].data[i]); end;
+      ctx[c].dirty := true;
+    end;
+    assert vec_held > 0 "vector add retired with no store entry counted";
+    vec_held := vec_held - 1;
+  end;
+  if req[r].stored then
+    free_store := free_store + 1;
   end;
   if CACHE & req[r].kind != K_SCRUB then
     ctx[c].hot_ok := true;
@@ -1351,6 +1514,29 @@ begin
   other_slots := other_slots - 1;
 end;
 
+ruleset vector: boolean do
+rule "other line takes a store entry"
+  VECTOR & OTHER_LINES & free_store > 0
+  & (!vector | vec_held + other_vec < VEC_MAX)
+==>
+begin
+  free_store := free_store - 1;
+  other_store := other_store + 1;
+  if vector then other_vec := other_vec + 1; end;
+end;
+end;
+
+ruleset vector: boolean do
+rule "other line frees a store entry"
+  other_running() & (vector ? other_vec > 0 : other_store > other_vec)
+==>
+begin
+  free_store := free_store + 1;
+  other_store := other_store - 1;
+  if vector then other_vec := other_vec - 1; end;
+end;
+end;
+
 -- ----------------------------------------------------------------------------
 -- Properties
 -- ----------------------------------------------------------------------------
@@ -1444,7 +1630,54 @@ invariant "contexts and running lines agree"
   end;
 
 liveness "every accepted request is answered and applied"
-  forall r: req_t do !req[r].busy end;
+  forall r: req_t do !req[r].busy end & intake_n = 0;
+
+-- ----------------------------------------------------------------------------
+-- Write data store and vector adds
+-- ----------------------------------------------------------------------------
+
+function stored_ops(): store_t;
+var n: store_t;
+begin
+  n := 0;
+  for r: req_t do
+    if req[r].busy & !req[r].applied & req[r].stored then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function vector_ops(): vec_t;
+var n: vec_t;
+begin
+  n := 0;
+  for r: req_t do
+    if req[r].busy & !req[r].applied & req[r].kind = K_VADD then n := n + 1; end;
+  end;
+  return n;
+end;
+
+invariant "store and vector counts"
+  free_store + stored_ops() + other_store = STORE
+  & vec_held = vector_ops() & vec_held + other_vec <= VEC_MAX
+  & other_vec <= other_store;
+
+invariant "every vector add holds a store entry"
+  forall r: req_t do
+    (req[r].busy & !req[r].applied & req[r].kind = K_VADD) -> req[r].stored
+  end;
+
+function head_at_limit(): boolean;
+begin
+  return intake_n > 0 & intake[0].kind = K_VADD & vec_held + other_vec = VEC_MAX;
+end;
+
+cover "a vector add held at the limit" head_at_limit(); -- vector
+cover "a full intake behind a vector add at the limit" head_at_limit() & intake_n = INTAKE; -- vector
+cover "a vector add of line A at the limit behind a queued op of A" -- vector
+  head_at_limit() & intake[0].line = 0 & vec_held > 0; -- vector
+cover "the store full with a vector add queued" free_store = 0 & vec_held > 0; -- vector
+cover "a vector add queued behind a fill" exists r: req_t do req[r].busy -- vector
+  & req[r].kind = K_VADD & !req[r].applied & entry[0].state = E_FILL end; -- vector
 
 invariant "buffers held only by FILL, READY and IDLE lines"
   forall l: line_t do
