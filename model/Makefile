@@ -78,16 +78,12 @@ msg_vector_SRC            := snd_msg.m
 msg_vector_SET            := VECTOR=true OTHER_LINES=false REQS=2 SLOTS=2 BUFFERS=1 INTAKE=2 \
                              WORDS=1 DROP='other lines' DROP=cache DROP=faults
 cycle_vector_SRC          := snd_cycle.m
-cycle_vector_SET          := VECTOR=true OTHER_FEW=true WORDS=1 FP_ADDS=false \
-                             WP_SLOTS=1 WP_IDLE=1 \
-                             DROP='two buffers' DROP='one slot' DROP=cache \
-                             DROP='fp adds' DROP=faults DROP='left out'
+cycle_vector_SET          := LINES=1 VECTOR=true VECTOR_FEW=true WORDS=1 FP_ADDS=false \
+                             WP_SLOTS=1 WP_IDLE=1 DROP='two buffers' DROP='one slot' \
+                             DROP=cache DROP='fp adds' DROP=faults DROP='left out' \
+                             DROP='vector few' DROP='one line'
 cycle_vector_progress_SRC := snd_cycle.m
-cycle_vector_progress_SET := VECTOR=true OTHER_FEW=true DATA_LINES=0 WORDS=1 \
-                             WP_SLOTS=1 WP_IDLE=1 \
-                             FP_ADDS=false STALL_CHECK=true MAX_STALL=20 \
-                             DROP='two buffers' DROP='one slot' DROP=cache \
-                             DROP='fp adds' DROP=faults DROP='left out'
+cycle_vector_progress_SET := $(cycle_vector_SET) DATA_LINES=0 STALL_CHECK=true MAX_STALL=20
 
 # Rules that each give a counterexample when taken out
 MSG_RULES         := RULE_LONE_READ_AHEAD RULE_FULL_BEATS_FILL

@@ -1436,7 +1436,7 @@ begin
       free_ctx(pc);
     case D_WB:
       cover "a strict line written back" ctx[pc].strict;
-      cover "a yield with no free buffer writes the line back" end_reason(pc) = END_YIELD; -- one buffer, one context
+      cover "a yield with no free buffer writes the line back" end_reason(pc) = END_YIELD; -- one buffer, one context, one line
       cover "a line written back with ops queued waits in WB_WAIT" entry[pl].length > 0;
       start_wb(pl, ctx[pc].data, ctx[pc].poison, false);
       free_ctx(pc);
@@ -1721,7 +1721,7 @@ begin
     if E[ol].lone & !E[ol].has_buf then
       -- lone read, straight to its reorder buffer slot
       answer_read(E[ol].lone_id, fill, bad);
-      cover "a lone read answered beside an accept for its line" acc & al = ol;
+      cover "a lone read answered beside an accept for its line" acc & al = ol; -- vector few
       entry[ol].lone := false;
       undefine entry[ol].lone_id;
       fold(ol);
@@ -1740,7 +1740,7 @@ begin
         entry[ol].poison := bad;
         entry[ol].dirty := scrub;
         if fill_ctx then
-          cover "a corrected lone read goes to a context" scrub & q_now = 0; -- first few
+          cover "a corrected lone read goes to a context" scrub & q_now = 0; -- first few, vector few
           load_ctx(fill_c, ol, fill, strict);
           if entry[ol].has_buf then
             clear_buf(ol);
@@ -1757,7 +1757,7 @@ begin
             entry[ol].idle_left := WB_DELAY;
           end;
         elsif free_bufs > 0 then
-          cover "a corrected lone read is saved as IDLE" true; -- one context, first few
+          cover "a corrected lone read is saved as IDLE" true; -- one context, first few, vector few
           free_bufs := free_bufs - 1;
           new_buf(ol);
           entry[ol].buf_data := fill;
@@ -1765,7 +1765,7 @@ begin
           entry[ol].state := E_IDLE;
           entry[ol].idle_left := WB_DELAY;
         else
-          cover "a corrected lone read is read again" true; -- one context, one buffer, first few
+          cover "a corrected lone read is read again" true; -- one context, one buffer, first few, vector few
           start_reread(ol);
         end;
       end;
@@ -1785,7 +1785,7 @@ begin
       end;
       entry[ol].poison := p;
       entry[ol].dirty := entry[ol].dirty | (fk = F_CORRECTED & demand) | repair;
-      cover "a fill with no free context waits as READY" !fill_ctx; -- one context
+      cover "a fill with no free context waits as READY" !fill_ctx; -- one context, one line
       cover "a full write in the buffer beats a poisoned fill" bad & E[ol].snap_full; -- few kinds
       if E[ol].lone then
         if RULE_LONE_READ_AHEAD then
@@ -1801,7 +1801,7 @@ begin
         clear_buf(ol);
         bufs_back := bufs_back + 1;
       elsif q_now = 0 & !entry[ol].dirty then
-        cover "a clean fill with an empty queue is released" true; -- one context, one buffer, first few
+        cover "a clean fill with an empty queue is released" true; -- one context, one buffer, first few, vector few
         clear_buf(ol);
         bufs_back := bufs_back + 1;
         line_gone(ol);
@@ -1811,7 +1811,7 @@ begin
         for i: word_t do entry[ol].buf_valid[i] := true; end;
         entry[ol].buf_full := false;
         if q_now = 0 then
-          cover "a dirty fill with an empty queue waits as IDLE" true; -- one context
+          cover "a dirty fill with an empty queue waits as IDLE" true; -- one context, one line
           entry[ol].state := E_IDLE;
           entry[ol].idle_left := WB_DELAY;
         else
@@ -2050,9 +2050,8 @@ end;
 
 cover "a write-back waits for a write-pending slot" end_waits_for_slot(); -- one slot
 
-cover "a read and a write carry the same id"
-  exists l: line_t do exists s: wp_t do
-    dram[l].rd_left > 0 & wr_cmd[s].left > 0 & s = l end end;
+cover "a read and a write carry the same id" exists l: line_t do exists s: wp_t do -- one line
+    dram[l].rd_left > 0 & wr_cmd[s].left > 0 & s = l end end; -- one line
 
 invariant "each request held exactly once"
   forall r: req_t do
