@@ -107,12 +107,24 @@ the RTL of this revision.
        the list seed only.
    * - Protocol models
      - Run outside CI by ``make model``, which needs the Debian package
-       ``rumur``. The last run passed all ten models in 1,715 s with two
-       verifier threads, and every counterexample run ended on its error.
-       The models leave out what the Protocol Models document lists in
-       sections 2 and 3. The cycle model holds the retained line cache only
-       at cut-down sizes, split over three runs, and the wait bound of a
-       served codeword is met there trivially.
+       ``rumur``. The last full run passed the first ten models in 1,715 s
+       with two verifier threads, and every counterexample run ended on its
+       error. The five runs of the repair rule and the vector adds passed
+       one by one and were not part of a full run, and ``cycle_repair``
+       passed only as a copy outside its make target, whose run was cut by
+       the 300 s limit on a loaded host. The models leave out what the
+       Protocol Models document lists in sections 2 and 3. The cycle model
+       holds the retained line cache only at cut-down sizes, split over
+       three runs, and the wait bound of a served codeword is met there
+       trivially. The vector adds are checked on one pipeline, with one line
+       in the cycle model, a store of 2 entries and a limit of 1.
+   * - Vector adds held at the limit
+     - ``cycle_vector_progress-no-RULE_VEC_LEFT_OUT`` deadlocks when a vector
+       add held at the store limit is presented to the tracker, because a
+       presented request holds off the re-read and the end of its line
+       (Protocol Models document, section 5.4). The specification and the
+       Line pipeline document do not yet say that such a vector add is left
+       out of arbitration.
    * - Equivalence of the renamed tracker with release 1.0
      - ``make equiv-release`` proves the hazard tracker and the
        write-pending table equal to release 1.0 at the reduced sizes of

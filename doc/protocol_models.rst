@@ -28,7 +28,11 @@ checker.
 
 Both models can also hold the retained line cache of the Interface
 Specification, section 14, behind the constant ``CACHE`` (sections 2.4 and
-3.4). The runs from before the cache leave it false, so they are unchanged.
+3.4), DRAM faults with the repair of a retained line that a patrol read finds
+uncorrectable behind ``FAULTS`` (sections 2.5 and 3.5), and the vector adds
+with the write data store and its limit behind ``VECTOR`` (sections 2.6 and
+3.6). Each run leaves the parts it does not name false, so the runs from
+before a part are unchanged by it.
 
 Both models check the same properties against a reference memory that
 applies the requests of a line one at a time in acceptance order (section 4).
@@ -60,9 +64,11 @@ split states.
 1.1 Runs
 --------
 
-``make model`` makes the ten runs listed below. A line is one 64-byte line,
-and a request in flight is one accepted and not yet answered or applied. The
-last four hold the retained line cache.
+``make model`` makes the fifteen runs listed below. A line is one 64-byte
+line, and a request in flight is one accepted and not yet answered or
+applied. The four runs from ``msg_cache`` hold the retained line cache, the
+two repair runs hold the cache with DRAM faults, and the last three hold the
+vector adds.
 
 ========================  =======  ======================================  ==========
 Run                       Model    Sizes                                   Checks
@@ -104,6 +110,31 @@ Run                       Model    Sizes                                   Check
                                    throughout
 ``cycle_cache_progress``  cycle    As ``cycle_cache`` with ENABLE set      all but
                                    throughout, progress bound 15           data,
+                                                                           progress
+``msg_repair``            message  As ``msg_cache`` with one word and      all, data
+                                   DRAM faults of line A
+``cycle_repair``          cycle    2 lines, values on the first of one     all, data
+                                   word, which sees reads, partial
+                                   writes, adds and scrubs with clean
+                                   fills and UE only from a stored
+                                   fault, partial writes and adds on the
+                                   second, 2 requests, 2 pool slots,
+                                   1 buffer, 1 context, 1 write-pending
+                                   slot, a cache of 1 entry, ENABLE set
+                                   throughout
+``msg_vector``            message  Line A alone, one word, 2 requests,     all, data
+                                   2 pool slots, 1 buffer, 1 context,
+                                   a store of 2 entries, a vector limit
+                                   of 1, an atomic intake of 2
+``cycle_vector``          cycle    1 line of one word with partial writes  all, data
+                                   of word 0, full writes, adds and
+                                   vector adds and no corrected fills,
+                                   2 requests, 2 pool slots, 1 buffer,
+                                   1 context, 1 write-pending slot, a
+                                   store of 2 entries, a vector limit of
+                                   1, an atomic intake of 1
+``cycle_vector_progress`` cycle    As ``cycle_vector`` without values,     all but
+                                   progress bound 20                       data,
                                                                            progress
 ========================  =======  ======================================  ==========
 
@@ -154,6 +185,30 @@ ENABLE writes, without values. ``cycle_cache_data`` keeps values on one word
 of the first line, with the kinds of the second line on both lines.
 ``cycle_cache_progress`` checks the progress bound. These runs were made with
 two verifier threads under a load average between 35 and 80 on 8 cores.
+
+The repair runs add a stored DRAM fault to line A (the first line). Both
+keep one word, which is enough for a repaired line to differ from a faulty
+one. The first ``cycle_repair`` run, with every request and fill kind on the
+first line, passed 400,000 states without a verdict in six minutes under a
+load average near 50, so that line now sees no full writes, no corrected
+fills and no UE on a single returned codeword, and a fault strikes only
+while the cache holds the line and the line has no tracker entry and no read
+(section 3.5).
+
+The vector runs are the smallest at which a vector add meets the limit with
+an op of its own line holding the store entry, and a queued write finds the
+store full. The cycle runs hold one line because two did not end in time.
+With two lines (the second with partial writes and adds) and the first
+without reads, scrubs and corrected fills, the progress run ended after
+449 s with 119,597 states under a load average near 150 on 8 cores, and the
+run with values was stopped after seven minutes without a verdict. The
+first line keeps every kind that takes a store entry or closes a cancel run. A limit of 1 entry in a store of 2 leaves one entry to the
+writes, which stands for the 96 of 128 entries of the specification. A
+message model run with three requests and an intake of 2 passed 3,250,000
+states in 300 s without a verdict, and the run with the other
+lines holding store entries (``msg_lines`` sizes, one word) passed
+4,000,000 states in 300 s without a verdict, so ``msg_vector`` holds line A
+alone (section 2.6).
 
 2 Message Model
 ===============
@@ -314,7 +369,78 @@ With the cache the message model also leaves out:
   (section 3.4),
 * MIN_OPS of 0 (M20), the lookup and hit counters and the observation point,
 * DRAM device faults under a retained line (Interface Specification,
-  section 14.4), since its DRAM holds no errors of its own.
+  section 14.4), except in ``msg_repair`` (section 2.5).
+
+2.5 Repair of a retained line
+-----------------------------
+
+With ``FAULTS`` set, DRAM can hold a stored fault of line A, which makes
+every DRAM read of the line decode UE until the next write of the line
+completes. A fault can strike at any step, also after a repair. It is found
+when a patrol read meets it while ENABLE is set and the cache holds the line.
+
+With ``RULE_PATROL_REPAIR`` (RP-1) set, a patrol read that decodes UE while
+the cache holds its line takes the retained codeword in place of the fill.
+The line is then not poisoned (or poisoned when the retained codeword is the
+poison pattern), and it is dirty, so that the residency ends with a
+write-back. That write-back is the one DRAM operation of the line after the
+read, takes a write-pending slot like any write-back and carries the
+retained data with the effect of the ops queued behind the scrub. The
+write completion clears the fault. Whether the cache holds the line is
+decided at the fill. The error event of the UE fill is not modelled.
+
+The data check has two parts. The retained codeword taken by a repair must
+equal the reference line and carry the poison of the last DRAM write. A read
+that is not a patrol read must never decode a fault that was found, because
+the reference line is the line as last written and the engine had it. A
+patrol read may still meet a fault that was not found, and a demand read may
+meet one that struck after the last patrol read, which are DRAM failures that
+the reference takes as the fill's poison.
+
+Without RP-1 the patrol read is poisoned and released as before, the found
+fault stays in DRAM and the entry stays valid. Reads served from the entry
+return the line, and the first read after the entry is lost goes to DRAM and
+decodes the fault (section 6.3).
+
+2.6 Vector adds and the write data store
+----------------------------------------
+
+With ``VECTOR`` set, the message model holds a vector add, the write data
+store and the limit of the vector adds. The parts are listed below.
+
+=====================  =======================================================
+Part                   Model
+=====================  =======================================================
+Vector add             Adds 1 to every word of the line unless it is
+                       poisoned. Answered with its status only (POISON on a
+                       poisoned line, the line unchanged and not dirty). It
+                       never merges at acceptance, takes a pool slot, ends a
+                       run of partial writes that a later full write cancels,
+                       and runs on its own fill in strict mode as any atomic.
+Write data store       ``STORE`` entries. A queued partial or full write
+                       takes one at acceptance and frees it at issue, also
+                       when it is skipped as cancelled. A vector add takes
+                       one at acceptance and frees it as it retires.
+Vector limit           A counter of the entries held by vector adds. A vector
+                       add whose acceptance would pass ``VEC_MAX`` stalls.
+Atomic intake          A FIFO of ``INTAKE`` atomics (adds and vector adds)
+                       filled by the atomic port at any step while it has
+                       room. Only its head can be accepted, so a vector add
+                       held at the limit holds every atomic behind it, and
+                       a full intake holds the port. AXI reads, writes and
+                       scrubs are accepted in any order beside it.
+=====================  =======================================================
+
+The liveness property needs the intake empty as well as every request
+answered (section 4). The message model leaves out, besides section 2.3:
+
+* the other lines, which with the store and the limit did not end within the
+  time limit (section 1.1), so the store entries and the limit are held only
+  by the ops of line A,
+* the presentation of a held request to the tracker, which the cycle model
+  holds (section 3.6),
+* the lanes of a vector add and its adder latency (the add lands at issue),
+* a second pipeline and the atomic response channel.
 
 3 Cycle Model
 =============
@@ -483,6 +609,94 @@ The cache runs leave out, besides what section 3.3 lists:
   codeword needs to wait more than one cycle (section 5.2),
 * reset, the lookup and hit counters and the observation point.
 
+3.5 Repair of a retained line
+-----------------------------
+
+With ``FAULTS`` set, the first line can hold a stored fault as in section
+2.5. A fault strikes between two cycles while the cache holds the line and
+the line has no tracker entry and no read waiting or in flight, so it never
+changes a read already sent. A fault of a line that is not retained is never
+repaired and its reads are poisoned as without the cache, which the message
+model checks.
+A read from DRAM then decodes UE, and a served read decodes as before. The
+patrol flag of a read is taken at its lookup and kept to the decoder output.
+
+The repair is decided in the decoder output cycle of a patrol read that
+decodes UE. The cache holds the line when ENABLE is set and a tag matches at
+the start of that cycle, and the store entry is read in that cycle. The
+retained codeword then replaces the fill in the merge, the line is dirty and
+its poison is that of the codeword. The timing is listed below, with *f* the
+read data return of the patrol read.
+
+======================  ======================================================
+Event                   Cycle
+======================  ======================================================
+Tag compare and store   *f* + 3, the decoder output cycle
+read for the repair
+Merged line             *f* + 3, with the retained codeword in place of the
+                        fill data. The entry is READY, or enters a free
+                        context at *f* + 4, as after any fill.
+Write-back              When the residency ends, as for any dirty line. A
+                        dirty end waits for a free write-pending slot.
+Fault cleared           At the write completion
+======================  ======================================================
+
+An allocation never takes the entry whose store is read for a repair in the
+same cycle (the rule R8 of a served read, which the model applies to both).
+The write-through of the line itself cannot fall in that cycle, because the
+patrol read was looked up after the line's last codeword left the encoder.
+A served read whose store read falls in the repair cycle would need a second
+read of the store. The model flags that as an error, which the cache of one
+entry never reaches (section 5.3).
+
+``cycle_repair`` leaves out, besides sections 3.3 and 3.4, full writes,
+corrected fills and UE on one returned codeword on the first line, scrubs,
+reads and full writes on the second line, a fault that strikes while a read
+of the line is in flight or while the line is not retained, ENABLE writes
+and the wait of a served codeword behind a read data return (reads of 1
+cycle).
+
+3.6 Vector adds and the write data store
+----------------------------------------
+
+With ``VECTOR`` set, the cycle model holds the vector add, the store, the
+limit and the atomic intake of section 2.6, cycle by cycle. The atomic port
+fills the intake between two cycles. The timing is listed below.
+
+======================  ======================================================
+Event                   Cycle
+======================  ======================================================
+Accept                  The head of the intake, in a cycle with no other
+                        accept. A cycle with no accept is not allowed while
+                        the head can be accepted.
+Store entry and         Taken at the accept, by a vector add and by a write
+counter                 that queues
+Vector add issue        Like an FP add. The result lands at the end of the
+                        third cycle, and every later op of the line waits
+                        for it (a scrub too).
+Retirement              The result cycle. The store entry and the counter
+                        are free from the next cycle.
+Queued write issue      The store entry is free from the next cycle, also
+                        for a skipped cancelled write.
+======================  ======================================================
+
+A vector add at the head of the intake that finds the counter at
+``VEC_MAX`` stalls. With ``RULE_VEC_LEFT_OUT`` set (VL-1) it is left out of
+arbitration, as the write source is while the store is full, and the tracker
+does not see it. With the rule false it is presented in every cycle with no
+other accept, and the tracker then refuses a release, write-back, save or
+re-read of its line (DR-2) and holds the re-read of the line, as for any
+request presented for the line (section 3.2).
+
+The vector runs leave out, besides section 3.3, a second line (so buffers,
+the context and the write-pending slot are never taken by another line),
+reads, scrubs and corrected fills, FP adds, the lanes and the pool slot and
+store reads of the head op during a fill (the op enters the adder in the
+cycle its line reaches the context in both), a second pipeline and the
+atomic response channel, and a store and limit at their full sizes (128 and
+96). The message model holds reads and scrubs beside vector adds
+(``msg_vector``).
+
 4 Properties
 ============
 
@@ -568,6 +782,27 @@ in every state, and a cover must be hit at least once.
        there were DRAM reads outstanding in its lookup cycle (Interface
        Specification, section 14.2)
      - ``cycle_cache``, ``cycle_cache_progress``
+   * - A repaired line is the line as last written
+     - Error when the retained codeword taken by a repair is not the
+       reference line or its poison is not that of the last DRAM write
+       (cycle model: also a codeword of another line), and when a read other
+       than a patrol read decodes a fault that a patrol read found under the
+       retained line (section 2.5). Error when the store entry is read for a
+       repair and written, or read for a served read, in the same cycle.
+     - repair runs
+   * - Write data store and vector limit
+     - Invariants that the free store entries and those held by accepted
+       ops not yet applied add up to the store, that the counter equals the
+       vector adds in flight and never passes ``VEC_MAX``, and that every
+       vector add in flight holds an entry. Assertions at every entry taken.
+       Answers of vector adds (status) against the reference.
+     - vector runs
+   * - No deadlock with the intake
+     - Message model: the liveness property also needs the intake empty.
+       Cycle model: the progress bound counts the cycles in which a request
+       is in flight or waits in the intake, and an accept from the intake is
+       progress.
+     - ``msg_vector``, ``cycle_vector_progress``
 
 The liveness property of the message model says that the engine can always
 finish its requests. It does not say that it will under every schedule. The
@@ -603,7 +838,23 @@ Run                         States     Rules fired  Time (s)  Result
 ``cycle_cache``             280,200    2,720,608    147       passed
 ``cycle_cache_data``        449,421    2,360,885    189       passed
 ``cycle_cache_progress``    319,484    1,228,042    119       passed
+``msg_repair``              688,842    3,095,164    80        passed
+``cycle_repair``            111,301    401,318      185       passed
+``msg_vector``              256,361    708,643      23        passed
+``cycle_vector``            24,177     59,999       13        passed
+``cycle_vector_progress``   15,409     39,401       6         passed
 ==========================  =========  ===========  ========  ======
+
+The last five runs were made one at a time after the table above, each by
+its own make target (``make -C model ../build/model/<run>.pass``), with two
+verifier threads (``msg_repair``, ``msg_vector``) or four, under load
+averages between 95 and 160 on 8 cores from other jobs. ``cycle_repair``
+was run with the same settings as a copy outside the make target, because
+its make run was cut by the limit while two other runs shared the host. The
+first ten runs were not run again after the repair and vector parts were
+added. Those parts are behind constants that the ten runs leave false, and
+each of their sized copies was translated by Rumur, but their verdicts are
+those of the earlier run.
 
 ``make model`` took 1,715 s in all, with the builds. The run before the
 cache, with a verifier thread per core under load averages between 52 and
@@ -614,7 +865,11 @@ averages between 50 and 85 took at most 107 s (``msg_line``), 143 s
 ``make -C model counterexamples`` runs each model once for every rule of
 section 6, with that rule taken out, and passes only when each such run ends
 on an error trace. Its results are listed in section 6.3. It took 639 s
-in all, after the runs of the table above.
+in all, after the runs of the table above, before the repair and vector
+runs were added. The three counterexample runs of RP-1 and VL-1 were run
+one by one and each ended on its error, ``msg_repair`` in 65 s,
+``cycle_repair`` in 425 s and ``cycle_vector_progress`` in 44 s, with the
+builds, under the same load.
 
 5.1 Found with the write-pending table
 --------------------------------------
@@ -694,6 +949,77 @@ there when the models found them, and the Interface Specification, sections
   cycle of its accept. The lookup then misses by R7, and no read is looked
   up before the codeword of its line's last residency leaves the encoder.
 
+5.3 Found with the repair of a retained line
+--------------------------------------------
+
+The repair runs found no fault of the rule. The models had to decide the
+points below, which the specification and the RTL must decide as well.
+
+* What the residency holds after a repair. The models replace the UE fill
+  by the retained codeword, not poisoned (unless the codeword is the poison
+  pattern) and dirty, so the requests queued behind the scrub see the line
+  as last written and the repair write is the residency's own write-back,
+  after those requests. A design that writes the codeword at once and reads
+  the line again for the queued requests is also safe, but gives other
+  answers to requests queued behind the scrub than the models check.
+* When "the cache holds the line" is decided. The models decide it where
+  the UE is known, at the fill (message model) and in the decoder output
+  cycle by the tags at the start of that cycle (cycle model). An entry lost
+  before that point (replacement, ENABLE cleared) gives no repair, and the
+  line is poisoned and released as before. An entry lost after it does not
+  matter, because the codeword has been read.
+* The store read of a repair. In the cycle model it falls in the decoder
+  output cycle, and an allocation over that entry in the same cycle is
+  skipped, as for a served read (R8). A served read whose store read falls
+  in the same cycle would need a second read port. With one entry the two
+  can never hold the same cycle, because both need the entry to hold their
+  own line, so the check is met trivially. With two entries or more the RTL
+  must order the two reads, for example by giving the repair the store in
+  that cycle and moving the served read one cycle later, which adds one
+  cycle to the wait bound of a served codeword (Interface Specification,
+  section 14.2).
+* The repair applies to any patrol UE while the line is held, including a
+  UE of one returned codeword with no stored fault. Its write then rewrites
+  a good DRAM copy with the same data, which costs one write.
+* A fault found by a patrol read while the line is not held is not
+  repaired, and every later read decodes it as before. A fault that strikes
+  after the last patrol read is seen by the first read from DRAM. Neither is
+  a data fault of the reference.
+
+5.4 Found with the vector adds
+------------------------------
+
+``msg_vector``, ``cycle_vector`` and ``cycle_vector_progress`` found no
+deadlock and no lost, duplicated or reordered request with the vector limit
+held as the write source is held while the store is full, that is with a
+vector add at the limit left out of arbitration (VL-1). Every entry that the
+limit waits for belongs to an op that is already accepted, and such an op
+needs no later accept to retire: its line fills, re-reads or waits for a
+context and a write-pending slot, none of which takes a store entry.
+
+With a vector add at the limit presented to the tracker, the cycle model
+deadlocks (``cycle_vector_progress-no-RULE_VEC_LEFT_OUT``, section 6.3).
+The vector add that holds the entry is queued on a line in REREAD (after a
+write-back, or released clean by a strict end), and the held vector add is
+for the same line. The tracker holds a re-read while a request for the line
+is presented, so the line never reads, the queued vector add never retires
+and the held one is presented for ever. A first run with two lines and
+two write-pending slots ended on a trace with no strict mode (full write of X, its IDLE write-back, a vector add of X queued
+in WB_WAIT, the completion, a second vector add of X held), and the run of
+section 6.3 ends on a strict one (section 6.2). The same hold applies to a
+release, write-back or save (DR-2), so a context that must end to let its
+line read again is stuck the same way. The specification and the Line pipeline document must
+therefore state that a vector add at the limit is never presented, or that
+a request that stalls at acceptance never holds off a grant for its line.
+Section 2.1 of the Line pipeline document lists a pool or store entry among
+the stalls of a presented request, which leaves the point open.
+
+The models do not check the bound of the stall at the limit, the isolation
+of the two pipelines on the atomic port, or the case of an intake full
+behind a vector add while the other pipeline waits, because they hold one
+pipeline. With one pipeline the full intake only stops the atomic port,
+which the covers reach.
+
 6 Counterexamples and Rules
 ===========================
 
@@ -770,9 +1096,23 @@ it is stated.
        served read. With one entry the allocation is skipped.
      - Not stated (section 5.2). It follows from the least recently used
        order of Interface 14.3 from three entries up.
+   * - RP-1
+     - A patrol read that decodes UE while the cache holds its line takes
+       the retained codeword, dirty, and the residency writes it back
+       through a write-pending slot. The found fault is then gone before any
+       other read of the line.
+     - Not yet stated. Interface 14.4 states the old rule, under which the
+       entry stays and the fault stays in DRAM. The models' choices are in
+       section 5.3.
+   * - VL-1
+     - A vector add that finds the vector counter at ``VEC_MAX`` is left out
+       of arbitration and is never presented to the tracker, so it never
+       holds off a release, write-back, save or re-read of its line.
+     - Not stated (section 5.4).
 
 The cache rules are taken out of ``msg_cache`` (RC-1, RC-4, RC-5) and
-``cycle_cache`` (all five). R7 and R8 have no counterpart in the message
+``cycle_cache`` (all five), RP-1 out of both repair runs and VL-1 out of
+``cycle_vector_progress``. R7 and R8 have no counterpart in the message
 model, which has no cycles.
 
 R5 can no longer be taken out of the cycle model. The design now sends a
@@ -927,6 +1267,47 @@ table but not run with these models.
        Y's write at 15).
      - none
 
+   * - RP-1
+     - Cache enabled, patrol scrub on. Line X retained (an atomic of X in a
+       turn that is hot, then its write-back). A stored fault put into X's
+       DRAM copy, uncorrectable until the next write of X. A patrol scrub of
+       X, with a read and an atomic of X queued behind it. Then X lost from
+       the cache (ENABLE written 0, or hot write-backs of other lines that
+       replace its entry), and a read and an atomic of X.
+     - The UE of the patrol read is logged with the patrol source. The
+       queued read returns X's data with RUSER 0, and a write of X to DRAM
+       follows as the residency ends. Every later read returns X's data with
+       RUSER 0 and the atomic its old value with status OKAY, from the cache
+       or from DRAM.
+     - The patrol residency is poisoned and writes nothing, the fault stays
+       in DRAM, and the read after the entry is lost decodes UE and returns
+       RUSER 1 (message model: atomic of X, the hot write-back allocating the
+       entry, scrub of X, the fault, the UE fill of the patrol read, ENABLE
+       cleared, the scrub's clean end, a read of X from DRAM. One cycle
+       trace: reads of X at 1 and 5, X's clean hot end at 7 retains it at 8,
+       the fault after cycle 10, the scrub of X at 11, Y's hot write-back
+       decided at 14, the patrol read decodes UE at 15 in the cycle Y's
+       codeword replaces X's entry, a read of X at 18 decodes UE at 22).
+     - none yet
+   * - VL-1
+     - Vector limit reached by vector adds queued on lines whose write-backs
+       are still in flight (long write completions from the scheduler
+       model), then a further vector add of one of those lines at the head
+       of the atomic intake, and no other requests for a while. Repeat in
+       strict mode.
+     - Each line reads again after its write completion, its queued vector
+       adds retire, and the held vector add is accepted as an entry frees.
+       Every op responds.
+     - The held vector add is presented in every cycle with no other
+       accept, the re-read of its line waits for ever, and no op retires
+       (one trace, strict mode, limit 1, store of 2: full write of X at 1,
+       vector add V1 of X at 2, a scalar add of X at 5, V1 retires at 6, V2
+       of X at 7, the strict end writes X back at 8, the re-read decodes UE
+       at 15, the add runs on its own fill, X goes to REREAD at 17 with V2
+       queued, a partial write of X fills the store at 18, V3 of X is held
+       at the limit from 19 and X never reads again).
+     - none yet
+
 6.3 Counterexample runs
 -----------------------
 
@@ -934,44 +1315,54 @@ The runs of ``make -C model counterexamples`` are listed below. Three of
 them take out rules that the Line pipeline document already has: the
 refusal of DR-2, the retire rule of DR-3 and the forwarding of an enqueue to
 a draining context (sections 4.1 and 5). Their runs show that the models
-need them. The last eight take out the rules of the cache.
+need them. The next eight take out the rules of the cache, and the last
+three the repair rule RP-1 and the vector rule VL-1.
 
-============================================  ================================
-Run                                           Error found
-============================================  ================================
-``msg_lines-no-RULE_LONE_READ_AHEAD``         Read data differs from the
-                                              reference
-``msg_lines-no-RULE_FULL_BEATS_FILL``         Working line differs from the
-                                              reference (poison)
-``cycle-no-RULE_LONE_READ_AHEAD``             Read data differs from the
-                                              reference
-``cycle-no-RULE_FULL_BEATS_FILL``             Working line differs from the
-                                              reference (poison)
-``cycle-no-RULE_QUEUE_AT_RETURN``             Working line differs from the
-                                              reference (a write lost)
-``cycle-no-RULE_FREE_SEES_ACCEPT``            Entry freed with an op queued
-``cycle-no-RULE_WP_DONE_STALL``               Entry in WB_WAIT with no write
-                                              in flight for its line
-``cycle-no-RULE_DR2_REFUSE``                  Write in flight for a line whose
-                                              entry is not in WB_WAIT
-``cycle-no-RULE_DR3_RETIRE``                  FP add no longer held anywhere
-``cycle-no-RULE_FORWARD``                     An op lost (entry freed with
-                                              it queued, or the line saved
-                                              without it)
-``msg_cache-no-RULE_RC1_NO_POISON``           Retained line unlike DRAM
-                                              (poison)
-``msg_cache-no-RULE_RC4_ENABLE``              Entry valid while ENABLE is
-                                              clear
-``msg_cache-no-RULE_RC5_QUEUE_EMPTY``         Entry freed with an op queued
-``cycle_cache-no-RULE_RC1_NO_POISON``         Retained line unlike DRAM
-                                              (poison)
-``cycle_cache-no-RULE_RC4_ENABLE``            Entry valid while ENABLE is
-                                              clear
-``cycle_cache-no-RULE_RC5_QUEUE_EMPTY``       Entry freed with an op queued
-``cycle_cache-no-RULE_WRITE_MISS``            Served codeword of another line
-``cycle_cache-no-RULE_VICTIM_NOT_READ``       Store entry read and written in
-                                              one cycle
-============================================  ================================
+================================================  ================================
+Run                                               Error found
+================================================  ================================
+``msg_lines-no-RULE_LONE_READ_AHEAD``             Read data differs from the
+                                                  reference
+``msg_lines-no-RULE_FULL_BEATS_FILL``             Working line differs from the
+                                                  reference (poison)
+``cycle-no-RULE_LONE_READ_AHEAD``                 Read data differs from the
+                                                  reference
+``cycle-no-RULE_FULL_BEATS_FILL``                 Working line differs from the
+                                                  reference (poison)
+``cycle-no-RULE_QUEUE_AT_RETURN``                 Working line differs from the
+                                                  reference (a write lost)
+``cycle-no-RULE_FREE_SEES_ACCEPT``                Entry freed with an op queued
+``cycle-no-RULE_WP_DONE_STALL``                   Entry in WB_WAIT with no write
+                                                  in flight for its line
+``cycle-no-RULE_DR2_REFUSE``                      Write in flight for a line whose
+                                                  entry is not in WB_WAIT
+``cycle-no-RULE_DR3_RETIRE``                      FP add no longer held anywhere
+``cycle-no-RULE_FORWARD``                         An op lost (entry freed with
+                                                  it queued, or the line saved
+                                                  without it)
+``msg_cache-no-RULE_RC1_NO_POISON``               Retained line unlike DRAM
+                                                  (poison)
+``msg_cache-no-RULE_RC4_ENABLE``                  Entry valid while ENABLE is
+                                                  clear
+``msg_cache-no-RULE_RC5_QUEUE_EMPTY``             Entry freed with an op queued
+``cycle_cache-no-RULE_RC1_NO_POISON``             Retained line unlike DRAM
+                                                  (poison)
+``cycle_cache-no-RULE_RC4_ENABLE``                Entry valid while ENABLE is
+                                                  clear
+``cycle_cache-no-RULE_RC5_QUEUE_EMPTY``           Entry freed with an op queued
+``cycle_cache-no-RULE_WRITE_MISS``                Served codeword of another line
+``cycle_cache-no-RULE_VICTIM_NOT_READ``           Store entry read and written in
+                                                  one cycle
+``msg_repair-no-RULE_PATROL_REPAIR``              A read decodes a found DRAM
+                                                  fault, not the line as last
+                                                  written
+``cycle_repair-no-RULE_PATROL_REPAIR``            A read decodes a found DRAM
+                                                  fault, not the line as last
+                                                  written
+``cycle_vector_progress-no-RULE_VEC_LEFT_OUT``    More than the progress bound
+                                                  of cycles without progress
+                                                  (deadlock)
+================================================  ================================
 
 The run without DR-2 is a second case for the review's DR-2 test. A full
 write makes a line IDLE in the last buffer, so it is due at the watermark,
@@ -1126,6 +1517,33 @@ section 4.
        cycle model. A write command still leaves in the decision cycle and
        completes 2 cycles later (M15), so the cache write comes ahead of the
        completion, as it does in the engine.
+   * - M27
+     - A repair replaces the UE fill of a patrol read by the retained
+       codeword and makes the line dirty. Its write is the residency's
+       write-back, after the ops queued behind the scrub, and it waits for
+       a write-pending slot like any dirty end (section 5.3).
+   * - M28
+     - Whether the cache holds the line for a repair is decided where the UE
+       is known: at the fill in the message model, and by the tags at the
+       start of the decoder output cycle in the cycle model, where the store
+       is read in the same cycle.
+   * - M29
+     - A stored fault lasts until the next write completion of its line. In
+       the cycle model it strikes only while the line has no entry and no
+       read, and a read from DRAM of a faulty line always decodes UE.
+   * - M30
+     - A vector add takes its store entry and the counter at acceptance and
+       frees both as its result lands. A queued write frees its entry at
+       issue, a cancelled one too. Freed entries are free from the next
+       cycle.
+   * - M31
+     - Every op of a line waits for a vector add of the line in flight,
+       including a scrub, where a scrub passes a scalar FP add.
+   * - M32
+     - Atomics reach the tracker only through one intake FIFO, whose head
+       alone can be accepted. AXI requests and scrubs are accepted beside it
+       in any order, and the cycle model accepts the head of the intake in a
+       cycle with no other accept whenever nothing stalls it.
 
 7.1 The models and the line pipeline design
 -------------------------------------------

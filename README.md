@@ -187,7 +187,9 @@ Outside CI, `make synth` synthesizes the whole engine and `make synth-units`
 each unit, `make pnr` lays out the reduced engine, `make equiv` proves its
 netlists equal to the RTL, `make gate` runs the gate-level tests on the
 netlist of `make synth`, and `make model` runs the protocol models of the
-ordering protocol and of the retained line cache (Protocol Models document),
+ordering protocol, the retained line cache with the repair of a line that
+patrol finds uncorrectable, and the planned vector adds with the write data
+store limit (Protocol Models document),
 which need the Debian package `rumur`. `make equiv-release` synthesizes the hazard tracker and the
 write-pending table from the RTL of a released revision (`RELEASE`, `v1.0` by
 default) and proves each netlist equal to the same unit of the work tree.
@@ -201,7 +203,7 @@ the tools document in `tools/`.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, include files and file lists (`snd_top.f`, `snd_syn.f`) |
-| `model/` | protocol models of the per-line ordering protocol and the retained line cache |
+| `model/` | protocol models of the per-line ordering protocol, the retained line cache and the vector adds |
 | `dv/` | testbenches, bound checkers, reference model, test lists, test inputs |
 | `doc/` | specification, design, review table, test plan, proofs, mutants, known issues |
 | `syn/` | constraints and synthesis results |
