@@ -114,11 +114,11 @@ Run                       Model    Sizes                                   Check
 ``msg_repair``            message  As ``msg_cache`` with one word and      all, data
                                    DRAM faults of line A
 ``cycle_repair``          cycle    2 lines, values on the first of one     all, data
-                                   word, which sees reads, partial
-                                   writes, adds and scrubs with clean
-                                   fills and UE only from a stored
-                                   fault, partial writes and adds on the
-                                   second, 2 requests, 2 pool slots,
+                                   word, which sees reads, adds and
+                                   scrubs with clean fills and UE only
+                                   from a stored fault, partial writes
+                                   and adds on the second, 2 requests,
+                                   2 pool slots,
                                    1 buffer, 1 context, 1 write-pending
                                    slot, a cache of 1 entry, ENABLE set
                                    throughout
@@ -190,10 +190,12 @@ The repair runs add a stored DRAM fault to line A (the first line). Both
 keep one word, which is enough for a repaired line to differ from a faulty
 one. The first ``cycle_repair`` run, with every request and fill kind on the
 first line, passed 400,000 states without a verdict in six minutes under a
-load average near 50, so that line now sees no full writes, no corrected
-fills and no UE on a single returned codeword, and a fault strikes only
-while the cache holds the line and the line has no tracker entry and no read
-(section 3.5).
+load average near 50. Without full writes and corrected fills on that line,
+and with a fault only while the line has no entry and no read, the run
+ended in 258 s (299,974 states) alone and ran out of its limit beside other
+runs. The first line now sees reads, adds and scrubs only, no UE on a single
+returned codeword, and a fault strikes only while the cache holds the line
+and the line has no tracker entry and no read (section 3.5).
 
 The vector runs are the smallest at which a vector add meets the limit with
 an op of its own line holding the store entry, and a queued write finds the
@@ -202,7 +204,10 @@ With two lines (the second with partial writes and adds) and the first
 without reads, scrubs and corrected fills, the progress run ended after
 449 s with 119,597 states under a load average near 150 on 8 cores, and the
 run with values was stopped after seven minutes without a verdict. The
-first line keeps every kind that takes a store entry or closes a cancel run. A limit of 1 entry in a store of 2 leaves one entry to the
+first line keeps every kind that takes a store entry or closes a cancel run.
+One line with 3 requests, 3 pool slots, a store of 3 entries, a limit of 2
+and an intake of 2 was stopped after eight minutes without a verdict, both
+with values and with the progress bound. A limit of 1 entry in a store of 2 leaves one entry to the
 writes, which stands for the 96 of 128 entries of the specification. A
 message model run with three requests and an intake of 2 passed 3,250,000
 states in 300 s without a verdict, and the run with the other
@@ -615,11 +620,11 @@ The cache runs leave out, besides what section 3.3 lists:
 With ``FAULTS`` set, the first line can hold a stored fault as in section
 2.5. A fault strikes between two cycles while the cache holds the line and
 the line has no tracker entry and no read waiting or in flight, so it never
-changes a read already sent. A fault of a line that is not retained is never
+changes a read already sent. A read from DRAM then decodes UE, and a served
+read decodes as before. A fault of a line that is not retained is never
 repaired and its reads are poisoned as without the cache, which the message
-model checks.
-A read from DRAM then decodes UE, and a served read decodes as before. The
-patrol flag of a read is taken at its lookup and kept to the decoder output.
+model checks. The patrol flag of a read is taken at its lookup and kept to
+the decoder output.
 
 The repair is decided in the decoder output cycle of a patrol read that
 decodes UE. The cache holds the line when ENABLE is set and a tag matches at
@@ -649,8 +654,9 @@ A served read whose store read falls in the repair cycle would need a second
 read of the store. The model flags that as an error, which the cache of one
 entry never reaches (section 5.3).
 
-``cycle_repair`` leaves out, besides sections 3.3 and 3.4, full writes,
-corrected fills and UE on one returned codeword on the first line, scrubs,
+``cycle_repair`` leaves out, besides sections 3.3 and 3.4, partial and full
+writes, corrected fills and UE on one returned codeword on the first line,
+scrubs,
 reads and full writes on the second line, a fault that strikes while a read
 of the line is in flight or while the line is not retained, ENABLE writes
 and the wait of a served codeword behind a read data return (reads of 1
@@ -684,9 +690,9 @@ A vector add at the head of the intake that finds the counter at
 ``VEC_MAX`` stalls. With ``RULE_VEC_LEFT_OUT`` set (VL-1) it is left out of
 arbitration, as the write source is while the store is full, and the tracker
 does not see it. With the rule false it is presented in every cycle with no
-other accept, and the tracker then refuses a release, write-back, save or
-re-read of its line (DR-2) and holds the re-read of the line, as for any
-request presented for the line (section 3.2).
+other accept, and the tracker then refuses a release, write-back or save of
+its line (DR-2) and holds its re-read, as for any request presented for the
+line (section 3.2).
 
 The vector runs leave out, besides section 3.3, a second line (so buffers,
 the context and the write-pending slot are never taken by another line),
@@ -850,11 +856,14 @@ its own make target (``make -C model ../build/model/<run>.pass``), with two
 verifier threads (``msg_repair``, ``msg_vector``) or four, under load
 averages between 95 and 160 on 8 cores from other jobs. ``cycle_repair``
 was run with the same settings as a copy outside the make target, because
-its make run was cut by the limit while two other runs shared the host. The
-first ten runs were not run again after the repair and vector parts were
-added. Those parts are behind constants that the ten runs leave false, and
-each of their sized copies was translated by Rumur, but their verdicts are
-those of the earlier run.
+its make run was cut by the limit while two other runs shared the host. Of
+the first ten runs only ``cycle_wp_full`` was run again after the repair
+and vector parts were added. Its make run ran out of the 300 s limit under a
+load average near 150, and the same verifier run alone without the limit
+passed with the same 257,566 states and 809,753 rules fired as in the table,
+in 290 s. The new parts are behind constants that the ten runs leave false,
+and each of their sized copies was translated by Rumur, but the other nine
+verdicts are those of the earlier run.
 
 ``make model`` took 1,715 s in all, with the builds. The run before the
 cache, with a verifier thread per core under load averages between 52 and
@@ -960,8 +969,8 @@ points below, which the specification and the RTL must decide as well.
   pattern) and dirty, so the requests queued behind the scrub see the line
   as last written and the repair write is the residency's own write-back,
   after those requests. A design that writes the codeword at once and reads
-  the line again for the queued requests is also safe, but gives other
-  answers to requests queued behind the scrub than the models check.
+  the line again for the queued requests was not modelled. It would answer
+  those requests from the read after the write instead.
 * When "the cache holds the line" is decided. The models decide it where
   the UE is known, at the fill (message model) and in the decoder output
   cycle by the tags at the start of that cycle (cycle model). An entry lost
