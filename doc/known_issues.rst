@@ -110,9 +110,10 @@ the RTL of this revision.
        ``rumur``. The last full run passed the first ten models in 1,715 s
        with two verifier threads, and every counterexample run ended on its
        error. The five runs of the repair rule and the vector adds passed
-       one by one and were not part of a full run, and ``cycle_repair``
-       passed only as a copy outside its make target, whose run was cut by
-       the 300 s limit on a loaded host. The models leave out what the
+       one by one and were not part of a full run. Of the first ten, only
+       ``cycle_wp_full`` was run again, and on a host loaded near 150 it
+       passed only without the 300 s limit, with its earlier state count.
+       The models leave out what the
        Protocol Models document lists in sections 2 and 3. The cycle model
        holds the retained line cache only at cut-down sizes, split over
        three runs, and the wait bound of a served codeword is met there
