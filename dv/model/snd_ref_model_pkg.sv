@@ -263,8 +263,27 @@ package snd_ref_model_pkg;
     int        served_reads;
     longint    last_dram_cycle;
 
+    // A DRAM copy lost to a fault while the cache may still hold the line
+    bit        lost;
+    bit        raw_based;
+    lval_t     kept;
+    lval_t     lost_raw;
+    longint    start_prev = -1;
+    longint    start_last = -1;
+    longint    last_acc = -1;
+
     function lval_t current();
       return (vals.size() > 0) ? vals[$] : anchor;
+    endfunction
+
+    function bit tracked();
+      return lost || raw_based;
+    endfunction
+
+    // A residency starts with a read command or a served read
+    function void start(longint at);
+      start_prev = start_last;
+      start_last = at;
     endfunction
   endclass
 
@@ -346,6 +365,10 @@ package snd_ref_model_pkg;
     int        n_ue_fills;
     int        n_scrub;
     int        n_served;
+    int        n_lost;
+    int        n_lost_served;
+    int        n_lost_fills;
+    int        n_repairs;
     longint    last_progress;
 
     function new();
@@ -414,6 +437,7 @@ package snd_ref_model_pkg;
       lval_t   v = apply(r, lr.current(), 0);
       lr.reqs.push_back(r);
       lr.vals.push_back(v);
+      lr.last_acc   = cycle;
       last_progress = cycle;
     endfunction
 
@@ -527,6 +551,7 @@ package snd_ref_model_pkg;
       bit      clean = lr.clean_anchor;
       lr.clean_anchor = 0;
       lr.read_cmds++;
+      lr.start(cycle);
       note($sformatf("read command line %h", line));
       lr.last_dram_cycle = cycle;
       return clean;
@@ -539,17 +564,105 @@ package snd_ref_model_pkg;
       line_rec lr = get(line);
       lr.clean_anchor = 0;
       lr.served_reads++;
+      lr.start(cycle);
       n_served++;
       last_progress = cycle;
       note($sformatf("served read line %h", line));
 
-      // The cache holds the codeword the engine last wrote. An uncorrectable
-      // error put into the DRAM copy since then, which only a patrol read of
-      // a retained line can see, leaves the two copies apart, and the model
-      // follows the DRAM copy alone.
-      if (dram.is_corrupt(line))
-        fail($sformatf({"line %h served by the cache while its DRAM copy holds an uncorrectable ",
-                        "error put there after the engine last wrote it"}, line));
+      // The cache holds what the engine last wrote or retained, whatever
+      // fault the DRAM copy took since
+      if (lr.lost) n_lost_served++;
+      if (lr.raw_based) rebase(lr, lr.kept);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // DRAM copies lost to faults
+    // ------------------------------------------------------------------------
+
+    // The DRAM copy of a line now decodes as raw, uncorrectable, while the
+    // cache may still hold the line as the engine last wrote or retained it.
+    // Called before the residency of the read that finds the fault, if any,
+    // is replayed on raw.
+    function void dram_lost(bit [33:0] line, lval_t raw);
+      line_rec lr = get(line);
+      if (!lr.tracked()) lr.kept = lr.anchor;
+      lr.lost     = 1;
+      lr.lost_raw = raw;
+      n_lost++;
+      note($sformatf("DRAM copy of line %h lost, kept poison %0d", line, lr.kept.poison));
+    endfunction
+
+    // A fault put into the DRAM copy by the read that finds it, whose
+    // residency is known to start at the anchor
+    function void fault_on_read(bit [33:0] line, lval_t raw);
+      dram_lost(line, raw);
+      fill_ue(line, raw);
+      lines[line].raw_based = 1;
+    endfunction
+
+    // A read data return of a tracked line. The residency it starts takes
+    // the fault's raw data, or the repaired line once the DRAM copy is
+    // written again.
+    function void dram_fill(bit [33:0] line, cw_t cw);
+      line_rec lr;
+      int      status;
+      int      device;
+      bit      marked;
+      lval_t   raw;
+      if (!lines.exists(line)) return;
+      lr = lines[line];
+      if (!lr.tracked()) return;
+      decode(cw, mark_on(line[0]), mark_dev[line[0]], status, raw.data, device, marked);
+      raw.poison = (status == DEC_UE || status == DEC_POISON);
+      if (lr.lost) begin
+        n_lost_fills++;
+        if (!lr.raw_based) begin
+          rebase(lr, raw);
+          lr.raw_based = 1;
+        end
+      end else begin
+        rebase(lr, lr.kept);
+      end
+    endfunction
+
+    // Requests of the residency that has just started are applied again on
+    // its first value. A request accepted before the previous residency
+    // started, or a read or atomic already answered, belongs to an earlier
+    // residency. Such residencies ended clean, so those requests wrote
+    // nothing and keep what they were answered with.
+    function void rebase(line_rec lr, lval_t base);
+      lval_t v = base;
+      lr.anchor = base;
+      for (int i = 0; i < lr.reqs.size(); i++) begin
+        if (!earlier_residency(lr, lr.reqs[i])) v = apply(lr.reqs[i], v, 1);
+        lr.vals[i] = v;
+      end
+      lr.raw_based = 0;
+      note($sformatf("line %h replayed on a new first value, poison %0d", lr.line, base.poison));
+    endfunction
+
+    function bit earlier_residency(line_rec lr, req_rec r);
+      if (r.t_acc <= lr.start_prev) return 1;
+      if (r.kind == KIND_READ) return r.burst.rsp_count > r.index;
+      if (r.kind == KIND_AMO) return r.amo.checked;
+      return 0;
+    endfunction
+
+    // The cache's codeword written over a lost DRAM copy. The writes queued
+    // behind it are carried onto the repaired line, and every other request
+    // waits for the next residency, which replays it.
+    function void repair_write(line_rec lr);
+      lval_t v = lr.kept;
+      n_repairs++;
+      lr.anchor = v;
+      for (int i = 0; i < lr.reqs.size(); i++) begin
+        if (lr.reqs[i].kind == KIND_PWRITE || lr.reqs[i].kind == KIND_FWRITE)
+          v = apply(lr.reqs[i], v, 0);
+        lr.vals[i] = v;
+      end
+      lr.lost = 0;
+      lr.clean_anchor = 0;
+      note($sformatf("repair write of line %h", lr.line));
     endfunction
 
     // An uncorrectable fill replaces the anchor and every request since is
@@ -624,6 +737,10 @@ package snd_ref_model_pkg;
           hits++;
         end
       end
+      if (first < 0 && lr.lost && lr.kept == v) begin
+        repair_write(lr);
+        return;
+      end
       if (first < 0) begin
         lval_t c = lr.current();
         fail($sformatf({"line %h written back (poison %0d) with a value it never held since ",
@@ -640,6 +757,8 @@ package snd_ref_model_pkg;
         end
       end
       lr.clean_anchor = (hits == 1);
+      lr.lost         = 0;
+      lr.raw_based    = 0;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -849,13 +968,15 @@ package snd_ref_model_pkg;
         lines[l].vals.delete();
         lines[l].reqs.delete();
         lines[l].clean_anchor = 1;
+        lines[l].lost         = 0;
+        lines[l].raw_based    = 0;
       end
     endfunction
 
     function int final_check();
       int bad = 0;
       foreach (lines[l]) begin
-        lval_t want = lines[l].current();
+        lval_t want = lines[l].lost ? lines[l].lost_raw : lines[l].current();
         lval_t have = dram.value(l);
         if (have != want) begin
           bad++;

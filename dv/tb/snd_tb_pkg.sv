@@ -85,6 +85,7 @@ package snd_tb_pkg;
     int           n_ue_injected;
     int           n_skipped;
     int           n_forced;
+    int           n_persistent;
     int           n_id_shared;
     int           wr_out;
     int           wr_out_most;
@@ -236,7 +237,7 @@ package snd_tb_pkg;
           raw.poison = 1;
           model.dram.mem[line] = bad;
           model.dram.corrupt[line] = 1;
-          model.fill_ue(line, raw);
+          model.fault_on_read(line, raw);
           n_injected[kind]++;
           n_ue_injected++;
           return bad;
@@ -302,9 +303,38 @@ package snd_tb_pkg;
       end
       model.dram.mem[line] = bad;
       model.dram.corrupt[line] = 1;
-      model.fill_ue(line, raw);
+      model.fault_on_read(line, raw);
       n_ue_injected++;
       return bad;
+    endfunction
+
+    // Two failed devices in the stored codeword of an idle line, kept until
+    // the line is written again, so that every DRAM read of it until then is
+    // uncorrectable. Returns 0 when the line is busy at the scheduler, or
+    // already faulty or poisoned in DRAM.
+    function bit corrupt_line(bit [33:0] line);
+      cw_t stored = model.dram.read(line);
+      if (line_busy.exists(line) || model.dram.is_corrupt(line) || model.dram.value(line).poison ||
+          model.get(line).tracked())
+        return 0;
+      for (int attempt = 0; attempt < 64; attempt++) begin
+        cw_t   bad = stored ^ make_error(ERR_TWO_DEVICES);
+        int    status;
+        int    device;
+        bit    marked;
+        lval_t raw;
+        decode(bad, mark_on(sub), mark_dev[sub], status, raw.data, device, marked);
+        if (status != DEC_UE) continue;
+        raw.poison = 1;
+        model.dram.mem[line] = bad;
+        model.dram.corrupt[line] = 1;
+        model.dram_lost(line, raw);
+        n_persistent++;
+        note($sformatf("sub %0d line %h: two devices failed in the DRAM copy", sub, line));
+        return 1;
+      end
+      fail($sformatf("could not make line %h uncorrectable with two devices", line));
+      return 0;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -415,6 +445,7 @@ package snd_tb_pkg;
         o_rd_id    = c.id;
         o_rd_data  = c.data;
         last_rd_line = c.line;
+        model.dram_fill(c.line, c.data);
         id_busy.delete(id_key(0, c.id));
         line_busy.delete(c.line);
       end

@@ -142,6 +142,8 @@ endtask
 `SND_TEST("retain_replace",      t_retain_replace())
 `SND_TEST("retain_return_wait",  t_retain_return_wait())
 `SND_TEST("retain_patrol",       t_retain_patrol())
+`SND_TEST("retain_repair",       t_retain_repair())
+`SND_TEST("rand_retain_repair",  t_rand_retain_repair())
 `SND_TEST("retain_reset",        t_retain_reset())
 `SND_TEST("retain_enable_toggle", t_retain_enable_toggle())
 `SND_TEST("meas_retain_hit",     t_meas_retain_hit())

@@ -755,22 +755,50 @@ endtask
 
 // Sixteen clean hot lines fill the cache of pipeline 0 and are each served
 // once. The DRAM copy of the oldest gets a single-device error and that of
-// another a two-device error, and the patrol reads both. The corrected line
+// another two failed devices, and the patrol reads both. The corrected line
 // is written back, which also writes its entry, so a new hot line then
-// replaces the second oldest. The uncorrectable line keeps its entry and is
-// served clean until the cache is disabled, after which its DRAM read is
-// uncorrectable.
+// replaces the second oldest. The uncorrectable line is logged and its
+// retained codeword written over the DRAM copy. It is served clean, and once
+// the cache is disabled its DRAM read is clean too.
 task automatic patrol_one(bit [33:0] idx);
   int events = n_err_events;
+  int accepted = scrub_accepted.exists(idx) ? scrub_accepted[idx] : 0;
   set_patrol(idx, idx, 40);
   patrol_enable(1);
-  while (!scrub_accepted.exists(idx)) @(cycle_done);
+  while (!scrub_accepted.exists(idx) || scrub_accepted[idx] == accepted) @(cycle_done);
   patrol_enable(0);
   while (n_err_events == events) @(cycle_done);
   wait_idle();
   wait_cycles(20);
   while (sched[idx[0]].line_busy.exists(idx)) @(cycle_done);
   wait_cycles(8);
+endtask
+
+// The repair write of a line after an uncorrectable patrol read: the one
+// write command expected, its codeword clean with the retained data, and
+// the DRAM copy good once it completes
+task automatic expect_repair(bit [39:0] l, int writes, lval_t kept);
+  bit [33:0] idx = l[39:6];
+  longint    t0 = cycle;
+  while (writes_of(idx) == writes && cycle - t0 < 1000) @(cycle_done);
+  while (sched[idx[0]].line_busy.exists(idx)) @(cycle_done);
+  wait_cycles(4);
+  if (writes_of(idx) != writes + 1) begin
+    fail($sformatf("line %h: %0d write commands after its uncorrectable patrol read, expected the repair write",
+                   idx, writes_of(idx) - writes));
+    return;
+  end
+  begin
+    int    status;
+    int    device;
+    bit    marked;
+    line_t data;
+    ecc_calls::decode_line(wr_cmd_data_last[idx], 0, 0, status, data, device, marked);
+    if (status != DEC_CLEAN || data != kept.data)
+      fail($sformatf("line %h: the repair write decodes %0d, %s the retained data", idx, status,
+                     (data == kept.data) ? "with" : "without"));
+  end
+  if (model.dram.is_corrupt(idx)) fail($sformatf("line %h: DRAM copy still faulty after the repair write", idx));
 endtask
 
 task automatic t_retain_patrol();
@@ -783,6 +811,7 @@ task automatic t_retain_patrol();
   int        lookups;
   bit        evicted;
   cw_t       ue_cw;
+  lval_t     ue_kept;
   axi_burst  r;
   set_fixed_latency(60, 40);
   set_wb_delay(0);
@@ -800,9 +829,11 @@ task automatic t_retain_patrol();
   ce_idx  = ce_line[39:6];
   ue_idx  = ue_line[39:6];
 
-  // Faults in the DRAM copies only
+  // Faults in the DRAM copies only. The corrected one decodes to the same
+  // data, so the model is told of the uncorrectable one alone.
+  ue_kept = model.get(ue_idx).current();
   model.dram.mem[ce_idx] = model.dram.read(ce_idx) ^ sched[0].device_error(ce_dev, 0);
-  model.dram.mem[ue_idx] = model.dram.read(ue_idx) ^ ue_pattern($urandom_range(0, 9));
+  if (!sched[0].corrupt_line(ue_idx)) fail($sformatf("line %h could not be made uncorrectable", ue_idx));
   ue_cw = model.dram.mem[ue_idx];
   if (decode_status(ce_line, model.dram.mem[ce_idx]) != DEC_CORRECTED)
     fail("the single-device error does not decode as CORRECTED");
@@ -819,15 +850,15 @@ task automatic t_retain_patrol();
                    rm_ce[0][ce_dev], ce_dev, rm_log.size()));
   lru_use(ce_idx);
 
-  // Patrol of the uncorrectable line: logged, nothing written, entry kept
+  // Patrol of the uncorrectable line: logged, and the retained codeword
+  // written over the DRAM copy
   patrol_one(ue_idx);
+  expect_repair(ue_line, 0, ue_kept);
   if (reads_of(ue_idx) != 2) fail($sformatf("patrol of line %h: %0d DRAM reads in all", ue_idx, reads_of(ue_idx)));
-  if (writes_of(ue_idx) != 0) fail($sformatf("uncorrectable line %h written back", ue_idx));
   if (ret_lookups_in(0) != lookups) fail("a patrol read was looked up in the cache");
   if (rm_ue[0] != 1 || rm_log.size() != 2 || !rm_log[1].patrol || !rm_log[1].ue)
     fail($sformatf("after the uncorrectable patrol read: UE count %0d, %0d records", rm_ue[0],
                    rm_log.size()));
-  if (model.dram.mem[ue_idx] != ue_cw) fail("the uncorrectable DRAM copy changed");
   read_counters();
   log_pop_all();
 
@@ -842,16 +873,17 @@ task automatic t_retain_patrol();
   end
   lru_check(all, "after the patrol reads");
 
-  // Served reads of the uncorrectable line return the retained data, CLEAN
+  // Served reads of the repaired line return the retained data, CLEAN
   for (int i = 0; i < 3; i++) begin
-    read_expect(ue_line, SERVED, "read of a retained line whose DRAM copy is uncorrectable", r);
+    read_expect(ue_line, SERVED, "read of a retained line after its repair write", r);
     lru_use(ue_idx);
-    if (r.exp_poison[0]) fail("the served read was predicted poisoned");
+    if (r.exp_poison[0] || r.exp_data[0] != ue_kept.data)
+      fail("the served read was not predicted as the retained data");
   end
   begin
     lval_t v = model.get(ue_idx).current();
     amo_expect(amo_op(OP_CAS, 3, ue_line + 40'd24, ~128'(v.data[255:192]), 128'd0), SERVED,
-               "failed compare on a retained line whose DRAM copy is uncorrectable");
+               "failed compare on a retained line after its repair write");
   end
 
   // A scrub is not counted toward MIN_OPS: a failed compare and a scrub in
@@ -880,29 +912,169 @@ task automatic t_retain_patrol();
   end
   set_fixed_latency(60, 40);
 
-  // With the cache disabled the DRAM copy is read, and is uncorrectable. The
-  // model's line takes the raw data, as a fill of it will deliver.
+  // With the cache disabled the repaired DRAM copy is read, clean
   retain_setup(0, 2);
-  begin
-    line_rec lr = model.get(ue_idx);
-    int      status;
-    int      device;
-    bit      marked;
-    line_t   data;
-    ecc_calls::decode_line(ue_cw, 0, 0, status, data, device, marked);
-    lr.anchor.data   = data;
-    lr.anchor.poison = 1;
-    lr.vals.delete();
-    lr.reqs.delete();
-    lr.clean_anchor = 0;
-  end
-  read_expect(ue_line, FROM_DRAM, "read of the uncorrectable line with the cache disabled", r);
-  if (!r.exp_poison[0]) fail("the DRAM read of the uncorrectable line was predicted clean");
+  read_expect(ue_line, FROM_DRAM, "read of the repaired line with the cache disabled", r);
+  if (r.exp_poison[0] || r.exp_data[0] != ue_kept.data)
+    fail("the DRAM read of the repaired line was not predicted as the retained data");
   wait_idle();
   read_counters();
-  if (rm_ue[0] != 2) fail($sformatf("UE_COUNT0 is %0d after the demand read, expected 2", rm_ue[0]));
+  if (rm_ue[0] != 1) fail($sformatf("UE_COUNT0 is %0d after the demand read, expected 1", rm_ue[0]));
   log_pop_all();
   check_counters("end of test");
+  finish_test();
+endtask
+
+// ============================================================================
+// Repair of a retained line whose DRAM copy failed
+// ============================================================================
+
+// A hot line of pipeline 1 is retained and its DRAM copy takes two failed
+// devices. A read before the patrol is served with the retained data. The
+// patrol read is uncorrectable and logged with the patrol source, and the
+// retained codeword is written over the DRAM copy. Sixteen other hot lines
+// then replace the line in the cache, and its next read comes from DRAM,
+// clean and with the retained data.
+task automatic t_retain_repair();
+  bit [39:0] l = fresh_line(1);
+  bit [33:0] idx = l[39:6];
+  lval_t     kept;
+  int        events;
+  bit [31:0] d1;
+  bit [31:0] d0;
+  axi_burst  r;
+  set_fixed_latency(60, 40);
+  set_wb_delay(0);
+  retain_setup(1, 2);
+  make_hot(l, 1);
+  read_expect(l, SERVED, "read of the hot line", r);
+  kept = model.get(idx).current();
+
+  // Two failed devices in the DRAM copy, seen only by the patrol
+  if (!sched[1].corrupt_line(idx)) fail($sformatf("line %h could not be made uncorrectable", idx));
+  if (decode_status(l, model.dram.read(idx)) != DEC_UE) fail("the DRAM copy does not decode as UE");
+  read_expect(l, SERVED, "read of the retained line with its DRAM copy failed", r);
+  if (r.exp_poison[0] || r.exp_data[0] != kept.data)
+    fail("the served read was not predicted as the retained data");
+  if (model.n_lost_served != 1) fail($sformatf("the model saw %0d served reads of a failed line", model.n_lost_served));
+
+  // Patrol read, event and repair write
+  events = n_err_events;
+  patrol_one(idx);
+  expect_repair(l, 1, kept);
+  if (n_err_events != events + 1) fail($sformatf("%0d error events from the patrol read", n_err_events - events));
+  if (rm_ue[1] != 1 || rm_log.size() != 1 || !rm_log[0].ue || !rm_log[0].patrol || rm_log[0].line != idx)
+    fail($sformatf("after the patrol read: UE_COUNT1 %0d, %0d records", rm_ue[1], rm_log.size()));
+  if (model.n_repairs != 1) fail($sformatf("the model took %0d repair writes", model.n_repairs));
+
+  // Sixteen new hot lines replace the line
+  for (int i = 0; i < CACHE_LINES; i++) make_hot(fresh_line(1), 0);
+  events = n_err_events;
+  read_expect(l, FROM_DRAM, "read of the repaired line after it left the cache", r);
+  if (r.exp_poison[0] || r.exp_data[0] != kept.data)
+    fail("the DRAM read of the repaired line was not predicted as the retained data");
+  wait_idle();
+  wait_cycles(20);
+  if (n_err_events != events) fail("the DRAM read of the repaired line raised an error event");
+
+  // The log still shows the patrol record
+  read_counters();
+  if (rm_ue[1] != 1) fail($sformatf("UE_COUNT1 is %0d, expected 1", rm_ue[1]));
+  reg_rd(REG_LOG_DATA1, d1);
+  reg_rd(REG_LOG_DATA0, d0);
+  if (!d1[31] || !d1[16] || !d1[17] || d0 != idx[31:0] || d1[1:0] != idx[33:32])
+    fail($sformatf("log head reads %h %h, expected the patrol UE of line %h", d1, d0, idx));
+  log_pop_all();
+  check_counters("end of test");
+  finish_test();
+endtask
+
+// ============================================================================
+// Random traffic with DRAM faults under retained lines
+// ============================================================================
+
+// Atomics, partial and full writes and reads go to a block of lines and to
+// lines spread over both pipelines, more than the caches hold, with the
+// cache on and the patrol walking the block at a short interval. Every 50 to
+// 200 cycles the DRAM copy of a block line takes two failed devices, a line
+// served in the last 1,000 cycles and with no request in the last 40, so
+// that it is most likely retained and out of the tracker. Such a line is
+// served with its retained data, repaired by the patrol, or read from DRAM
+// uncorrectable once it has left the cache. The walk passes the block twice
+// more after the traffic.
+bit repair_traffic_done = 0;
+
+function automatic bit fault_served_line(bit [39:0] block, int n);
+  int start = $urandom_range(0, n - 1);
+  for (int k = 0; k < n; k++) begin
+    bit [39:0] a = block + 40'(64 * ((start + k) % n));
+    bit [33:0] idx = a[39:6];
+    int        p = idx[0];
+    if (!ret_last_hit[p].exists(idx[33:1]) || cycle - ret_last_hit[p][idx[33:1]] > 1000) continue;
+    if (model.get(idx).last_acc + 40 > cycle) continue;
+    if (sched[p].corrupt_line(idx)) return 1;
+  end
+  return 0;
+endfunction
+
+task automatic t_rand_retain_repair();
+  line_pool  p = new();
+  line_pool  spread = new();
+  bit [39:0] block = fresh_line(0);
+  bit [33:0] lo = block[39:6];
+  int        hot = hot_set(12);
+  int        ivl = 6;
+  int        faults = 0;
+  int        lost_end = 0;
+  bit [31:0] passes;
+  longint    t0;
+  void'($value$plusargs("PATROL_IVL=%d", ivl));
+  p.block(block, hot);
+  spread.spread(pool_size(40), 0);
+  foreach (spread.lines[i]) p.lines.push_back(spread.lines[i]);
+  gen.id_max = 255;
+  set_errors(10, 20, 0);
+  set_patrol(lo, lo + 34'(hot - 1), ivl);
+  patrol_enable(1);
+  repair_traffic_done = 0;
+  fork
+    begin
+      run_random(n_ops, p, 30, 30);
+      repair_traffic_done = 1;
+    end
+    begin
+      while (!repair_traffic_done) begin
+        wait_cycles($urandom_range(50, 200));
+        if (repair_traffic_done) break;
+        if (fault_served_line(block, hot)) faults++;
+        log_pop_all(4);
+      end
+    end
+  join
+  wait_idle();
+  set_errors(0, 0, 0);
+
+  // Two more passes of the walk over the block, bounded in cycles
+  reg_rd(REG_PATROL_PASSES, passes);
+  begin
+    bit [31:0] first = passes;
+    t0 = cycle;
+    while (passes < first + 2 && cycle - t0 < 20000) begin
+      wait_cycles(100);
+      reg_rd(REG_PATROL_PASSES, passes);
+      log_pop_all(4);
+    end
+    if (passes < first + 2) fail($sformatf("the walk made %0d passes after the traffic", passes - first));
+  end
+  patrol_enable(0);
+  wait_idle();
+  foreach (model.lines[l]) if (model.lines[l].lost) lost_end++;
+  $display("repair: %0d DRAM copies failed, %0d served reads and %0d DRAM reads of them, %0d repair writes, %0d still failed at the end",
+           faults, model.n_lost_served, model.n_lost_fills, model.n_repairs, lost_end);
+  if (faults < 4) fail($sformatf("only %0d DRAM copies of served lines were failed", faults));
+  if (model.n_repairs == 0) fail("no repair write was seen");
+  log_pop_all();
+  read_counters();
   finish_test();
 endtask
 
