@@ -173,6 +173,9 @@ package snd_ref_model_pkg;
     bit        resolved[];
     line_t     exp_data[];
     bit        exp_poison[];
+    bit        alt_valid[];
+    line_t     alt_data[];
+    bit        alt_poison[];
     // progress
     int        w_sent;
     int        acc_count;
@@ -198,6 +201,9 @@ package snd_ref_model_pkg;
       resolved   = new[n];
       exp_data   = new[n];
       exp_poison = new[n];
+      alt_valid  = new[n];
+      alt_data   = new[n];
+      alt_poison = new[n];
       if (!is_write) begin
         wdata = new[n];
         wstrb = new[n];
@@ -369,6 +375,8 @@ package snd_ref_model_pkg;
     int        n_lost_served;
     int        n_lost_fills;
     int        n_repairs;
+    int        n_alternatives;
+    int        n_alternatives_taken;
     longint    last_progress;
 
     function new();
@@ -634,11 +642,25 @@ package snd_ref_model_pkg;
       lval_t v = base;
       lr.anchor = base;
       for (int i = 0; i < lr.reqs.size(); i++) begin
-        if (!earlier_residency(lr, lr.reqs[i])) v = apply(lr.reqs[i], v, 1);
+        req_rec r = lr.reqs[i];
+        if (!earlier_residency(lr, r)) begin
+          if (r.kind == KIND_READ && r.t_acc <= lr.start_last) keep_alternative(r);
+          v = apply(r, v, 1);
+        end
         lr.vals[i] = v;
       end
       lr.raw_based = 0;
       note($sformatf("line %h replayed on a new first value, poison %0d", lr.line, base.poison));
+    endfunction
+
+    // A read accepted after the previous residency started and before this
+    // one did may have joined either, and may still wait for its R beat
+    // behind other beats. Its answer may be the previous expectation.
+    function void keep_alternative(req_rec r);
+      r.burst.alt_valid[r.index]  = 1;
+      r.burst.alt_data[r.index]   = r.burst.exp_data[r.index];
+      r.burst.alt_poison[r.index] = r.burst.exp_poison[r.index];
+      n_alternatives++;
     endfunction
 
     function bit earlier_residency(line_rec lr, req_rec r);
@@ -809,6 +831,11 @@ package snd_ref_model_pkg;
                        e.op, e.size, e.addr, data, e.exp_data));
     endfunction
 
+    function bit beat_fits(line_t data, bit [1:0] resp, bit user, line_t want, bit poison);
+      if (poison && resp == RESP_SLVERR && user == 0) return 1;
+      return resp == RESP_OKAY && user == poison && data == want;
+    endfunction
+
     function void r_beat(bit [7:0] id, line_t data, bit [1:0] resp, bit last, bit user);
       axi_burst  b;
       int        i;
@@ -831,6 +858,12 @@ package snd_ref_model_pkg;
       if (!b.resolved[i]) begin
         fail($sformatf("R beat %0d of %s before the tracker accepted it", i, b.describe()));
         return;
+      end
+      if (b.alt_valid[i] && !beat_fits(data, resp, user, b.exp_data[i], b.exp_poison[i]) &&
+          beat_fits(data, resp, user, b.alt_data[i], b.alt_poison[i])) begin
+        b.exp_data[i]   = b.alt_data[i];
+        b.exp_poison[i] = b.alt_poison[i];
+        n_alternatives_taken++;
       end
       if (b.exp_poison[i]) begin
         bit settled = ue_mode_settled(b.t_first_acc);

@@ -1032,7 +1032,7 @@ task automatic t_rand_retain_repair();
   p.block(block, hot);
   spread.spread(pool_size(40), 0);
   foreach (spread.lines[i]) p.lines.push_back(spread.lines[i]);
-  gen.id_max = 255;
+  set_backpressure(85);
   set_errors(10, 20, 0);
   set_patrol(lo, lo + 34'(hot - 1), ivl);
   patrol_enable(1);
@@ -1071,6 +1071,8 @@ task automatic t_rand_retain_repair();
   foreach (model.lines[l]) if (model.lines[l].lost) lost_end++;
   $display("repair: %0d DRAM copies failed, %0d served reads and %0d DRAM reads of them, %0d repair writes, %0d still failed at the end",
            faults, model.n_lost_served, model.n_lost_fills, model.n_repairs, lost_end);
+  $display("repair: %0d reads that may have joined either of two residencies, %0d answered as the earlier one",
+           model.n_alternatives, model.n_alternatives_taken);
   if (faults < 4) fail($sformatf("only %0d DRAM copies of served lines were failed", faults));
   if (model.n_repairs == 0) fail("no repair write was seen");
   log_pop_all();
