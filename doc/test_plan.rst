@@ -35,6 +35,24 @@ DRAM read of its ID outstanding, and that every lookup that missed reaches
 the scheduler with its line and ID. A test that enabled the cache compares
 RETAIN_LOOKUPn and RETAIN_HITn with the monitor at its end.
 
+The scheduler model can fail two devices of the stored codeword of an idle
+line, so that every DRAM read of it is uncorrectable until the line is
+written again. A line whose DRAM copy failed this way, or by an
+uncorrectable error the model put in on a read, has two first values in
+the reference model: the line as the engine last wrote or retained it,
+which a served read starts from, and the raw data of the failed codeword,
+which a DRAM read starts from. At each start of a residency of such a line
+the model applies the requests of that residency again on the value of its
+source. A request accepted before the previous residency started, or a read
+or atomic answered before the new one started, is left as it was. A read
+accepted between the two starts and not yet answered may belong to either
+residency, so its beat is taken as correct when it matches either
+expectation. A write command that carries the retained line over a failed
+DRAM copy is taken as the repair write of the Interface Specification,
+section 14.4, and the requests queued behind it are applied again when the
+next residency starts. At the end of a test a line whose DRAM copy is
+still failed must hold the failed codeword.
+
 2 Coverage Measurement
 ======================
 
@@ -370,10 +388,28 @@ point. Random tests hit most points as well.
      - ``retain_return_wait``
      - None
    * - Retained line cache: patrol reads of retained lines with a
-       single-device and a two-device error in the DRAM copy, and a scrub
-       in a turn, which does not count toward MIN_OPS
+       single-device error and two failed devices in the DRAM copy, the
+       repair write of the second, served and DRAM reads of it after the
+       repair, and a scrub in a turn, which does not count toward MIN_OPS
      - 14.4
      - ``retain_patrol``
+     - None
+   * - Retained line cache: a retained line whose DRAM copy lost two
+       devices, served before the patrol, repaired after its uncorrectable
+       patrol read, replaced in the cache and read clean from DRAM, with
+       the patrol record in the error log
+     - 14.4, 9.7
+     - ``retain_repair``
+     - None
+   * - Retained line cache: random atomics, partial and full writes and
+       reads with the cache on and the patrol walking the hot lines at an
+       interval of 6, while the DRAM copies of recently served lines lose
+       two devices. Every read and atomic response is predicted, whether
+       served, repaired or read from DRAM uncorrectable after the line left
+       the cache. The test fails unless at least 4 copies were failed and one
+       repair write was seen.
+     - 14.4
+     - ``rand_retain_repair``
      - None
    * - Retained line cache: reset with lines retained and served and DRAM
        reads in flight, and an access in the first cycle after it
