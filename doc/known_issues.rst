@@ -141,7 +141,7 @@ the RTL of this revision.
        the pipeline, the sequencer contexts and the registers (Mutant Table,
        section 8).
    * - Cover points of the retained line cache
-     - Four of the nine cover points of the cache are taken at the ports and
+     - Four of the ten cover points of the cache are taken at the ports and
        observation points, not inside the cache: a served codeword that
        waits is taken as a read data return one or two cycles after a hit,
        and a retain write, a patrol read of a retained line and a poisoned

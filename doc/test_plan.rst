@@ -47,11 +47,12 @@ source. A request accepted before the previous residency started, or a read
 or atomic answered before the new one started, is left as it was. A read
 accepted between the two starts and not yet answered may belong to either
 residency, so its beat is taken as correct when it matches either
-expectation. A write command that carries the retained line over a failed
-DRAM copy is taken as the repair write of the Interface Specification,
-section 14.4, and the requests queued behind it are applied again when the
-next residency starts. At the end of a test a line whose DRAM copy is
-still failed must hold the failed codeword.
+expectation. A patrol read shown as repaired at the observation point
+(``ret_repair_valid``, Interface Specification, section 14.6) must come with
+the uncorrectable patrol event of its line, and its residency is then
+applied again on the retained line, so that its write-back must carry that
+line. At the end of a test a line whose DRAM copy is still failed must hold
+the failed codeword.
 
 2 Coverage Measurement
 ======================
@@ -389,8 +390,9 @@ point. Random tests hit most points as well.
      - None
    * - Retained line cache: patrol reads of retained lines with a
        single-device error and two failed devices in the DRAM copy, the
-       repair write of the second, served and DRAM reads of it after the
-       repair, and a scrub in a turn, which does not count toward MIN_OPS
+       repair and write-back of the second, served and DRAM reads of it
+       after the repair, and a scrub in a turn, which does not count toward
+       MIN_OPS
      - 14.4
      - ``retain_patrol``
      - None
@@ -400,14 +402,14 @@ point. Random tests hit most points as well.
        the patrol record in the error log
      - 14.4, 9.7
      - ``retain_repair``
-     - None
+     - ``c_ret_patrol_repair``
    * - Retained line cache: random atomics, partial and full writes and
        reads with the cache on and the patrol walking the hot lines at an
        interval of 6, while the DRAM copies of recently served lines lose
        two devices. Every read and atomic response is predicted, whether
        served, repaired or read from DRAM uncorrectable after the line left
-       the cache. The test fails unless at least 4 copies were failed and one
-       repair write was seen.
+       the cache. The test fails unless at least 4 copies were failed and
+       one patrol read was repaired.
      - 14.4
      - ``rand_retain_repair``
      - None

@@ -78,7 +78,8 @@ module snd_top_cov
     input logic [  1:0] ret_lookup_valid,
     input logic [  1:0] ret_hit_valid,
     input logic [ 32:0] ret_line0,
-    input logic [ 32:0] ret_line1
+    input logic [ 32:0] ret_line1,
+    input logic [  1:0] ret_repair_valid
 );
 
   localparam logic [1:0] BURST_FIXED = 2'd0;
@@ -331,5 +332,6 @@ module snd_top_cov
       retain_was_on_q);
   c_ret_patrol_retained : cover property (@(posedge clk) rst_n && patrol_retained_seen);
   c_ret_poison_retained : cover property (@(posedge clk) rst_n && poison_retained_seen);
+  c_ret_patrol_repair : cover property (@(posedge clk) rst_n && ret_repair_valid != '0);
 
 endmodule

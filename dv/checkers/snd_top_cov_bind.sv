@@ -64,5 +64,6 @@ bind snd_top snd_top_cov u_snd_top_cov (
     .ret_lookup_valid({u_pipe1.ret_lookup_valid, u_pipe0.ret_lookup_valid}),
     .ret_hit_valid   ({u_pipe1.ret_hit_valid, u_pipe0.ret_hit_valid}),
     .ret_line0       (u_pipe0.ret_line),
-    .ret_line1       (u_pipe1.ret_line)
+    .ret_line1       (u_pipe1.ret_line),
+    .ret_repair_valid({u_pipe1.ret_repair_valid, u_pipe0.ret_repair_valid})
 );

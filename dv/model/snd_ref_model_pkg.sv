@@ -609,8 +609,8 @@ package snd_ref_model_pkg;
     endfunction
 
     // A read data return of a tracked line. The residency it starts takes
-    // the fault's raw data, or the repaired line once the DRAM copy is
-    // written again.
+    // the fault's raw data until a repair of it is seen, or the line as the
+    // engine last wrote it once the DRAM copy is written again.
     function void dram_fill(bit [33:0] line, cw_t cw);
       line_rec lr;
       int      status;
@@ -638,13 +638,13 @@ package snd_ref_model_pkg;
     // started, or a read or atomic already answered, belongs to an earlier
     // residency. Such residencies ended clean, so those requests wrote
     // nothing and keep what they were answered with.
-    function void rebase(line_rec lr, lval_t base);
+    function void rebase(line_rec lr, lval_t base, bit alternatives = 1);
       lval_t v = base;
       lr.anchor = base;
       for (int i = 0; i < lr.reqs.size(); i++) begin
         req_rec r = lr.reqs[i];
         if (!earlier_residency(lr, r)) begin
-          if (r.kind == KIND_READ && r.t_acc <= lr.start_last) keep_alternative(r);
+          if (alternatives && r.kind == KIND_READ && r.t_acc <= lr.start_last) keep_alternative(r);
           v = apply(r, v, 1);
         end
         lr.vals[i] = v;
@@ -670,21 +670,20 @@ package snd_ref_model_pkg;
       return 0;
     endfunction
 
-    // The cache's codeword written over a lost DRAM copy. The writes queued
-    // behind it are carried onto the repaired line, and every other request
-    // waits for the next residency, which replays it.
-    function void repair_write(line_rec lr);
-      lval_t v = lr.kept;
+    // A patrol read of a tracked line repaired from the cache: its residency
+    // takes the retained line in place of the raw data, and its write-back
+    // puts that line back into DRAM. The reads that may belong to the
+    // residency before it keep the alternative taken at the fill.
+    function void repaired(bit [33:0] line);
+      line_rec lr = get(line);
       n_repairs++;
-      lr.anchor = v;
-      for (int i = 0; i < lr.reqs.size(); i++) begin
-        if (lr.reqs[i].kind == KIND_PWRITE || lr.reqs[i].kind == KIND_FWRITE)
-          v = apply(lr.reqs[i], v, 0);
-        lr.vals[i] = v;
+      last_progress = cycle;
+      note($sformatf("patrol read of line %h repaired from the cache", line));
+      if (!lr.lost) begin
+        fail($sformatf("patrol read of line %h repaired, but its DRAM copy was not lost", line));
+        return;
       end
-      lr.lost = 0;
-      lr.clean_anchor = 0;
-      note($sformatf("repair write of line %h", lr.line));
+      rebase(lr, lr.kept, 0);
     endfunction
 
     // An uncorrectable fill replaces the anchor and every request since is
@@ -758,10 +757,6 @@ package snd_ref_model_pkg;
           if (first < 0) first = i + 1;
           hits++;
         end
-      end
-      if (first < 0 && lr.lost && lr.kept == v) begin
-        repair_write(lr);
-        return;
       end
       if (first < 0) begin
         lval_t c = lr.current();

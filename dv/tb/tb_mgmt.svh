@@ -80,6 +80,8 @@ bit        walk_check_timing = 1;
 bit        walk_check_idle_accept = 0;
 longint    scrub_taken_at[bit [33:0]];
 int        scrub_accepted[bit [33:0]];
+bit [33:0] scrub_last_line = '0;
+longint    scrub_last_at = -1;
 
 wire        scrub_valid_w[2];
 wire        scrub_ready_w[2];
@@ -310,6 +312,8 @@ endfunction
 function automatic void walk_accepted(bit [33:0] line);
   if (scrub_accepted.exists(line)) scrub_accepted[line]++;
   else scrub_accepted[line] = 1;
+  scrub_last_line = line;
+  scrub_last_at   = cycle;
   if (!walk_check_idle_accept) return;
   if (!scrub_taken_at.exists(line))
     fail($sformatf("scrub of line index %h accepted but never taken from the walk", line));

@@ -40,6 +40,7 @@ wire        ret_lookup_valid[2];
 wire        ret_hit_valid   [2];
 wire [32:0] ret_line        [2];
 wire [ 6:0] ret_id          [2];
+wire        ret_repair_valid[2];
 
 assign ret_lookup_valid[0] = dut.u_pipe0.ret_lookup_valid;
 assign ret_hit_valid[0]    = dut.u_pipe0.ret_hit_valid;
@@ -49,6 +50,8 @@ assign ret_lookup_valid[1] = dut.u_pipe1.ret_lookup_valid;
 assign ret_hit_valid[1]    = dut.u_pipe1.ret_hit_valid;
 assign ret_line[1]         = dut.u_pipe1.ret_line;
 assign ret_id[1]           = dut.u_pipe1.ret_id;
+assign ret_repair_valid[0] = dut.u_pipe0.ret_repair_valid;
+assign ret_repair_valid[1] = dut.u_pipe1.ret_repair_valid;
 
 // ----------------------------------------------------------------------------
 // Register model and monitor state
@@ -74,6 +77,8 @@ longint      ret_served_at_reset[2] = '{0, 0};
 int          ret_served_line[2][bit [32:0]];
 int          ret_reads_line[2][bit [32:0]];
 longint      ret_last_hit[2][bit [32:0]];
+int          ret_repairs[2] = '{0, 0};
+bit [33:0]   ret_repaired[$];
 ret_lookup_t ret_misses[2][$];
 
 function automatic int ret_lookups_in(int sub);
@@ -185,6 +190,20 @@ function automatic void retain_sample();
       fail($sformatf("pipe %0d ret_hit_valid is %b", p, ret_hit_valid[p]));
     if (ret_hit_valid[p] === 1'b1 && ret_lookup_valid[p] !== 1'b1)
       fail($sformatf("pipe %0d served read of line %h without a lookup", p, l));
+
+    // A repaired patrol read comes with its uncorrectable patrol event
+    if (ret_repair_valid[p] === 1'b1) begin
+      bit [33:0] e = {err_line[p], p[0]};
+      ret_repairs[p]++;
+      if (err_valid[p] !== 1'b1 || err_patrol[p] !== 1'b1 || err_status[p] !== 2'(DEC_UE))
+        fail($sformatf("pipe %0d ret_repair_valid without an uncorrectable patrol event", p));
+      else begin
+        ret_repaired.push_back(e);
+        model.repaired(e);
+      end
+    end else if (ret_repair_valid[p] !== 1'b0) begin
+      fail($sformatf("pipe %0d ret_repair_valid is %b", p, ret_repair_valid[p]));
+    end
 
     // Lookups
     if (ret_lookup_valid[p] === 1'b1) begin

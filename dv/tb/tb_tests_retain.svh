@@ -774,17 +774,19 @@ task automatic patrol_one(bit [33:0] idx);
   wait_cycles(8);
 endtask
 
-// The repair write of a line after an uncorrectable patrol read: the one
-// write command expected, its codeword clean with the retained data, and
-// the DRAM copy good once it completes
+// The repair of a line after an uncorrectable patrol read: shown at the
+// observation point, then one write-back, its codeword clean with the
+// retained data, and the DRAM copy good once it completes
 task automatic expect_repair(bit [39:0] l, int writes, lval_t kept);
   bit [33:0] idx = l[39:6];
   longint    t0 = cycle;
   while (writes_of(idx) == writes && cycle - t0 < 1000) @(cycle_done);
   while (sched[idx[0]].line_busy.exists(idx)) @(cycle_done);
   wait_cycles(4);
+  if (ret_repaired.size() == 0 || ret_repaired[$] != idx)
+    fail($sformatf("line %h: its uncorrectable patrol read was not shown as repaired", idx));
   if (writes_of(idx) != writes + 1) begin
-    fail($sformatf("line %h: %0d write commands after its uncorrectable patrol read, expected the repair write",
+    fail($sformatf("line %h: %0d write commands after its uncorrectable patrol read, expected the repaired write-back",
                    idx, writes_of(idx) - writes));
     return;
   end
@@ -795,10 +797,10 @@ task automatic expect_repair(bit [39:0] l, int writes, lval_t kept);
     line_t data;
     ecc_calls::decode_line(wr_cmd_data_last[idx], 0, 0, status, data, device, marked);
     if (status != DEC_CLEAN || data != kept.data)
-      fail($sformatf("line %h: the repair write decodes %0d, %s the retained data", idx, status,
+      fail($sformatf("line %h: the repaired write-back decodes %0d, %s the retained data", idx, status,
                      (data == kept.data) ? "with" : "without"));
   end
-  if (model.dram.is_corrupt(idx)) fail($sformatf("line %h: DRAM copy still faulty after the repair write", idx));
+  if (model.dram.is_corrupt(idx)) fail($sformatf("line %h: DRAM copy still faulty after the repaired write-back", idx));
 endtask
 
 task automatic t_retain_patrol();
@@ -850,10 +852,11 @@ task automatic t_retain_patrol();
                    rm_ce[0][ce_dev], ce_dev, rm_log.size()));
   lru_use(ce_idx);
 
-  // Patrol of the uncorrectable line: logged, and the retained codeword
-  // written over the DRAM copy
+  // Patrol of the uncorrectable line: logged, repaired from the cache and
+  // written back, which is a use of its entry
   patrol_one(ue_idx);
   expect_repair(ue_line, 0, ue_kept);
+  lru_use(ue_idx);
   if (reads_of(ue_idx) != 2) fail($sformatf("patrol of line %h: %0d DRAM reads in all", ue_idx, reads_of(ue_idx)));
   if (ret_lookups_in(0) != lookups) fail("a patrol read was looked up in the cache");
   if (rm_ue[0] != 1 || rm_log.size() != 2 || !rm_log[1].patrol || !rm_log[1].ue)
@@ -875,7 +878,7 @@ task automatic t_retain_patrol();
 
   // Served reads of the repaired line return the retained data, CLEAN
   for (int i = 0; i < 3; i++) begin
-    read_expect(ue_line, SERVED, "read of a retained line after its repair write", r);
+    read_expect(ue_line, SERVED, "read of a retained line after its repair", r);
     lru_use(ue_idx);
     if (r.exp_poison[0] || r.exp_data[0] != ue_kept.data)
       fail("the served read was not predicted as the retained data");
@@ -883,7 +886,7 @@ task automatic t_retain_patrol();
   begin
     lval_t v = model.get(ue_idx).current();
     amo_expect(amo_op(OP_CAS, 3, ue_line + 40'd24, ~128'(v.data[255:192]), 128'd0), SERVED,
-               "failed compare on a retained line after its repair write");
+               "failed compare on a retained line after its repair");
   end
 
   // A scrub is not counted toward MIN_OPS: a failed compare and a scrub in
@@ -958,14 +961,14 @@ task automatic t_retain_repair();
     fail("the served read was not predicted as the retained data");
   if (model.n_lost_served != 1) fail($sformatf("the model saw %0d served reads of a failed line", model.n_lost_served));
 
-  // Patrol read, event and repair write
+  // Patrol read, event, repair and write-back
   events = n_err_events;
   patrol_one(idx);
   expect_repair(l, 1, kept);
   if (n_err_events != events + 1) fail($sformatf("%0d error events from the patrol read", n_err_events - events));
   if (rm_ue[1] != 1 || rm_log.size() != 1 || !rm_log[0].ue || !rm_log[0].patrol || rm_log[0].line != idx)
     fail($sformatf("after the patrol read: UE_COUNT1 %0d, %0d records", rm_ue[1], rm_log.size()));
-  if (model.n_repairs != 1) fail($sformatf("the model took %0d repair writes", model.n_repairs));
+  if (model.n_repairs != 1) fail($sformatf("%0d patrol reads repaired", model.n_repairs));
 
   // Sixteen new hot lines replace the line
   for (int i = 0; i < CACHE_LINES; i++) make_hot(fresh_line(1), 0);
@@ -995,24 +998,30 @@ endtask
 
 // Atomics, partial and full writes and reads go to a block of lines and to
 // lines spread over both pipelines, more than the caches hold, with the
-// cache on and the patrol walking the block at a short interval. Every 50 to
-// 200 cycles the DRAM copy of a block line takes two failed devices, a line
-// served in the last 1,000 cycles and with no request in the last 40, so
-// that it is most likely retained and out of the tracker. Such a line is
-// served with its retained data, repaired by the patrol, or read from DRAM
-// uncorrectable once it has left the cache. The walk passes the block twice
-// more after the traffic.
+// cache on and the patrol walking the block at a short interval. DRAM copies
+// of block lines lose two devices in two ways. Every 50 to 200 cycles one
+// fails that was served in the last 200 cycles and had no request in the
+// last 40, so that it is most likely retained and out of the tracker. Such
+// a line is served with its retained data, repaired by the patrol, read from
+// DRAM uncorrectable once it has left the cache, or written first. And one
+// scrub in three of a line served in the last 300 cycles fails its line as
+// it is accepted, ahead of its read command, so that most of these patrol
+// reads are repaired. The walk passes the block twice more after the
+// traffic.
 bit repair_traffic_done = 0;
+
+function automatic bit recently_served(bit [33:0] idx, int span);
+  int p = idx[0];
+  return ret_last_hit[p].exists(idx[33:1]) && cycle - ret_last_hit[p][idx[33:1]] <= span;
+endfunction
 
 function automatic bit fault_served_line(bit [39:0] block, int n);
   int start = $urandom_range(0, n - 1);
   for (int k = 0; k < n; k++) begin
     bit [39:0] a = block + 40'(64 * ((start + k) % n));
     bit [33:0] idx = a[39:6];
-    int        p = idx[0];
-    if (!ret_last_hit[p].exists(idx[33:1]) || cycle - ret_last_hit[p][idx[33:1]] > 1000) continue;
-    if (model.get(idx).last_acc + 40 > cycle) continue;
-    if (sched[p].corrupt_line(idx)) return 1;
+    if (!recently_served(idx, 200) || model.get(idx).last_acc + 40 > cycle) continue;
+    if (sched[idx[0]].corrupt_line(idx)) return 1;
   end
   return 0;
 endfunction
@@ -1025,6 +1034,7 @@ task automatic t_rand_retain_repair();
   int        hot = hot_set(12);
   int        ivl = 6;
   int        faults = 0;
+  int        scrub_faults = 0;
   int        lost_end = 0;
   bit [31:0] passes;
   longint    t0;
@@ -1050,6 +1060,14 @@ task automatic t_rand_retain_repair();
         log_pop_all(4);
       end
     end
+    begin
+      while (!repair_traffic_done) begin
+        @(cycle_done);
+        if (scrub_last_at == cycle && recently_served(scrub_last_line, 300) && $urandom_range(0, 2) == 0 &&
+            sched[scrub_last_line[0]].corrupt_line(scrub_last_line))
+          scrub_faults++;
+      end
+    end
   join
   wait_idle();
   set_errors(0, 0, 0);
@@ -1069,12 +1087,12 @@ task automatic t_rand_retain_repair();
   patrol_enable(0);
   wait_idle();
   foreach (model.lines[l]) if (model.lines[l].lost) lost_end++;
-  $display("repair: %0d DRAM copies failed, %0d served reads and %0d DRAM reads of them, %0d repair writes, %0d still failed at the end",
-           faults, model.n_lost_served, model.n_lost_fills, model.n_repairs, lost_end);
+  $display("repair: %0d DRAM copies failed at random and %0d at a scrub, %0d served reads and %0d DRAM reads of them, %0d repaired, %0d still failed at the end",
+           faults, scrub_faults, model.n_lost_served, model.n_lost_fills, model.n_repairs, lost_end);
   $display("repair: %0d reads that may have joined either of two residencies, %0d answered as the earlier one",
            model.n_alternatives, model.n_alternatives_taken);
-  if (faults < 4) fail($sformatf("only %0d DRAM copies of served lines were failed", faults));
-  if (model.n_repairs == 0) fail("no repair write was seen");
+  if (faults + scrub_faults < 4) fail($sformatf("only %0d DRAM copies of served lines were failed", faults + scrub_faults));
+  if (model.n_repairs == 0) fail("no patrol read was repaired");
   log_pop_all();
   read_counters();
   finish_test();
