@@ -148,15 +148,29 @@ the RTL of this revision.
        codeword written while the line is retained are inferred from the
        traffic (Test Plan).
    * - Reference model and retained lines that DRAM lost
-     - When a patrol read finds a retained line uncorrectable, the cache and
-       DRAM hold different data (Interface Specification, section 14.4). The
-       reference model cannot predict the reads that follow and stops the
-       test with a message that says so. ``retain_patrol`` builds this case
-       and sets the expected data of the later DRAM read by hand. No random
-       test builds it. The model also keeps an uncorrectable error injected
-       for a line's next DRAM read away from reads that the cache serves; no
-       test on its list seed reaches that case, so the rule rests on
-       reasoning only.
+     - The reference model follows a line whose DRAM copy became
+       uncorrectable while the cache may hold it. A served read starts from
+       the retained line, a DRAM read from the raw data, and a patrol read
+       shown as repaired at the observation point from the retained line
+       (Test Plan, section 1). ``retain_patrol``, ``retain_repair`` and
+       ``rand_retain_repair`` pass on their list seeds (145, 150 and 320)
+       on the RTL with the repair, and ``rand_retain_repair`` also passed
+       on seeds 1, 2 and 4 to 8. It failed on seed 3, which failed 6 DRAM
+       copies at random and 18 at a scrub, read 6 of them from DRAM and
+       repaired none. In the one case examined, 23 other lines of the
+       pipeline were written or served between the line's last use and its
+       check, more than the 16 entries, so the line was most likely
+       replaced. A missed repair cannot be ruled out at the ports, because
+       no port shows what the cache holds. The random test
+       therefore checks every repair it sees, but not that every patrol
+       read of a held line is repaired. That is checked by the two directed
+       tests, where the cache contents are known. Which residency a request
+       belongs to is not seen either. The model takes a request accepted
+       after the previous residency started and not yet answered as one of
+       the new residency, and accepts either expectation for such a read
+       accepted before the new residency started. An atomic in that window
+       has no such allowance. It is answered within a few cycles in these
+       tests, and none was found in the wrong residency in the runs above.
    * - Turnover of hot lines in the cache
      - A hot line hit again after each write-back turns over once every
        137 cycles at a 120-cycle write completion, 17 cycles more than W,

@@ -226,8 +226,9 @@ The Known Issues document in `doc/` holds, in short:
   models hold the retained line cache at cut-down sizes only;
 - the proof of the retained line cache runs at 4 entries, its mutant rows
   cover three lines of new logic, four of its cover points are inferred at
-  the ports, and the reference model cannot follow a retained line whose
-  DRAM copy became uncorrectable;
+  the ports, and the random test of the repair from the cache checks every
+  repair it sees but cannot tell a patrol read of a held line that was not
+  repaired;
 - limits stated in the specification: poison against proportional errors,
   the buffer margin above a 123-cycle read, write-backs without credits, the
   wait with every write-pending slot busy, device faults under a retained
