@@ -175,6 +175,9 @@ package snd_ref_model_pkg;
     bit        resolved[];
     line_t     exp_data[];
     bit        exp_poison[];
+    bit        alt_valid[];
+    line_t     alt_data[];
+    bit        alt_poison[];
     // progress
     int        w_sent;
     int        acc_count;
@@ -200,6 +203,9 @@ package snd_ref_model_pkg;
       resolved   = new[n];
       exp_data   = new[n];
       exp_poison = new[n];
+      alt_valid  = new[n];
+      alt_data   = new[n];
+      alt_poison = new[n];
       if (!is_write) begin
         wdata = new[n];
         wstrb = new[n];
@@ -265,8 +271,27 @@ package snd_ref_model_pkg;
     int        served_reads;
     longint    last_dram_cycle;
 
+    // A DRAM copy lost to a fault while the cache may still hold the line
+    bit        lost;
+    bit        raw_based;
+    lval_t     kept;
+    lval_t     lost_raw;
+    longint    start_prev = -1;
+    longint    start_last = -1;
+    longint    last_acc = -1;
+
     function lval_t current();
       return (vals.size() > 0) ? vals[$] : anchor;
+    endfunction
+
+    function bit tracked();
+      return lost || raw_based;
+    endfunction
+
+    // A residency starts with a read command or a served read
+    function void start(longint at);
+      start_prev = start_last;
+      start_last = at;
     endfunction
   endclass
 
@@ -348,6 +373,12 @@ package snd_ref_model_pkg;
     int        n_ue_fills;
     int        n_scrub;
     int        n_served;
+    int        n_lost;
+    int        n_lost_served;
+    int        n_lost_fills;
+    int        n_repairs;
+    int        n_alternatives;
+    int        n_alternatives_taken;
     longint    last_progress;
 
     function new();
@@ -416,6 +447,7 @@ package snd_ref_model_pkg;
       lval_t   v = apply(r, lr.current(), 0);
       lr.reqs.push_back(r);
       lr.vals.push_back(v);
+      lr.last_acc   = cycle;
       last_progress = cycle;
     endfunction
 
@@ -529,6 +561,7 @@ package snd_ref_model_pkg;
       bit      clean = lr.clean_anchor;
       lr.clean_anchor = 0;
       lr.read_cmds++;
+      lr.start(cycle);
       note($sformatf("read command line %h", line));
       lr.last_dram_cycle = cycle;
       return clean;
@@ -541,17 +574,118 @@ package snd_ref_model_pkg;
       line_rec lr = get(line);
       lr.clean_anchor = 0;
       lr.served_reads++;
+      lr.start(cycle);
       n_served++;
       last_progress = cycle;
       note($sformatf("served read line %h", line));
 
-      // The cache holds the codeword the engine last wrote. An uncorrectable
-      // error put into the DRAM copy since then, which only a patrol read of
-      // a retained line can see, leaves the two copies apart, and the model
-      // follows the DRAM copy alone.
-      if (dram.is_corrupt(line))
-        fail($sformatf({"line %h served by the cache while its DRAM copy holds an uncorrectable ",
-                        "error put there after the engine last wrote it"}, line));
+      // The cache holds what the engine last wrote or retained, whatever
+      // fault the DRAM copy took since
+      if (lr.lost) n_lost_served++;
+      if (lr.raw_based) rebase(lr, lr.kept);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // DRAM copies lost to faults
+    // ------------------------------------------------------------------------
+
+    // The DRAM copy of a line now decodes as raw, uncorrectable, while the
+    // cache may still hold the line as the engine last wrote or retained it.
+    // Called before the residency of the read that finds the fault, if any,
+    // is replayed on raw.
+    function void dram_lost(bit [33:0] line, lval_t raw);
+      line_rec lr = get(line);
+      if (!lr.tracked()) lr.kept = lr.anchor;
+      lr.lost     = 1;
+      lr.lost_raw = raw;
+      n_lost++;
+      note($sformatf("DRAM copy of line %h lost, kept poison %0d", line, lr.kept.poison));
+    endfunction
+
+    // A fault put into the DRAM copy by the read that finds it, whose
+    // residency is known to start at the anchor
+    function void fault_on_read(bit [33:0] line, lval_t raw);
+      dram_lost(line, raw);
+      fill_ue(line, raw);
+      lines[line].raw_based = 1;
+    endfunction
+
+    // A read data return of a tracked line. The residency it starts takes
+    // the fault's raw data until a repair of it is seen, or the line as the
+    // engine last wrote it once the DRAM copy is written again.
+    function void dram_fill(bit [33:0] line, cw_t cw);
+      line_rec lr;
+      int      status;
+      int      device;
+      bit      marked;
+      lval_t   raw;
+      if (!lines.exists(line)) return;
+      lr = lines[line];
+      if (!lr.tracked()) return;
+      decode(cw, mark_on(line[0]), mark_dev[line[0]], status, raw.data, device, marked);
+      raw.poison = (status == DEC_UE || status == DEC_POISON);
+      if (lr.lost) begin
+        n_lost_fills++;
+        if (!lr.raw_based) begin
+          rebase(lr, raw);
+          lr.raw_based = 1;
+        end
+      end else begin
+        rebase(lr, lr.kept);
+      end
+    endfunction
+
+    // Requests of the residency that has just started are applied again on
+    // its first value. A request accepted before the previous residency
+    // started, or a read or atomic already answered, belongs to an earlier
+    // residency. Such residencies ended clean, so those requests wrote
+    // nothing and keep what they were answered with.
+    function void rebase(line_rec lr, lval_t base, bit alternatives = 1);
+      lval_t v = base;
+      lr.anchor = base;
+      for (int i = 0; i < lr.reqs.size(); i++) begin
+        req_rec r = lr.reqs[i];
+        if (!earlier_residency(lr, r)) begin
+          if (alternatives && r.kind == KIND_READ && r.t_acc <= lr.start_last) keep_alternative(r);
+          v = apply(r, v, 1);
+        end
+        lr.vals[i] = v;
+      end
+      lr.raw_based = 0;
+      note($sformatf("line %h replayed on a new first value, poison %0d", lr.line, base.poison));
+    endfunction
+
+    // A read accepted after the previous residency started and before this
+    // one did may have joined either, and may still wait for its R beat
+    // behind other beats. Its answer may be the previous expectation.
+    function void keep_alternative(req_rec r);
+      r.burst.alt_valid[r.index]  = 1;
+      r.burst.alt_data[r.index]   = r.burst.exp_data[r.index];
+      r.burst.alt_poison[r.index] = r.burst.exp_poison[r.index];
+      n_alternatives++;
+    endfunction
+
+    function bit earlier_residency(line_rec lr, req_rec r);
+      if (r.t_acc <= lr.start_prev) return 1;
+      if (r.kind == KIND_READ) return r.burst.rsp_count > r.index;
+      if (r.kind == KIND_AMO) return r.amo.checked;
+      return 0;
+    endfunction
+
+    // A patrol read of a tracked line repaired from the cache: its residency
+    // takes the retained line in place of the raw data, and its write-back
+    // puts that line back into DRAM. The reads that may belong to the
+    // residency before it keep the alternative taken at the fill.
+    function void repaired(bit [33:0] line);
+      line_rec lr = get(line);
+      n_repairs++;
+      last_progress = cycle;
+      note($sformatf("patrol read of line %h repaired from the cache", line));
+      if (!lr.lost) begin
+        fail($sformatf("patrol read of line %h repaired, but its DRAM copy was not lost", line));
+        return;
+      end
+      rebase(lr, lr.kept, 0);
     endfunction
 
     // An uncorrectable fill replaces the anchor and every request since is
@@ -642,6 +776,8 @@ package snd_ref_model_pkg;
         end
       end
       lr.clean_anchor = (hits == 1);
+      lr.lost         = 0;
+      lr.raw_based    = 0;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -692,6 +828,11 @@ package snd_ref_model_pkg;
                        e.op, e.size, e.addr, data, e.exp_data));
     endfunction
 
+    function bit beat_fits(line_t data, bit [1:0] resp, bit user, line_t want, bit poison);
+      if (poison && resp == RESP_SLVERR && user == 0) return 1;
+      return resp == RESP_OKAY && user == poison && data == want;
+    endfunction
+
     function void r_beat(bit [7:0] id, line_t data, bit [1:0] resp, bit last, bit user);
       axi_burst  b;
       int        i;
@@ -714,6 +855,12 @@ package snd_ref_model_pkg;
       if (!b.resolved[i]) begin
         fail($sformatf("R beat %0d of %s before the tracker accepted it", i, b.describe()));
         return;
+      end
+      if (b.alt_valid[i] && !beat_fits(data, resp, user, b.exp_data[i], b.exp_poison[i]) &&
+          beat_fits(data, resp, user, b.alt_data[i], b.alt_poison[i])) begin
+        b.exp_data[i]   = b.alt_data[i];
+        b.exp_poison[i] = b.alt_poison[i];
+        n_alternatives_taken++;
       end
       if (b.exp_poison[i]) begin
         bit settled = ue_mode_settled(b.t_first_acc);
@@ -851,13 +998,15 @@ package snd_ref_model_pkg;
         lines[l].vals.delete();
         lines[l].reqs.delete();
         lines[l].clean_anchor = 1;
+        lines[l].lost         = 0;
+        lines[l].raw_based    = 0;
       end
     endfunction
 
     function int final_check();
       int bad = 0;
       foreach (lines[l]) begin
-        lval_t want = lines[l].current();
+        lval_t want = lines[l].lost ? lines[l].lost_raw : lines[l].current();
         lval_t have = dram.value(l);
         if (have != want) begin
           bad++;

@@ -234,8 +234,9 @@ The Known Issues document in `doc/` holds, in short:
 - the proof of the retained line cache runs at 4 entries, its mutant rows
   cover five lines of the cache unit and none of its logic in the scheduler
   interface, the pipeline, the contexts or the registers, four of its cover
-  points are inferred at the ports, and the reference model cannot follow a
-  retained line whose DRAM copy became uncorrectable;
+  points are inferred at the ports, and the random test of the repair from
+  the cache checks every repair it sees but cannot tell a patrol read of a
+  held line that was not repaired;
 - mutant M47 is open, because its equivalence proof has not finished, and
   M48 is waived;
 - limits stated in the specification: poison against proportional errors,
