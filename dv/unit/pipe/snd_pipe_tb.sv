@@ -783,7 +783,7 @@ module snd_pipe_tb;
     int offset;
     bit [9:0] tag;
     opnd_t o0 = rand_opnd();
-    if ($urandom_range(99) < vec_pct) begin
+    if ((vec_pct != 0) && ($urandom_range(99) < vec_pct)) begin
       bit bf16 = $urandom_range(1);
       send_vec(line, bf16, rand_vec_line(bf16), tag);
       return;
