@@ -117,8 +117,9 @@ def masked(text):
             out[index] = " "
         if char == "]" and depth:
             depth -= 1
-    for match in re.finditer(r"\{\s*\(?[^{}()]*\)?\s*\{", text):
-        for index in range(match.start() + 1, match.end() - 1):
+    # Lookahead, so that a count right after an opening brace ({{(A - B) {...}}) is found too
+    for match in re.finditer(r"(?=(\{\s*\(?[^{}()]*\)?\s*\{))", text):
+        for index in range(match.start(1) + 1, match.end(1) - 1):
             out[index] = " "
     return "".join(out)
 
