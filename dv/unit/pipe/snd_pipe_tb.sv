@@ -1504,6 +1504,67 @@ module snd_pipe_tb;
     cfg_wb_delay <= 16'd64;
   endtask
 
+  // Residencies that must not be retained. With MIN_OPS of 2, a turn of one
+  // op is cold and a turn of two is hot. With MIN_OPS of 0, the turn that
+  // writes back a lone read's correction issued nothing and is cold. Every
+  // line is then touched by one atomic, which must miss the cache unless
+  // its earlier residency was hot.
+  task automatic expect_retained(line_addr_t line, bit retained, string what);
+    bit [9:0] tag;
+    int hits_before;
+    repeat (10) @(posedge clk);
+    hits_before = n_hit;
+    send_amo(line, 32, OP_ADD, 3, 1, 0, tag);
+    drain_responses();
+    drain();
+    if (retained && n_hit != hits_before + 1) fail($sformatf("line %h, %s: not served by the cache", line, what));
+    if (!retained && n_hit != hits_before) fail($sformatf("line %h, %s: served by the cache", line, what));
+  endtask
+
+  task automatic test_retain_min_ops();
+    line_addr_t line = 33'h0_0016_0000;
+    bit [9:0] tag;
+    int writes_before;
+    cfg_retain_enable  <= 1'b1;
+    cfg_retain_min_ops <= 8'd2;
+    cfg_wb_delay       <= 16'd0;
+    u_dram.rd_lat_min = 40;
+    u_dram.rd_lat_max = 40;
+    repeat (4) @(posedge clk);
+
+    // One op, then two ops, in one turn each
+    for (int round = 0; round < 8; round++) begin
+      line_addr_t l = line + round;
+      touch(l);
+      if (round % 2 == 0) begin
+        send_amo(l, 0, OP_ADD, 3, round + 1, 0, tag);
+      end else begin
+        send_amo(l, 0, OP_ADD, 3, round + 1, 0, tag);
+        send_amo(l, 8, OP_ADD, 3, round + 1, 0, tag);
+      end
+      drain_responses();
+      drain();
+      expect_retained(l, round % 2 == 1, (round % 2 == 0) ? "one op with MIN_OPS 2" : "two ops with MIN_OPS 2");
+    end
+
+    // A lone read whose fill is corrected, with demand scrub on
+    cfg_retain_min_ops <= 8'd0;
+    cfg_demand_scrub   <= 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      line_addr_t l = line + 16 + round;
+      touch(l);
+      writes_before = u_dram.writes;
+      u_dram.ce_pct = 100;
+      send_read(l);
+      drain();
+      u_dram.ce_pct = 0;
+      if (u_dram.writes == writes_before) fail($sformatf("line %h: corrected lone read not written back", l));
+      expect_retained(l, 1'b0, "lone read correction with MIN_OPS 0");
+    end
+    cfg_retain_min_ops <= 8'd2;
+    cfg_wb_delay <= 16'd64;
+  endtask
+
   // Patrol reads of retained lines whose DRAM copies became uncorrectable.
   // The model keeps each line's data, which the repair must give to the
   // ops queued behind the scrub, to later reads and to DRAM. The ops are
@@ -1672,6 +1733,7 @@ module snd_pipe_tb;
       "exhaust":        test_exhaust();
       "retain_latency": test_retain_latency();
       "retain_toggle":  test_retain_toggle();
+      "retain_min_ops": test_retain_min_ops();
       "patrol_repair":  test_patrol_repair();
       "vec_latency":    test_vec_latency();
       "vec_fold":       test_vec_fold();
