@@ -66,6 +66,11 @@ module snd_hazard_tracker_chk #(
   a_cam_unique : assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> $onehot0(hit_v))
   else $error("snd_hazard_tracker_chk %m: a line held by two entries");
 
+  // No request in the first cycle after reset. The vector store count's room
+  // flag is read only with a request, and the proof of mutant M62 relies on it.
+  a_no_req_after_reset : assert property (@(posedge clk) $rose(rst_n) |-> !req_valid)
+  else $error("snd_hazard_tracker_chk %m: a request in the first cycle after reset");
+
   // Buffers are allocated free and released held
   a_alloc_free : assert property (@(posedge clk) disable iff (!rst_n) (alloc_mask & ~buf_free) == '0)
   else $error("snd_hazard_tracker_chk %m: buffer %h allocated while held", alloc_mask & ~buf_free);
