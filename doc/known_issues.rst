@@ -7,8 +7,9 @@ Soundings-AMO Known Issues
 ==========================
 
 Every feature of the Interface Specification is built and wired into
-``snd_top``, and every test of ``make test`` passes. The issues below are
-open.
+``snd_top``. Every test of ``make test`` passes except
+``pipe_retain_toggle`` (section 2), and the known issue ``pipe_vec_rmw``
+(section 1). The issues below are open.
 
 1 Missed Targets
 ================
@@ -150,20 +151,34 @@ the RTL of this revision.
      - The proof of ``snd_retain_cache`` runs at 4 entries, and at 8 and 16
        entries ``abc pdr`` had not finished after 900 s.
    * - Mutant rows of the retained line cache
-     - The draw of M34 to M41 was limited by file, and that of M42 to M49 by
-       line to what release 1.1 added. Five rows lie on new logic of the
-       cache unit (M37, M38, M40, M42 and M45). The lines that release 1.1
-       added are mostly in the renamed tracker, so the draw of M42 to M49
-       fell there and on the cache unit. The lookup, serve and served codeword
-       queue lines of the scheduler interface, and the cache logic in the
-       pipeline, the sequencer contexts and the registers, still have no
-       row (Mutant Table, section 8).
-   * - Mutant rows M47 and M48
-     - M47 survives its test and is open. Its equivalence proof, written
-       for an 8-entry build of the tracker, has not finished. M48 is waived,
-       because it changes only the order of read commands in a corner after
-       reset, and the Interface Specification sets no such order (Mutant
-       Table, sections 6.5 and 7).
+     - Five rows lie on new logic of the cache unit (M37, M38, M40, M42 and
+       M45), and six rows of the fifth draw on the cache lines that release
+       1.1 added to the scheduler interface, the pipeline, the sequencer
+       contexts and the registers (M50 to M55). The lookup and serve lines
+       of the scheduler interface still have no row (Mutant Table, section
+       8).
+   * - Mutant rows M47, M48, M54 and M55
+     - M47 and M54 survive their tests and are open. The equivalence proof
+       of M47, written for an 8-entry build of the tracker, has not
+       finished. M54, the default context index of a retain write in the
+       pipeline, changes no output when read from the RTL, but no proof of
+       the line pipeline has been written. M48 and M55 are waived, the most
+       that the table allows. M48 changes only the order of read commands
+       in a corner after reset, which the Interface Specification leaves
+       open, and M55 lies in a generate branch for a scheduler ID wider
+       than the write-pending index, which no build elaborates (Mutant
+       Table, sections 6.5 to 7).
+   * - Equivalence of mutant M62
+     - The proof of M62 assumes that the tracker sees no request in the
+       first cycle after reset. The tracker checker asserts it in
+       simulation, and it is not proved (Mutant Table, section 6.7).
+   * - ``pipe_retain_toggle``
+     - The test fails on this revision at its list seed with 17 cache hits,
+       against the 20 that it expects, in 74 lookups. It fails the same way
+       on the revision before the fifth and sixth mutant draws, and its
+       failure was found while the mutant rows M53 and M54 were run with
+       it. The cause has not been
+       looked into. Its other checks pass.
    * - Cover points of the retained line cache
      - Four of the nine cover points of the cache are taken at the ports and
        observation points, not inside the cache: a served codeword that

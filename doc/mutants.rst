@@ -40,8 +40,10 @@ note        moves and rewordings of the row since its draw
 (section 3), copies the tree for each row, replaces the located line with the
 new text and runs the row's test. Only rows whose file is listed in
 ``dv/mutants/enabled.txt`` run, and a unit's files join that list when its
-own tests pass. Every unit's tests pass in this revision, so the list holds
-every RTL file with a row. ``JOBS`` sets the number of rows run at once
+own tests pass. The list holds every RTL file with a row. Every unit's tests
+pass in this revision except ``pipe_retain_toggle`` of the line pipeline
+(Known Issues), which fails in the same way with and without a fault.
+``JOBS`` sets the number of rows run at once
 and ``MUTANTS`` limits the run to the ids it lists.
 
 A mutant is killed only when its test reports a failure while it runs: a line
@@ -103,11 +105,26 @@ before the draw, like ``--files``, and the two can be combined. A draw
 whose limits leave fewer candidates of a class than it asks for stops and
 appends nothing.
 
+``scripts/mutant_lines.py OLD NEW`` writes such a list of ``FILE:LINE``
+pairs from ``git blame`` of the work tree. A line is listed when its last
+change is a commit of ``OLD..NEW``, so it was added in that range and still
+stands unchanged, and a line whose text the diff of the range also removes
+from the same file is left out, as in a draw on the diff. ``--files`` limits
+the list to some files, and ``--exclude`` leaves out the lines of the commits
+it names. Each pair carries its text as a comment. A list of this kind is
+needed once the RTL has changed after the range, because a line of the diff
+that was later rewritten is found neither way and stops the draw.
+
 Each row names the test listed for its file in the script, or else the
 default test of its folder. Rows of the retained line cache name
 ``retain_cache_random``. Rows of the scheduler interface name
 ``pipe_random_retain``, a line pipeline test with the cache on, from the
 third draw on, while M09 keeps ``sched_if_credits``.
+
+A replication count that directly follows an opening brace, as in
+``{{(SCH_ID_W - WP_W) {1'b0}}, enc_out_slot}``, was not masked by the script
+until the fifth draw, so the count could take the fault. It is masked since,
+and none of the rows of the first four draws lies on such a line.
 
 The fixed operator list is given below, in the order it is tried.
 
@@ -131,7 +148,7 @@ bitor-to-bitand     ``|``        ``&``
 xor-to-or           ``^``        ``|``
 ==================  ===========  ===========
 
-The table holds four draws, listed below.
+The table holds six draws, listed below.
 
 =====  ==========  =====================  =========================  ==========
 Draw   Rows        Seed                   Class                      Command
@@ -140,6 +157,8 @@ Draw   Rows        Seed                   Class                      Command
 2      M31 to M33  ``soundings-draw-2``   2 control, 1 data          ``draw_mutants.py TABLE 3 soundings-draw-2 2``
 3      M34 to M41  ``soundings-draw-3``   4 control, 4 data          ``draw_mutants.py --files FILES TABLE 8 soundings-draw-3``
 4      M42 to M49  ``soundings-draw-4``   4 control, 4 data          ``draw_mutants.py --lines DIFF TABLE 8 soundings-draw-4``
+5      M50 to M55  ``soundings-draw-5``   3 control, 3 data          ``draw_mutants.py --files FILES --lines dv/mutants/draw5.lines TABLE 6 soundings-draw-5``
+6      M56 to M63  ``soundings-draw-6``   4 control, 4 data          ``draw_mutants.py --lines dv/mutants/draw6.lines TABLE 8 soundings-draw-6``
 =====  ==========  =====================  =========================  ==========
 
 Three rows of the first draw had left the table (section 5), two control and
@@ -184,6 +203,39 @@ the other files (section 8).
 The tests of the rows were taken from the script. M46 named
 ``pipe_random_1``, the default of its folder, which injects no correctable
 error, and takes ``demand_scrub_lone`` since its run (section 6.4).
+
+The fifth draw was taken on the cache logic that the fourth draw missed,
+limited both by file and by line. ``FILES`` was
+``rtl/pipe/snd_sched_if.v,rtl/pipe/snd_pipe.v,rtl/pipe/snd_seq_context.v,rtl/pipe/snd_replay_seq.v,rtl/mgmt/snd_regs.v``,
+and ``dv/mutants/draw5.lines`` was written by ``scripts/mutant_lines.py
+--files FILES 53fb9af c47b355``, the lines that release 1.1 added to these
+files and that stand unchanged in this revision. The diff itself could not
+be used, because the vector reduce ops rewrote some of its lines in
+``snd_pipe.v``. Of the 335 listed lines, 48 are candidates and hold no row,
+38 control and 10 data: 16 in ``snd_pipe.v``, 12 each in
+``snd_sched_if.v`` and ``snd_seq_context.v`` and 8 in ``snd_regs.v``. None
+of the 9 lines that release 1.1 added to ``snd_replay_seq.v`` is a
+candidate.
+
+The sixth draw was taken on the vector reduce ops.
+``dv/mutants/draw6.lines`` was written by ``scripts/mutant_lines.py
+--exclude f466fa5 c47b355 HEAD``, the lines added since the revision of
+release 1.1 without those of f466fa5, the one commit of the repair of
+retained lines that patrol finds uncorrectable. No line of the RTL was
+last changed by a merge of that range. Of the 742 listed lines, 120 are
+candidates, 65 control and 55 data, 57 of them in the vector FP adder and
+24 in the replay sequencer.
+
+The rows of both draws were committed before any of them ran. Their tests
+were chosen at the draw from the lists rather than taken from the script,
+because the default of ``rtl/pipe`` runs with the cache off and without
+vector ops. Rows of the cache logic in the pipeline and the contexts name
+``pipe_random_retain`` (``pipe_hot_retain`` for the op count, whose
+``MIN_OPS`` of 2 is needed to see it), rows in the replay sequencer and the
+operand read name ``pipe_vec_random``, rows in the vector FP adder name
+``vec_fp_add_gaps`` and the vector store count names ``pipe_vec_limit``.
+The write ID row (M55) keeps ``pipe_random_1``. The table now holds 60
+rows, 30 of each class.
 
 3 Locating a Row
 ================
@@ -239,8 +291,9 @@ occurs more than once and has no context gets one. Nothing runs.
 
 The results of M01 to M41 below were printed by ``make mutants JOBS=3`` on
 the RTL of this revision, with the retained line cache in both pipelines,
-and those of M42 to M49 by the run of the fourth draw described after the
-table. Every row was located at its line in its named file, so none moved. File
+those of M42 to M49 by the run of the fourth draw and those of M50 to M63
+by the run of the fifth and sixth draws, both described after the table.
+Every row was located at its line in its named file, so none moved. File
 paths are relative to ``rtl/``, and runs of spaces in the old and new text are
 shown as one space. The table file holds the exact text, with the line
 numbers, contexts and notes.
@@ -531,6 +584,90 @@ numbers, contexts and notes.
      - ``rd_pick_line = {SUB_LINE_W{1'b1}};``
      - ``pipe_random_1``
      - killed
+   * - M50
+     - ``mgmt/snd_regs.v``
+     - ``wire regs_hit_lookup1 = (apb_paddr == REG_RETAIN_LOOKUP1);``
+     - ``wire regs_hit_lookup1 = (apb_paddr != REG_RETAIN_LOOKUP1);``
+     - ``regs_apb``
+     - killed
+   * - M51
+     - ``pipe/snd_seq_context.v``
+     - ``wire cx_turn_hot = cx_issued_q && (cx_ops_q >= cfg_min_ops);``
+     - ``wire cx_turn_hot = cx_issued_q || (cx_ops_q >= cfg_min_ops);``
+     - ``pipe_retain_min_ops``
+     - killed
+   * - M52
+     - ``pipe/snd_sched_if.v``
+     - ``assign sif_srv_push = sif_srv_valid_q && (sch_rd_data_valid || sif_srvq_valid);``
+     - ``assign sif_srv_push = sif_srv_valid_q || (sch_rd_data_valid || sif_srvq_valid);``
+     - ``pipe_random_retain``
+     - killed
+   * - M53
+     - ``pipe/snd_seq_context.v``
+     - ``cx_ops_q <= cx_ops_q + 1'b1;``
+     - ``cx_ops_q <= cx_ops_q - 1'b1;``
+     - ``pipe_retain_min_ops``
+     - killed
+   * - M54
+     - ``pipe/snd_pipe.v``
+     - ``rt_end_ctx = {CTX_W{1'b0}};``
+     - ``rt_end_ctx = {CTX_W{1'b1}};``
+     - ``pipe_random_retain``
+     - survived, open
+   * - M55
+     - ``pipe/snd_pipe.v``
+     - ``assign sif_wr_id = {{(SCH_ID_W - WP_W) {1'b0}}, enc_out_slot};``
+     - ``assign sif_wr_id = {{(SCH_ID_W - WP_W) {1'b1}}, enc_out_slot};``
+     - ``pipe_random_1``
+     - survived, waived
+   * - M56
+     - ``pipe/snd_replay_seq.v``
+     - ``wire sq_s0_vec = sq_s0_valid && sq_head_vec[sq_s0_ctx];``
+     - ``wire sq_s0_vec = sq_s0_valid || sq_head_vec[sq_s0_ctx];``
+     - ``pipe_vec_fold``
+     - killed
+   * - M57
+     - ``pipe/snd_vec_operand.v``
+     - ``wire vo_issue_land = issue_valid && vo_land[issue_ctx];``
+     - ``wire vo_issue_land = issue_valid || vo_land[issue_ctx];``
+     - ``pipe_vec_random``
+     - killed
+   * - M58
+     - ``pipe/snd_replay_seq.v``
+     - ``wire sq_s1_vec = sq_s1_amo && ((sq_s1_op == OP_VFADD32) || (sq_s1_op == OP_VFADDBF16));``
+     - ``wire sq_s1_vec = sq_s1_amo && ((sq_s1_op != OP_VFADD32) || (sq_s1_op == OP_VFADDBF16));``
+     - ``pipe_vec_random``
+     - killed
+   * - M59
+     - ``amo/snd_vec_fp_adder.v``
+     - ``assign add_a_frac_zero = (add_a_frac[FRAC_W-1:NARROW_SKIP] == {(HIGH_W - 1) {1'b0}}) & ~(low_used & (|a_low));``
+     - ``assign add_a_frac_zero = (add_a_frac[FRAC_W-1:NARROW_SKIP] != {(HIGH_W - 1) {1'b0}}) & ~(low_used & (|a_low));``
+     - ``vec_fp_add_gaps``
+     - killed
+   * - M60
+     - ``amo/snd_vec_fp_adder.v``
+     - ``wire add_a_nan = add_a_exp_ones & ~add_a_frac_zero;``
+     - ``wire add_a_nan = add_a_exp_ones & add_a_frac_zero;``
+     - ``vec_fp_add_gaps``
+     - killed
+   * - M61
+     - ``amo/snd_vec_fp_adder.v``
+     - ``assign add_keep = {PACK_W{1'b1}};``
+     - ``assign add_keep = {PACK_W{1'b0}};``
+     - ``vec_fp_add_gaps``
+     - killed
+   * - M62
+     - ``pipe/snd_vec_count.v``
+     - ``vc_room_q <= 1'b1;``
+     - ``vc_room_q <= 1'b0;``
+     - ``pipe_vec_limit``
+     - survived, proved
+   * - M63
+     - ``amo/snd_vec_fp_adder.v``
+     - ``wire add_b_is_big = add_b_exp_larger | (add_exp_equal & add_b_sig_larger);``
+     - ``wire add_b_is_big = add_b_exp_larger | (add_exp_equal | add_b_sig_larger);``
+     - ``vec_fp_add_gaps``
+     - killed
 
 Of the 38 rows of the first three draws, 36 were killed by their test and 2
 survived and are proved equivalent (sections 6.2 and 6.3).
@@ -555,10 +692,27 @@ steps, with M46 on its new test, M47 open and M48 waived, the same command,
 with its own build folder, printed ``mutants: 6 killed, 0 proved equivalent,
 1 waived, 1 open, 0 failed (none), 0 not yet run, 28 s`` and exited 0.
 
-Of the 46 mutants of the table, 42 are killed by their test, 2 survive and
-are proved equivalent (sections 6.2 and 6.3), 1 survives and is waived
-(section 7), and 1 survives and is open (M47, section 6.5). Rows M01 to M41
-were last run in the full run above, and the RTL has not changed since.
+The fourteen rows of the fifth and sixth draws were run on their own, after
+the table was committed, with ``make mutants MUTANTS='M50 M51 M52 M53 M54
+M55 M56 M57 M58 M59 M60 M61 M62 M63' JOBS=7``. Eight were killed by their
+test: M50 by the register read checks of the register testbench, M52, M57
+and M58 by the checks of the line pipeline testbench, and M59, M60, M61 and
+M63 by the result checks of the vector FP adder testbench. M51, M53, M54,
+M55, M56 and M62 survived and are handled in section 6.6. The first run
+printed ``mutants: 8 killed, 0 proved equivalent, 0 waived, 0 open, 6
+failed (M51 M53 M54 M55 M56 M62), 0 not yet run, 37 s`` and exited 1.
+After those steps, the same command, with its own build folder, printed
+``mutants: 11 killed, 1 proved equivalent, 1 waived, 1 open, 0 failed
+(none), 0 not yet run, 50 s`` and exited 0. On the unmutated RTL, with the
+new test and the new tracker assertion (section 6.7), ``make test`` on the
+pipeline, mutant and cache lists passed 75 tests and failed
+``pipe_retain_toggle`` (Known Issues), and ``regs_apb``,
+``vec_fp_add_gaps``, ``rand_mixed`` and ``reset_mid_retain`` passed.
+
+Of the 60 mutants of the table, 53 are killed by their test, 3 survive and
+are proved equivalent (sections 6.2, 6.3 and 6.7), 2 survive and are waived
+(section 7), and 2 survive and are open (M47 and M54, sections 6.5 and
+6.6). Rows M01 to M49 were not run again for the fifth and sixth draws.
 
 The eight rows of the third draw were first run on their own, after the
 table was committed, with ``make mutants MUTANTS='M34 M35 M36 M37 M38 M39
@@ -902,10 +1056,130 @@ the proof task passes, M47 is listed in ``dv/mutants/open.txt``, so ``make
 mutants`` reports it as open and does not run the proof.
 ``dv/mutants/proofs/prove.py M47`` runs it on its own.
 
+6.6 Survivors of the Fifth and Sixth Draws
+------------------------------------------
+
+Six rows of these draws survived their test. Each was read against the RTL,
+and all but M51 and M55 were run with other tests of the line pipeline in
+copies in the build folder: M53 with the twelve ``*_retain`` tests of the
+pipeline list, M54 with ``pipe_hot_retain``, ``pipe_retain_latency`` and
+``pipe_retain_toggle``, and M56 and M62 with the seven ``pipe_vec_*`` tests
+other than ``pipe_vec_rmw``, M62 also with ``pipe_reset_retain``. Their
+outcomes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 24 30
+
+   * - ID
+     - Effect of the fault
+     - Outcome
+     - Caught by
+   * - M51
+     - A context turn is hot once it issues any request, whatever
+       RETAIN_CTRL.MIN_OPS, and with MIN_OPS of 0 a turn that issued
+       nothing is hot
+     - New test
+     - ``pipe_retain_min_ops``
+   * - M53
+     - The op count of a turn jumps to its maximum at the first op, so
+       every turn with one op is hot
+     - New test
+     - ``pipe_retain_min_ops``
+   * - M54
+     - Default of the context index of a retain write, taken only in
+       cycles without a retain end
+     - Open, no proof yet
+     - None
+   * - M55
+     - Upper bits of the scheduler write ID set, in a generate branch that
+       no build elaborates
+     - Waived (section 7)
+     - None
+   * - M56
+     - The vector operand read treats an idle issue slot as the issue of
+       the vector op at the head of the idle slot's context, which drops
+       that context's held operand, so the operand is read again
+     - Row's test changed to an existing test
+     - ``pipe_vec_fold``
+   * - M62
+     - Reset value of the room flag of the vector store count
+     - Proved equivalent (section 6.7)
+     - Proof ``m62.sby``
+
+M51 survived ``pipe_random_retain``, whose MIN_OPS of 1 makes every turn
+that issued a request hot with or without the fault. M53 survived
+``pipe_hot_retain`` and the ten other ``*_retain`` tests of the pipeline
+list whose traffic rarely ends a turn with fewer ops than MIN_OPS. It fails
+``pipe_retain_toggle`` on its count of cache hits (17 of at least 20), but
+the unmutated RTL of this revision fails that test the same way, so that is
+no kill (Known Issues). M51 and M53 are caught by
+``pipe_retain_min_ops``, a new test of the pipeline unit testbench listed in
+``dv/lists/mutants.list``. It checks the rule of the Interface
+Specification (section 14.3) that a residency is retained only when one of
+its turns issued at least MIN_OPS requests other than scrubs, and that a
+turn which issued none is never hot. With MIN_OPS of 2, eight lines get one
+turn each, of one atomic and of two atomics in turn, and a later atomic on
+each line must miss the cache after one op and hit it after two. With
+MIN_OPS of 0, four lone reads are corrected with demand scrub on, their
+write-back is checked, and a later atomic on each line must miss. The test
+passes on the RTL with 4 hits of 24 lookups. M51 fails it on the four lines
+of one op and the four lone reads, and M53 on the four lines of one op.
+
+M56 survived the vector tests other than ``pipe_vec_fold``, because the
+operand is read again before its op issues and every result is right. In
+``pipe_vec_fold`` the read again costs a cycle, so dependent vector ops
+retire one every 4 cycles, and the 64 folded ops miss d+3k+7 by up to 59
+cycles. The test checks the targets of the Interface Specification (section
+15.6) of one dependent vector op retired every 3 cycles and the k-th folded
+response by d+3k+8 at the ports. No new test was written, because
+``pipe_vec_fold`` already checks the rule that the fault breaks, and the
+row names it since its run. Its note keeps the test of the draw.
+
+M54 changes the value that ``rt_end_ctx`` takes when no context ends with a
+retain write. Read from the RTL, that value reaches ``rt_ctx_q`` only in a
+cycle after no retain end, when ``rt_valid_q`` is 0, and ``rt_ctx_q`` is
+read only under ``rt_go``, which needs ``rt_valid_q``. When a context ends
+with a retain write, the loop sets ``rt_end_ctx`` in both copies alike, so
+by this reading the fault changes no output. It survived ``pipe_hot_retain``
+and ``pipe_retain_latency``, and fails ``pipe_retain_toggle`` only as the
+unmutated RTL does. An equivalence proof would have to hold the whole line
+pipeline, because the lines sit in ``snd_pipe`` itself and not in a unit of
+their own, and the proof of the smaller tracker (section 6.5) has not
+finished. No proof was written, and M54 is listed in
+``dv/mutants/open.txt``.
+
+M55 is waived (section 7). M62 survived the seven vector tests and
+``pipe_reset_retain`` and is proved equivalent (section 6.7).
+
+6.7 Equivalence Proof of M62
+----------------------------
+
+M62 changes the reset value of ``vc_room_q``, the registered room flag of
+``snd_vec_count``, from 1 to 0. The flag holds its reset value only in the
+first cycle after reset, and ``room_next``, which the pipeline's source
+choice reads, does not depend on it. The tracker reads ``room`` only in
+terms gated by ``req_valid``, and its request comes from the registered
+grant of the pipeline's source choice, which is 0 in that cycle.
+
+The proof is a miter (``dv/mutants/proofs/m62_miter.sv``) of the unit and
+its mutant copy at the sizes of the RTL, run like the proof of M19
+(``m62.sby``). Both copies start in reset. An input ``read`` stands for the
+tracker's request and is assumed low while in reset and in the first cycle
+after it. The miter asserts that ``room_next`` and the count are equal at
+every cycle, that ``room`` is equal whenever it is read, and that the
+flags are equal from the second cycle after reset on. The proof passes by
+k-induction at depth 4, and its cover task reaches a cycle in which the two
+flags differ.
+
+The assumption is not proved. ``a_no_req_after_reset`` of the tracker
+checker asserts it in every test that binds that checker, which are the
+line pipeline and top-level testbenches.
+
 7 Waivers
 =========
 
-One row is waived, out of at most two. Its reason is also written in
+Two rows are waived, the most allowed. Their reasons are also written in
 ``dv/mutants/waived.txt``.
 
 ====  ==================================================================
@@ -920,6 +1194,14 @@ M48   The read pick's round-robin start resets to the last entry instead
       Specification sets no order of read commands, so both reset values
       are correct, and because the command order at the scheduler port
       differs, no equivalence proof applies.
+M55   The fault sets the upper bits of the scheduler write ID, in the
+      generate branch of ``snd_pipe`` for a ``SCH_ID_W`` wider than
+      ``WP_W``. Every size that the make targets build (full size, the
+      reduced sizes of ``make pnr`` and the sizes of the proofs) has
+      ``SCH_ID_W`` equal to ``WP_W``, so the branch is never elaborated,
+      and the ID wires of the testbenches are 7 bits wide. No test or
+      proof of this revision can run the line, and no build with a wider
+      ID is made. The row survived ``pipe_random_1``.
 ====  ==================================================================
 
 8 Limits
@@ -934,15 +1216,19 @@ The following limits are known.
   repeated from the repository.
 * M47 is open. Its proof is written for an 8-entry build of the tracker,
   not the 128-entry build, and has not finished (section 6.5).
-* No row is on the lookup, serve and served codeword queue logic of the
-  scheduler interface, nor on the cache logic of ``snd_pipe.v``,
-  ``snd_seq_context.v``, ``snd_replay_seq.v`` and ``snd_regs.v``. The third
-  draw was limited by file, and its five rows in the scheduler interface
-  fell on lines older than the cache. The fourth draw was limited to the
-  lines that release 1.1 added, but most of those lie in the renamed
-  tracker, and its eight rows fell on the cache unit and the tracker
-  (section 2). A draw limited by both file and line (``--files`` with
-  ``--lines``) would reach these lines.
+* M54 is open. No equivalence proof of the line pipeline has been written
+  (section 6.6).
+* The proof of M62 assumes that the tracker sees no request in the first
+  cycle after reset, which is asserted in simulation only (section 6.7).
+* The fifth draw put six rows on the cache lines that release 1.1 added to
+  the scheduler interface (the served codeword queue push, M52), the
+  pipeline (the retain write, M54, and the write ID, M55), the sequencer
+  contexts (M51 and M53) and the registers (M50). No row is on the lookup
+  or serve lines of the scheduler interface, and none of the lines that
+  release 1.1 added to ``snd_replay_seq.v`` is a candidate (section 2).
+* M55 lies in a generate branch that no build elaborates, and is waived
+  (section 7). A row drawn on such a branch can only be waived or read by
+  hand, because the draw does not know which branches a build elaborates.
 * The directed tests and ``snd_tracker_alloc_chk`` name internal signals of
   the tracker (``tk_bank_has``, ``tk_alloc_lone_ok``, ``tk_alloc_buf``,
   ``tk_ctx_free``, ``trk_entry_free``, ``u_table.ent_state_q``). A change of

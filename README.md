@@ -13,7 +13,8 @@ Release 1.1 is tagged `v1.1`. It adds the retained line cache to release 1.0
 (`v1.0`), registers the read command pick so that the whole engine meets
 320 MHz by the estimate of synthesis, and names the tracker's signals in
 whole words. Every feature of the Interface Specification is built, every CI
-target passes, `make pnr` passes, and no data corruption or hang is known.
+target passes except `make test`, where `pipe_retain_toggle` fails in this
+revision, `make pnr` passes, and no data corruption or hang is known.
 The issues that remain are listed at the end of this file.
 
 ## Block diagram
@@ -125,10 +126,10 @@ of its branches (1,015 of 1,017) over every test list, against 90%, and hit
 all 104 cover points of the test plan.
 `make formal` proves 80 properties in 16 tasks at reduced sizes, 79 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
-`make mutants` runs 46 deliberate one-line faults, each on a copy of the
-RTL: 42 are killed by their tests, 2 are proved equivalent, 1 is waived,
-and 1 (M47) is open while its equivalence proof has not finished (Mutant
-Table document).
+`make mutants` runs 60 deliberate one-line faults, each on a copy of the
+RTL: 53 are killed by their tests, 3 are proved equivalent, 2 are waived,
+and 2 (M47 and M54) are open while they have no finished equivalence proof
+(Mutant Table document).
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
 (`make synth-units`). The whole engine at full size, with the retained line
@@ -229,13 +230,14 @@ The Known Issues document in `doc/` holds, in short:
   because their random streams differ, and not in the unit testbenches;
 - mutant M22 is proved equivalent at reduced size only, and the protocol
   models hold the retained line cache at cut-down sizes only;
-- the proof of the retained line cache runs at 4 entries, its mutant rows
-  cover five lines of the cache unit and none of its logic in the scheduler
-  interface, the pipeline, the contexts or the registers, four of its cover
-  points are inferred at the ports, and the reference model cannot follow a
-  retained line whose DRAM copy became uncorrectable;
-- mutant M47 is open, because its equivalence proof has not finished, and
-  M48 is waived;
+- the proof of the retained line cache runs at 4 entries, no mutant row
+  lies on the lookup and serve lines of the scheduler interface, four of
+  its cover points are inferred at the ports, and the reference model
+  cannot follow a retained line whose DRAM copy became uncorrectable;
+- mutants M47 and M54 are open, because neither has a finished equivalence
+  proof, M48 and M55 are waived, and the proof of M62 rests on an
+  assumption asserted in simulation only;
+- `pipe_retain_toggle` fails with fewer cache hits than it expects;
 - limits stated in the specification: poison against proportional errors,
   the buffer margin above a 123-cycle read, write-backs without credits, the
   wait with every write-pending slot busy, device faults under a retained
