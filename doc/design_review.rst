@@ -577,3 +577,67 @@ column says.
      - ``retain_rc5``: strict mode with failing CAS ops queued on a hot
        line, cache on.
      - Passes
+
+7 Code Review of Release 1.1
+============================
+
+A code review of release 1.1 found the cases below. The first changes the
+behaviour at the ports, and the Interface Specification, section 14.4, was
+changed with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 7 24 25 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - CR-6
+     - The DRAM copy of a retained line loses two devices. A patrol read
+       finds it uncorrectable, logs the error and leaves the cache entry,
+       so reads of the line return good data while it is retained and
+       poisoned data once it is replaced. The outcome of a read depends on
+       the replacement order, and the reference model could not predict
+       it.
+     - medium
+     - A patrol read whose fill is UE while the cache holds its line, as
+       checked one cycle before the fill leaves the decoder, takes the
+       retained line, is made dirty and is written back like any
+       write-back. The error is logged with the patrol source as before,
+       and ``ret_repair_valid`` shows the repair (Interface 14.4, 14.6).
+     - ``retain_patrol`` with the repaired data from the reference model;
+       ``retain_repair``: the line repaired, replaced in the cache and read
+       clean from DRAM; ``rand_retain_repair``: random traffic with the
+       cache and patrol scrub on and persistent two-device faults on
+       retained lines; ``pipe_patrol_repair``; the protocol runs
+       ``msg_repair`` and ``cycle_repair``, and the counterexample runs of
+       the old rule in both models, which end on a read that returns the
+       found DRAM fault (Protocol Models).
+     - Passes
+   * - CR-7
+     - The mutant draw of M34 to M41 was limited by file, and only three
+       rows fell on logic that the retained line cache added. The lookup,
+       serve and served-codeword queue of the scheduler interface, the
+       retain write in the pipeline, the sequencer contexts and the cache
+       registers had no row.
+     - low
+     - The draw script takes a list of lines. The fourth draw (M42 to M49)
+       took the lines that release 1.1 added, and the fifth (M50 to M55)
+       those lines in the units named above (Mutant Table, section 8).
+     - ``make mutants`` on the new rows: 15 killed, 1 proved equivalent,
+       2 waived and 2 open (M47 and M54, whose proofs did not finish).
+       The lookup and serve lines of the scheduler interface still have no
+       row (Known Issues).
+     - Partly open
+   * - CR-8
+     - The README row of the RMW rates with the cache on for
+       ``retain_rc3``, ``retain_rc3_reads`` and ``retain_rc3_pwrite`` gave
+       no figure.
+     - low
+     - The row gives the rates that the tests print.
+     - ``make test TESTS='retain_rc3 retain_rc3_reads retain_rc3_pwrite'``:
+       0.50, 0.50 and 0.51 lines per cycle.
+     - Passes
