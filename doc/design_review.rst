@@ -627,8 +627,8 @@ changed with it.
      - The draw script takes a list of lines. The fourth draw (M42 to M49)
        took the lines that release 1.1 added, and the fifth (M50 to M55)
        those lines in the units named above (Mutant Table, section 8).
-     - ``make mutants`` on the new rows: 15 killed, 1 proved equivalent,
-       2 waived and 2 open (M47 and M54, whose proofs did not finish).
+     - ``make mutants`` on M42 to M55: 10 killed, 2 waived (M48 and M55)
+       and 2 open (M47 and M54, whose proofs have not finished).
        The lookup and serve lines of the scheduler interface still have no
        row (Known Issues).
      - Partly open
