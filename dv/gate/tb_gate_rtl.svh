@@ -85,6 +85,8 @@ snd_top dut (
     .amo_req_addr      (amo_req_addr),
     .amo_req_operand0  (amo_req_operand0),
     .amo_req_operand1  (amo_req_operand1),
+    .amo_req_operand2  (amo_req_operand2),
+    .amo_req_operand3  (amo_req_operand3),
     .amo_rsp_valid     (rtl_amo_rsp_valid),
     .amo_rsp_ready     (amo_rsp_ready),
     .amo_rsp_tag       (rtl_amo_rsp_tag),

@@ -31,6 +31,10 @@ package snd_ref_model_pkg;
   localparam bit [3:0] OP_MAXU = 8;
   localparam bit [3:0] OP_CAS = 9;
   localparam bit [3:0] OP_FADD = 10;
+  localparam bit [3:0] OP_VFADD32 = 11;
+  localparam bit [3:0] OP_VFADDBF16 = 12;
+
+  localparam bit [2:0] SIZE_LINE = 6;
 
   localparam bit [1:0] ST_OKAY = 0;
   localparam bit [1:0] ST_POISON = 1;
@@ -89,7 +93,12 @@ package snd_ref_model_pkg;
   // Atomic semantics
   // ==========================================================================
 
+  function automatic bit is_vector_op(bit [3:0] op);
+    return op == OP_VFADD32 || op == OP_VFADDBF16;
+  endfunction
+
   function automatic bit amo_legal(bit [3:0] op, bit [2:0] size, bit [39:0] addr);
+    if (is_vector_op(op) || size == SIZE_LINE) return is_vector_op(op) && size == SIZE_LINE && addr[5:0] == 0;
     if (op > OP_FADD) return 0;
     if (size < 2 || size > 4) return 0;
     if (op == OP_FADD && size == 4) return 0;
@@ -134,6 +143,144 @@ package snd_ref_model_pkg;
   endfunction
 
   // ==========================================================================
+  // Vector lanes
+  // ==========================================================================
+
+  // Lanes of binary32 and bfloat16 share the exponent field, so one adder
+  // serves both with the fraction width as a parameter. The sum is formed
+  // exactly in a wide integer and rounded once.
+  localparam int LANE_EXP_BIAS = 127;
+  localparam int LANE_EXP_MAX = 255;
+  localparam int LANE_SUM_W = 288;
+
+  localparam bit [31:0] QNAN_FP32 = 32'h7fc0_0000;
+  localparam bit [15:0] QNAN_BF16 = 16'h7fc0;
+
+  // Lane classes seen by vector ops, for the cover points
+  localparam int VCOV_QNAN32 = 0;
+  localparam int VCOV_SNAN32 = 1;
+  localparam int VCOV_NEGNAN32 = 2;
+  localparam int VCOV_QNAN16 = 3;
+  localparam int VCOV_SNAN16 = 4;
+  localparam int VCOV_NEGNAN16 = 5;
+  localparam int VCOV_SUB16 = 6;
+  localparam int VCOV_CLASSES = 7;
+
+  int vec_cov_count[VCOV_CLASSES] = '{default: 0};
+
+  function automatic bit [31:0] lane_add(bit [31:0] a, bit [31:0] b, bit bf16);
+    int                    frac_w = bf16 ? 7 : 23;
+    int                    width = frac_w + 9;
+    bit [31:0]             nan = bf16 ? 32'(QNAN_BF16) : QNAN_FP32;
+    bit                    sign_a = a[width-1];
+    bit                    sign_b = b[width-1];
+    int                    exp_a = int'((a >> frac_w) & 32'hff);
+    int                    exp_b = int'((b >> frac_w) & 32'hff);
+    bit [31:0]             frac_a = a & ((32'd1 << frac_w) - 1);
+    bit [31:0]             frac_b = b & ((32'd1 << frac_w) - 1);
+    int                    scale_a;
+    int                    scale_b;
+    int                    scale;
+    bit [LANE_SUM_W-1:0]   mag_a;
+    bit [LANE_SUM_W-1:0]   mag_b;
+    bit [LANE_SUM_W-1:0]   sum;
+    bit                    sign;
+    int                    top;
+    int                    exp_r;
+    int                    drop;
+    bit [LANE_SUM_W-1:0]   kept;
+    bit [LANE_SUM_W-1:0]   rest;
+    bit [LANE_SUM_W-1:0]   half;
+
+    // NaN operands, infinities
+    if ((exp_a == LANE_EXP_MAX && frac_a != 0) || (exp_b == LANE_EXP_MAX && frac_b != 0)) return nan;
+    if (exp_a == LANE_EXP_MAX && exp_b == LANE_EXP_MAX) return (sign_a == sign_b) ? a : nan;
+    if (exp_a == LANE_EXP_MAX) return a;
+    if (exp_b == LANE_EXP_MAX) return b;
+
+    // Significands on a common scale, in units of the smaller exponent
+    scale_a = (exp_a == 0) ? 1 : exp_a;
+    scale_b = (exp_b == 0) ? 1 : exp_b;
+    scale   = (scale_a < scale_b) ? scale_a : scale_b;
+    mag_a   = LANE_SUM_W'((exp_a == 0) ? frac_a : (frac_a | (32'd1 << frac_w))) << (scale_a - scale);
+    mag_b   = LANE_SUM_W'((exp_b == 0) ? frac_b : (frac_b | (32'd1 << frac_w))) << (scale_b - scale);
+
+    // Exact sum, sign and magnitude
+    if (sign_a == sign_b) begin
+      sum  = mag_a + mag_b;
+      sign = sign_a;
+    end else if (mag_a >= mag_b) begin
+      sum  = mag_a - mag_b;
+      sign = sign_a;
+    end else begin
+      sum  = mag_b - mag_a;
+      sign = sign_b;
+    end
+    if (sum == 0) return (sign_a && sign_b) ? (32'd1 << (width - 1)) : 32'd0;
+
+    // Leading one
+    top = LANE_SUM_W - 1;
+    while (!sum[top]) top--;
+    exp_r = top + scale - frac_w;
+
+    // Subnormal or exact normal results need no rounding, because every
+    // operand lies on the grid of the smallest exponent
+    if (top <= frac_w) begin
+      if (exp_r < 1) return (32'(sign) << (width - 1)) | 32'(sum << (scale - 1));
+      return (32'(sign) << (width - 1)) | (32'(exp_r) << frac_w) |
+          (32'(sum << (frac_w - top)) & ((32'd1 << frac_w) - 1));
+    end
+
+    // Round to nearest, ties to even
+    drop = top - frac_w;
+    kept = sum >> drop;
+    rest = sum & ((LANE_SUM_W'(1) << drop) - 1);
+    half = LANE_SUM_W'(1) << (drop - 1);
+    if (rest > half || (rest == half && kept[0])) kept = kept + 1;
+    if (kept[frac_w+1]) begin
+      kept  = kept >> 1;
+      exp_r = exp_r + 1;
+    end
+    if (exp_r >= LANE_EXP_MAX) return (32'(sign) << (width - 1)) | (32'hff << frac_w);
+    return (32'(sign) << (width - 1)) | (32'(exp_r) << frac_w) | (32'(kept) & ((32'd1 << frac_w) - 1));
+  endfunction
+
+  function automatic void lane_cover(bit [31:0] old, bit [31:0] operand, bit [31:0] result,
+                                     bit bf16);
+    int        frac_w = bf16 ? 7 : 23;
+    int        base = bf16 ? VCOV_QNAN16 : VCOV_QNAN32;
+    bit [31:0] exp_of = (old >> frac_w) & 32'hff;
+    bit [31:0] frac_of = old & ((32'd1 << frac_w) - 1);
+    if (exp_of == 32'hff && frac_of != 0) begin
+      if (old[frac_w+8]) vec_cov_count[base+2]++;
+      else if (frac_of[frac_w-1]) vec_cov_count[base]++;
+      else vec_cov_count[base+1]++;
+    end
+    if (bf16) begin
+      if ((old[14:7] == 0 && old[6:0] != 0) || (operand[14:7] == 0 && operand[6:0] != 0) ||
+          (result[14:7] == 0 && result[6:0] != 0))
+        vec_cov_count[VCOV_SUB16]++;
+    end
+  endfunction
+
+  // The whole line plus the operand, lane by lane
+  function automatic line_t vector_add(line_t old, line_t operand, bit [3:0] op, bit count);
+    line_t r;
+    if (op == OP_VFADDBF16) begin
+      for (int i = 0; i < 32; i++) begin
+        r[16*i+:16] = 16'(lane_add(32'(old[16*i+:16]), 32'(operand[16*i+:16]), 1));
+        if (count) lane_cover(32'(old[16*i+:16]), 32'(operand[16*i+:16]), 32'(r[16*i+:16]), 1);
+      end
+    end else begin
+      for (int i = 0; i < 16; i++) begin
+        r[32*i+:32] = lane_add(old[32*i+:32], operand[32*i+:32], 0);
+        if (count) lane_cover(old[32*i+:32], operand[32*i+:32], r[32*i+:32], 0);
+      end
+    end
+    return r;
+  endfunction
+
+  // ==========================================================================
   // Expectations
   // ==========================================================================
 
@@ -144,8 +291,11 @@ package snd_ref_model_pkg;
     bit [39:0]  addr;
     bit [127:0] operand0;
     bit [127:0] operand1;
+    bit [127:0] operand2;
+    bit [127:0] operand3;
     bit         tag_set;
     bit         legal;
+    longint     t_shown;
     bit         resolved;
     bit         checked;
     bit [127:0] exp_data;
@@ -154,6 +304,10 @@ package snd_ref_model_pkg;
     longint     t_req;
     longint     t_acc;
     longint     t_rsp;
+
+    function line_t vector_operand();
+      return {operand3, operand2, operand1, operand0};
+    endfunction
   endclass
 
   class axi_burst;
@@ -346,6 +500,8 @@ package snd_ref_model_pkg;
     int        n_ue_fills;
     int        n_scrub;
     int        n_served;
+    int        n_vec_acc[2];
+    int        n_vec_rsp[2];
     longint    last_progress;
 
     function new();
@@ -386,26 +542,42 @@ package snd_ref_model_pkg;
           v.poison = 0;
         end
         KIND_AMO: begin
-          amo_exp     e = r.amo;
-          int         off = int'(e.addr[5:0]);
-          bit [127:0] mask = size_mask(e.size);
-          bit [127:0] old = 128'(v.data >> (8 * off)) & mask;
-          bit [127:0] result;
-          bit         write;
-          if (replay && e.checked && (e.exp_data != old || e.exp_poison != v.poison))
-            fail($sformatf("atomic tag %0h answered before its fill was decided", e.tag));
-          e.exp_data   = old;
-          e.exp_poison = v.poison;
-          e.resolved   = 1;
-          if (!v.poison) begin
-            amo_execute(e.op, e.size, old, e.operand0, e.operand1, result, write);
-            if (write) begin
-              for (int b = 0; b < (1 << e.size); b++) v.data[8*(off+b)+:8] = result[8*b+:8];
-            end
-          end
+          if (is_vector_op(r.amo.op)) v = apply_vector(r.amo, v, replay);
+          else v = apply_scalar(r.amo, v, replay);
         end
         default: ;
       endcase
+      return v;
+    endfunction
+
+    function lval_t apply_scalar(amo_exp e, lval_t v, bit replay);
+      int         off = int'(e.addr[5:0]);
+      bit [127:0] mask = size_mask(e.size);
+      bit [127:0] old = 128'(v.data >> (8 * off)) & mask;
+      bit [127:0] result;
+      bit         write;
+      if (replay && e.checked && (e.exp_data != old || e.exp_poison != v.poison))
+        fail($sformatf("atomic tag %0h answered before its fill was decided", e.tag));
+      e.exp_data   = old;
+      e.exp_poison = v.poison;
+      e.resolved   = 1;
+      if (!v.poison) begin
+        amo_execute(e.op, e.size, old, e.operand0, e.operand1, result, write);
+        if (write) begin
+          for (int b = 0; b < (1 << e.size); b++) v.data[8*(off+b)+:8] = result[8*b+:8];
+        end
+      end
+      return v;
+    endfunction
+
+    // A vector op answers 0 and, on a poisoned line, leaves every lane
+    function lval_t apply_vector(amo_exp e, lval_t v, bit replay);
+      if (replay && e.checked && e.exp_poison != v.poison)
+        fail($sformatf("vector op tag %0h answered before its fill was decided", e.tag));
+      e.exp_data   = 0;
+      e.exp_poison = v.poison;
+      e.resolved   = 1;
+      if (!v.poison) v.data = vector_add(v.data, e.vector_operand(), e.op, !replay);
       return v;
     endfunction
 
@@ -423,7 +595,8 @@ package snd_ref_model_pkg;
 
     function void accept(int pipe, int kind, bit [33:0] line, bit [5:0] offset, bit [3:0] op,
                          bit [2:0] size, bit [9:0] ref_tag, bit [127:0] operand0,
-                         bit [127:0] operand1, line_t wdata, bit [63:0] wstrb);
+                         bit [127:0] operand1, bit [127:0] operand2, bit [127:0] operand3,
+                         line_t wdata, bit [63:0] wstrb);
       req_rec r = new();
       r.kind  = kind;
       r.pipe  = pipe;
@@ -500,11 +673,15 @@ package snd_ref_model_pkg;
                             "size %0d line %h offset %0d, expected tag %h op %0d size %0d ",
                             "addr %h"}, pipe, ref_tag, op, size, line, offset, e.tag, e.op,
                            e.size, e.addr));
-          if ((operand0 & size_mask(size)) != (e.operand0 & size_mask(e.size)) ||
+          if (is_vector_op(e.op)) begin
+            if ({operand3, operand2, operand1, operand0} != e.vector_operand())
+              fail($sformatf("vector op tag %h operand altered at the tracker", e.tag));
+          end else if ((operand0 & size_mask(size)) != (e.operand0 & size_mask(e.size)) ||
               (e.op == OP_CAS && (operand1 & size_mask(size)) != (e.operand1 & size_mask(e.size))))
             fail($sformatf("atomic tag %h operands altered at the tracker", e.tag));
           e.t_acc = cycle;
           line    = e.addr[39:6];
+          if (is_vector_op(e.op)) n_vec_acc[pipe]++;
         end
         KIND_SCRUB: begin
           n_scrub++;
@@ -674,6 +851,7 @@ package snd_ref_model_pkg;
         fail($sformatf("atomic tag %h answered before the tracker accepted it", tag));
         return;
       end
+      if (is_vector_op(e.op)) n_vec_rsp[e.pipe]++;
       if (e.exp_poison) begin
         bit ok_poison = (status == ST_POISON);
         bit ok_error = (status == ST_SLVERR);
@@ -844,6 +1022,8 @@ package snd_ref_model_pkg;
       amo_out.delete();
       r_out.delete();
       b_out.delete();
+      n_vec_acc = '{0, 0};
+      n_vec_rsp = '{0, 0};
       foreach (lines[l]) begin
         lines[l].anchor = dram.value(l);
         lines[l].vals.delete();

@@ -495,6 +495,8 @@ package snd_tb_pkg;
     int size_min = 0;
     int size_max = 6;
     int amo_size_max = 4;
+    int pct_vec = 0;
+    int pct_vec_special = 20;
     snd_ref_model model;
 
     function new(snd_ref_model model);
@@ -617,6 +619,7 @@ package snd_tb_pkg;
     function amo_exp amo(bit [39:0] line_addr);
       amo_exp e = new();
       int     nbytes;
+      if (pct_vec > 0 && $urandom_range(0, 99) < pct_vec) return vector(line_addr);
       e.op   = 4'($urandom_range(0, 10));
       e.size = (e.op == OP_FADD) ? 3'($urandom_range(2, 3)) : 3'($urandom_range(2, amo_size_max));
       nbytes = 1 << e.size;
@@ -637,6 +640,57 @@ package snd_tb_pkg;
             if (e.size == 2) e.addr[1:0] = 2'($urandom_range(1, 3));
             else e.addr[0] = 1;
           end
+        endcase
+      end
+      return e;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Vector reduce atomics
+    // ------------------------------------------------------------------------
+
+    // Lane values: zeros, infinities, NaNs of both signs with payloads,
+    // subnormals, the largest normal and ordinary values near 1.0
+    function bit [31:0] lane_value(bit bf16);
+      bit [31:0] v32[12] = '{32'h0000_0000, 32'h8000_0000, 32'h7f80_0000, 32'hff80_0000,
+                              32'h7fc0_0000, 32'h7f80_0001, 32'hffc1_2345, 32'h0000_0001,
+                              32'h807f_ffff, 32'h7f7f_ffff, 32'hffff_ffff, 32'h0080_0000};
+      bit [15:0] v16[12] = '{16'h0000, 16'h8000, 16'h7f80, 16'hff80, 16'h7fc0, 16'h7f81, 16'hffc5,
+                              16'h0001, 16'h807f, 16'h7f7f, 16'hffff, 16'h0080};
+      if ($urandom_range(0, 99) < pct_vec_special) return bf16 ? 32'(v16[$urandom_range(0, 11)]) :
+          v32[$urandom_range(0, 11)];
+      if (bf16) return 32'({1'($urandom_range(0, 1)), 8'($urandom_range(110, 140)), 7'($urandom())});
+      return {1'($urandom_range(0, 1)), 8'($urandom_range(110, 140)), 23'($urandom())};
+    endfunction
+
+    function line_t vector_value(bit bf16);
+      line_t d;
+      if (bf16) for (int i = 0; i < 32; i++) d[16*i+:16] = 16'(lane_value(1));
+      else for (int i = 0; i < 16; i++) d[32*i+:32] = lane_value(0);
+      return d;
+    endfunction
+
+    function amo_exp vector_directed(bit [3:0] op, bit [39:0] addr, line_t operand,
+                                     bit [2:0] size = SIZE_LINE);
+      amo_exp e = new();
+      e.op       = op;
+      e.size     = size;
+      e.addr     = addr;
+      e.operand0 = operand[127:0];
+      e.operand1 = operand[255:128];
+      e.operand2 = operand[383:256];
+      e.operand3 = operand[511:384];
+      return e;
+    endfunction
+
+    function amo_exp vector(bit [39:0] line_addr);
+      bit [3:0] op = $urandom_range(0, 1) ? OP_VFADDBF16 : OP_VFADD32;
+      amo_exp   e = vector_directed(op, line_addr, vector_value(op == OP_VFADDBF16));
+      if ($urandom_range(0, 99) < pct_illegal) begin
+        case ($urandom_range(0, 2))
+          0: e.size = 3'($urandom_range(0, 1) ? $urandom_range(0, 5) : 7);
+          1: e.op = 4'($urandom_range(0, 10));
+          default: e.addr[5:0] = 6'($urandom_range(1, 63));
         endcase
       end
       return e;

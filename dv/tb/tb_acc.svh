@@ -11,6 +11,8 @@ wire  [  2:0] acc_size    [2];
 wire  [  9:0] acc_ref     [2];
 wire  [127:0] acc_operand0[2];
 wire  [127:0] acc_operand1[2];
+wire  [127:0] acc_operand2[2];
+wire  [127:0] acc_operand3[2];
 wire  [511:0] acc_wdata   [2];
 wire  [ 63:0] acc_wstrb   [2];
 
@@ -23,6 +25,8 @@ assign acc_size[0]     = dut.u_pipe0.acc_size;
 assign acc_ref[0]      = 10'(dut.u_pipe0.acc_ref);
 assign acc_operand0[0] = dut.u_pipe0.acc_operand0;
 assign acc_operand1[0] = dut.u_pipe0.acc_operand1;
+assign acc_operand2[0] = dut.u_pipe0.acc_operand2;
+assign acc_operand3[0] = dut.u_pipe0.acc_operand3;
 assign acc_wdata[0]    = dut.u_pipe0.acc_wdata;
 assign acc_wstrb[0]    = dut.u_pipe0.acc_wstrb;
 
@@ -35,6 +39,8 @@ assign acc_size[1]     = dut.u_pipe1.acc_size;
 assign acc_ref[1]      = 10'(dut.u_pipe1.acc_ref);
 assign acc_operand0[1] = dut.u_pipe1.acc_operand0;
 assign acc_operand1[1] = dut.u_pipe1.acc_operand1;
+assign acc_operand2[1] = dut.u_pipe1.acc_operand2;
+assign acc_operand3[1] = dut.u_pipe1.acc_operand3;
 assign acc_wdata[1]    = dut.u_pipe1.acc_wdata;
 assign acc_wstrb[1]    = dut.u_pipe1.acc_wstrb;
 
@@ -60,7 +66,8 @@ function automatic void acc_sample();
       if (acc_kind[p] <= 4) acc_kinds[l] = (acc_kinds.exists(l) ? acc_kinds[l] : 5'd0) | (5'd1 << acc_kind[p]);
       if (acc_kind[p] == 3'(KIND_SCRUB)) walk_accepted(l);
       model.accept(p, int'(acc_kind[p]), acc_chan_line(p), acc_offset[p], acc_op[p], acc_size[p],
-                   acc_ref[p], acc_operand0[p], acc_operand1[p], acc_wdata[p], acc_wstrb[p]);
+                   acc_ref[p], acc_operand0[p], acc_operand1[p], acc_operand2[p], acc_operand3[p],
+                   acc_wdata[p], acc_wstrb[p]);
     end else if (acc_valid[p] !== 1'b0) begin
       fail($sformatf("pipe %0d acc_valid is %b", p, acc_valid[p]));
     end

@@ -63,6 +63,7 @@ function automatic void amo_drive();
     if (t >= 0) begin
       amo_cur     = amo_q.pop_front();
       amo_cur.tag = 10'(t);
+      amo_cur.t_shown = cycle + 1;
       tag_busy[t] = 1;
       amo_req_tag      <= amo_cur.tag;
       amo_req_op       <= amo_cur.op;
@@ -70,6 +71,8 @@ function automatic void amo_drive();
       amo_req_addr     <= amo_cur.addr;
       amo_req_operand0 <= amo_cur.operand0;
       amo_req_operand1 <= amo_cur.operand1;
+      amo_req_operand2 <= amo_cur.operand2;
+      amo_req_operand3 <= amo_cur.operand3;
       amo_shown = 1;
     end
   end

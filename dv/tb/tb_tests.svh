@@ -281,6 +281,7 @@ endtask
 
 task automatic t_rand_amo_hot();
   line_pool p = new();
+  vec_mix(8);
   p.block(fresh_line(0), hot_set(4));
   rsp_ready_pct = 80;
   run_random(n_ops, p, 0, 0);
@@ -293,6 +294,7 @@ endtask
 task automatic t_rand_mixed();
   line_pool p = mixed_pool(6, pool_size(40));
   longint   issue_end;
+  vec_mix(6);
   set_backpressure(85);
   if ($test$plusargs("TABLE_FULL")) foreach (sched[s]) sched[s].hold_done_until = 128;
   run_random(n_ops, p, 30, 30);
@@ -307,6 +309,7 @@ endtask
 
 task automatic t_rand_mixed_strict();
   line_pool p = mixed_pool(6, 40);
+  vec_mix(6);
   set_mode(1, 0);
   set_backpressure(85);
   run_random(n_ops, p, 30, 30);
@@ -316,6 +319,7 @@ endtask
 task automatic t_mode_switch();
   line_pool p = mixed_pool(6, 24);
   bit done = 0;
+  vec_mix(6);
   set_wb_delay(200);
   fork
     begin
@@ -334,6 +338,7 @@ endtask
 
 task automatic t_backpressure();
   line_pool p = mixed_pool(4, 32);
+  vec_mix(6);
   set_backpressure(30);
   valid_pct = 50;
   run_random(n_ops, p, 35, 35);
@@ -342,6 +347,7 @@ endtask
 
 task automatic t_long_bursts();
   line_pool p = mixed_pool(2, 16);
+  vec_mix(6);
   gen.pct_long = 40;
   gen.max_len  = 64;
   set_backpressure(60);
@@ -363,6 +369,7 @@ task automatic t_rand_knobs();
   int lat_min = 20;
   int lat_max = 160;
   line_pool p;
+  vec_mix(6);
   void'($value$plusargs("HOT=%d", hot));
   void'($value$plusargs("MANY=%d", many));
   void'($value$plusargs("PCT_READ=%d", pct_read));
@@ -396,6 +403,7 @@ endtask
 
 task automatic t_err_correctable();
   line_pool p = mixed_pool(4, 48);
+  vec_mix(6);
   set_errors(60, 120, 0);
   run_random(n_ops, p, 35, 30);
   finish_test();
@@ -403,6 +411,7 @@ endtask
 
 task automatic t_err_mixed(bit ue_error);
   line_pool p = mixed_pool(4, 64);
+  vec_mix(6);
   set_mode(0, ue_error);
   set_errors(40, 80, 120);
   run_random(n_ops, p, 35, 30);
@@ -412,6 +421,7 @@ endtask
 task automatic t_err_ue_toggle();
   line_pool p = mixed_pool(4, 40);
   bit done = 0;
+  vec_mix(6);
   set_errors(20, 40, 150);
   fork
     begin
@@ -430,6 +440,7 @@ endtask
 
 task automatic t_err_marked();
   line_pool p = mixed_pool(4, 48);
+  vec_mix(6);
   set_mark(0, 3, 1);
   set_mark(1, 9, 1);
   set_errors(40, 150, 40);
@@ -444,6 +455,7 @@ endtask
 task automatic t_wr_credit_hold();
   line_pool p = mixed_pool(6, 32);
   bit done = 0;
+  vec_mix(6);
   set_wb_delay(16);
   hang_cycles = 60000;
   fork
@@ -469,6 +481,7 @@ endtask
 
 task automatic t_few_credits();
   line_pool p = mixed_pool(4, 40);
+  vec_mix(6);
   foreach (sched[s]) begin
     sched[s].rd_credits = 1 + s;
     sched[s].wr_credits = 1;
@@ -482,6 +495,7 @@ endtask
 task automatic t_reset_mid();
   line_pool p = mixed_pool(6, 32);
   bit done = 0;
+  vec_mix(6);
   set_errors(20, 40, 40);
   fork
     begin

@@ -69,6 +69,8 @@ module tb_top;
   logic [ 39:0] amo_req_addr = 0;
   logic [127:0] amo_req_operand0 = 0;
   logic [127:0] amo_req_operand1 = 0;
+  logic [127:0] amo_req_operand2 = 0;
+  logic [127:0] amo_req_operand3 = 0;
   wire          amo_rsp_valid;
   logic         amo_rsp_ready = 0;
   wire  [  9:0] amo_rsp_tag;
@@ -266,6 +268,7 @@ module tb_top;
   `include "tb_retain.svh"
   `include "tb_mgmt.svh"
   `include "tb_sched.svh"
+  `include "tb_vec.svh"
 
   // ==========================================================================
   // Cycle loop
@@ -330,6 +333,7 @@ module tb_top;
       if (apb_first_state != 0) apb_first_step();
       axi_sample();
       amo_sample();
+      vec_sample();
 
       // A reset asked for by a test is asserted just after this edge, with
       // every input idle, so that no return or credit is driven in reset
@@ -528,7 +532,12 @@ module tb_top;
   `include "tb_tests_retain_review.svh"
   `include "tb_tests_retain.svh"
   `include "tb_tests_stamps.svh"
+  `include "tb_tests_vec.svh"
   `include "tb_dispatch.svh"
+
+  // Cover points after the tests, to keep the random streams of the tests
+  // as they were
+  `include "tb_vec_cov.svh"
 
   function automatic void summary();
     $display("summary: %0d cycles", cycle);
