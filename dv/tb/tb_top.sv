@@ -163,6 +163,8 @@ module tb_top;
       .amo_req_addr      (amo_req_addr),
       .amo_req_operand0  (amo_req_operand0),
       .amo_req_operand1  (amo_req_operand1),
+      .amo_req_operand2  (amo_req_operand2),
+      .amo_req_operand3  (amo_req_operand3),
       .amo_rsp_valid     (amo_rsp_valid),
       .amo_rsp_ready     (amo_rsp_ready),
       .amo_rsp_tag       (amo_rsp_tag),
