@@ -840,3 +840,148 @@ The rate is not a target. A line takes 17 cycles from its write completion
 to its next write command, five more than the 12 of N / (W + 12) in the
 Soundings-AMO Design Review, RC-2, so the rate is 3.6% below that figure.
 ``meas_retain_rate`` prints it and does not fail on it.
+
+10 Vector Reduce Atomics
+========================
+
+10.1 Reference model
+--------------------
+
+The reference model adds each lane of a vector op exactly, with no code of
+the RTL and no floating-point library. The two significands are put on the
+scale of the smaller exponent in a 288-bit integer, added or subtracted as
+sign and magnitude, and rounded once to nearest, ties to even, with the
+overflow, NaN and zero rules of the Interface Specification, section 15.2.
+One function serves binary32 and bfloat16, whose exponent fields are the
+same. A vector op is applied in arrival order from the accept interface like
+any atomic, covers the whole line, answers data 0, and leaves a poisoned line
+and its poison unchanged. ``model_vec`` checks the lane adder against the
+2,100 binary32 vectors of SoftFloat in ``dv/tests/cases``, against 40,000
+random sums of the host (a bfloat16 sum as the binary32 sum of the widened
+lanes rounded again to bfloat16, which is exact because binary32 holds more
+than twice the bfloat16 precision plus two bits), and against 28 values
+worked out by hand. It also checks the legal pairs of op, size and offset.
+
+The random tests of the top list (``rand_*``, ``mode_switch``,
+``backpressure``, ``long_bursts``, ``err_*``, ``wr_credit_hold``,
+``few_credits``, ``reset_mid`` and the rows that run them with other
+plusargs) send vector ops as 6% of their atomics (8% in ``rand_amo_hot``),
+on the shared and hot lines of their pools, with 3% of them illegal.
+``+PCT_VEC`` sets the share. Each lane operand is one of twelve special
+values in 20% of lanes and an ordinary value near 1.0 otherwise.
+
+10.2 Tests and cover points
+---------------------------
+
+The tests of the vector ops are in ``dv/lists/vec.list``, each with a fixed
+seed and the cycle watchdog of ``tb_top``. Every response, read beat and
+write-back is compared with the reference model. The tests are listed below.
+
+.. list-table:: Tests of the vector reduce atomics
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - Case
+     - Cover point
+   * - ``model_vec``
+     - Lane adder of the model, legal pairs
+     -
+   * - ``vec_smoke``
+     - Both ops on fills and on buffered lines of both pipelines, read back
+     -
+   * - ``vec_decerr``
+     - Ops 11 and 12 with sizes 0 to 5 and 7, size 6 with the 14 other op
+       codes, both ops at offsets 1, 2, 4, 8, 16, 32, 48 and 63. Every one
+       is answered DECERR with data 0, none reaches a tracker, and the line
+       is unchanged
+     -
+   * - ``vec_nan_zero``
+     - -0.0 added to quiet, signalling and negative NaNs with payloads,
+       integer words (0xFFFFFFFF, 0x7FFFFFFF) and ordinary values, in both
+       formats, on a fill and on a buffered line. The model is compared
+       with hand values, and the line read back with the model, bit for bit
+     - ``c_vec_lane_qnan32``, ``c_vec_lane_snan32``,
+       ``c_vec_lane_negnan32``, ``c_vec_lane_qnan16``,
+       ``c_vec_lane_snan16``, ``c_vec_lane_negnan16``,
+       ``c_vec_lane_sub16``
+   * - ``vec_poison``, ``vec_poison_err``
+     - Vector ops on UE fills and on the buffered poisoned line, in POISON
+       and ERROR mode, then a read of the old data. No write command is
+       sent for those lines. Vector ops on corrected fills are performed and
+       each such line is written back once
+     -
+   * - ``vec_fwrite_cancel``
+     - Partial writes, vector ops, more partial writes and a full write
+       queued on a fill, then a vector op and a read, in folding and in
+       strict mode
+     -
+   * - ``vec_scalar_mix``, ``vec_scalar_mix_strict``
+     - Vector ops with FADD, ADD, SWAP, CAS and XOR on one line and on
+       overlapping words, queued on a fill and on the buffered line, with a
+       vector op straight behind an FP add of a lane
+     - ``c_pipe_vec_behind_fadd``
+   * - ``vec_hot_retain``
+     - Four hot accumulators with the retained line cache on, written back
+       between bursts, so that later bursts start on served reads
+     -
+   * - ``vec_patrol``
+     - A patrol scrub among 40 queued vector ops on one line, on a
+       corrected, a clean and an uncorrectable fill. The line is read once
+       and written once, or not written when poisoned
+     -
+   * - ``vec_reset``
+     - Reset with vector ops queued on fills and in the adder on a buffered
+       line, then a vector op shown in the first cycle after reset
+     -
+   * - ``vec_backpressure``
+     - 48 vector ops held by ``amo_rsp_ready`` low for 600 cycles, then
+       random traffic with 40% vector ops and ready at 30%
+     -
+   * - ``vec_stall``, ``vec_stall_strict``
+     - 64 vector ops to one filling line, then one scalar atomic to each
+       of eight buffered lines of both pipelines. Each scalar's latency from the
+       cycle it is shown is checked against the bound below
+     -
+   * - ``vec_stall_limit``, ``vec_stall_limit_strict``
+     - The same with 100 vector ops, so that four wait at the limit and
+       hold back the atomic port. Each waiting op must be accepted only
+       after enough ops were answered, and the first within the bound of
+       the oldest op
+     - ``c_vec_held_96``
+   * - ``vec_rand_shared``, ``vec_rand_shared_strict``
+     - Random vector and scalar ops with reads and writes on six shared
+       lines, 35% vector ops
+     -
+   * - ``meas_vec_hit``, ``meas_vec_fold``, ``meas_vec_contexts``,
+       ``meas_vec_rmw``, ``meas_vec_pwrite_beside``
+     - The figures of section 10.3
+     - ``c_vec_held_96``
+
+The cover points ``c_vec_*`` are ``cover property`` statements of
+``tb_top`` on events of the reference model, because the lanes of a line
+are not visible at the ports. A lane class is hit when a vector op is
+accepted on a line whose lane holds that class, and ``c_vec_lane_sub16``
+when an old, operand or result bfloat16 lane is subnormal.
+``c_vec_held_96`` is hit when 96 vector ops of one pipeline have been
+accepted and not yet answered. An op retires a cycle or two before its
+response, so this count can only exceed the entries held.
+
+The bound of the scalar atomics in the ``vec_stall`` tests is taken from
+the Interface Specification, sections 12.2 and 15.5. A scalar shown in
+cycle t, behind vector ops of which the last was accepted in cycle v, must
+respond by max(t, v) + 1 + 4n + 10, with n the requests of its source at its
+pipeline shown before it and accepted after t, and 10 the in-context bound
+of 12.2 with c = 3, s = 3 and f = 0. A scalar of the other pipeline adds 5
+cycles for the atomic intake to take the next request. The first vector op
+over the limit waits for the oldest one, whose bound with k = 1, f = 1,
+c = 3, s = 3 and one cycle for its operand read is a + R + 18 from its
+acceptance a.
+
+10.3 Figures
+------------
+
+The figures of the vector ops are listed below, each printed by the test
+named and run with ``make test TESTS=<test>`` at the seed of its list line.
+The targets are those of the Interface Specification, section 15.6.
+

@@ -544,13 +544,13 @@ endtask
 // Store entries held by vector ops
 // ============================================================================
 
-// Vector ops to one line that is filling, then scalar atomics to buffered
-// lines in both pipelines. With more vector ops than the limit, the first
+// Vector ops to one line that is filling, then one scalar atomic to each of
+// eight buffered lines in both pipelines. With more vector ops than the limit, the first
 // one over it waits for a retirement and holds back the atomic port. Each
 // scalar is checked against the bound of that wait and of its own hit.
 task automatic t_vec_stall(bit strict, int n_vec);
   bit [39:0] line = fresh_line(0);
-  bit [39:0] buffered[4];
+  bit [39:0] buffered[8];
   amo_exp    all[$];
   amo_exp    vecs[$];
   amo_exp    scalars[$];
@@ -593,8 +593,8 @@ task automatic t_vec_stall(bit strict, int n_vec);
     all.push_back(e);
     amo_send(e);
   end
-  for (int k = 0; k < 24; k++) begin
-    amo_exp e = amo_op(OP_ADD, 3, buffered[k % 4] + 40'(8 * (k / 4)), 128'(k));
+  foreach (buffered[k]) begin
+    amo_exp e = amo_op(OP_ADD, 3, buffered[k] + 40'd8, 128'(k));
     scalars.push_back(e);
     all.push_back(e);
     amo_send(e);
