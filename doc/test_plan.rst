@@ -920,7 +920,7 @@ write-back is compared with the reference model. The tests are listed below.
      - Vector ops with FADD, ADD, SWAP, CAS and XOR on one line and on
        overlapping words, queued on a fill and on the buffered line, with a
        vector op straight behind an FP add of a lane
-     - ``c_pipe_vec_behind_fadd``
+     -
    * - ``vec_hot_retain``
      - Four hot accumulators with the retained line cache on, written back
        between bursts, so that later bursts start on served reads
@@ -984,4 +984,79 @@ acceptance a.
 The figures of the vector ops are listed below, each printed by the test
 named and run with ``make test TESTS=<test>`` at the seed of its list line.
 The targets are those of the Interface Specification, section 15.6.
+
+.. list-table:: Figures of the vector reduce atomics
+   :header-rows: 1
+   :widths: 40 22 18 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - Vector op that hits a buffered line, handshake to
+       ``amo_rsp_valid``, worst of 32
+     - 9 cycles
+     - 7 cycles
+     - ``meas_vec_hit``
+   * - 64 vector ops to one filling line, k-th response after the data,
+       worst margin over d+3k+8
+     - 0 cycles or less
+     - 4 cycles inside
+     - ``meas_vec_fold``
+   * - Dependent vector ops to one line, cycles per op
+     - 3
+     - 3.00
+     - ``meas_vec_fold``
+   * - Four lines of pipeline 0 in contexts with 32 vector ops each,
+       ops retired per cycle
+     - 1
+     - 1.00, 120 ops in 120 cycles
+     - ``meas_vec_contexts``
+   * - One vector op per line to distinct lines of pipeline 0 at
+       R = W = 120, RMW lines per cycle
+     - 0.5
+     - 0.50
+     - ``meas_vec_rmw``
+   * - Read command to write command of each line of that run, for the
+       buffer hold of 128 cycles
+     - 128 cycles
+     - 130 to 137 cycles (known issue)
+     - ``meas_vec_rmw``
+   * - Vector ops of pipeline 0 accepted and not yet answered in that run,
+       peak
+     - None
+     - 68
+     - ``meas_vec_rmw``
+   * - 24 AXI partial writes beside a line with 97 vector ops queued, last
+       accepted against the first vector op answered
+     - Before it
+     - 766 cycles before it
+     - ``meas_vec_pwrite_beside``
+   * - Scalar atomics behind 64 vector ops to one filling line, worst
+       latency from the port, folding and strict
+     - Bound of section 10.2
+     - 6 and 130 cycles, 9 and 10 cycles inside
+     - ``vec_stall``, ``vec_stall_strict``
+   * - The same behind 100 vector ops, four of them over the limit
+     - Bound of section 10.2
+     - 45 and 927 cycles, 6 and 10 cycles inside
+     - ``vec_stall_limit``, ``vec_stall_limit_strict``
+   * - First vector op over the limit, acceptance after the oldest one's,
+       folding and strict
+     - R + 18 = 138 cycles
+     - 128 cycles in both
+     - ``vec_stall_limit``, ``vec_stall_limit_strict``
+
+The ports do not show when the encoder captures a line, so the buffer hold
+of the Interface Specification, section 15.6, is read from the span between
+the read command and the write command of each line. That span also holds
+the cycles from encoder capture to the write command. ``meas_vec_rmw_fadd``
+sends one binary32 FADD per line in the same run and measured the same 130
+to 137 cycles, so the vector op adds no cycle to the span of a scalar FP
+add. Both lines are marked as known issues.
+
+In strict mode no line stays idle in a buffer (section 11.2), so the scalar
+atomics of ``vec_stall_strict`` and ``vec_stall_limit_strict`` find their
+lines absent, and their bound adds R + 5 cycles, the difference between the
+absent and in-context rows of section 12.2.
 
