@@ -1021,6 +1021,16 @@ module snd_pipe_tb;
       drain_responses();
       repeat (10) @(posedge clk);
     end
+    // Poisoned lines: answered by the UE mode, line unchanged
+    for (int i = 0; i < 4; i++) begin
+      u_dram.make_poisoned(line + 16 + i);
+      cfg_ue_error <= (i >= 2);
+      @(posedge clk);
+      send_vec(line + 16 + i, i % 2, rand_vec_line(i % 2), tag);
+      send_vec(line + 16 + i, i % 2, rand_vec_line(i % 2), tag);
+      drain_responses();
+    end
+    cfg_ue_error <= 1'b0;
     $display("MEASURE vec_latency worst %0d cycles (target 7)", worst);
     if (worst > 7) fail($sformatf("vector hit latency %0d cycles exceeds 7", worst));
   endtask
@@ -1068,7 +1078,7 @@ module snd_pipe_tb;
   // Peak of the store entries held by vector ops
   int vec_held_max = 0;
   always @(posedge clk) begin
-    if (rst_n && int'(u_dut.u_tracker.tk_vec_count_q) > vec_held_max) vec_held_max = int'(u_dut.u_tracker.tk_vec_count_q);
+    if (rst_n && int'(u_dut.u_tracker.u_vec_count.vc_count_q) > vec_held_max) vec_held_max = int'(u_dut.u_tracker.u_vec_count.vc_count_q);
   end
 
   // One vector op per line, R = W = 120: the RMW rate and the buffer hold
@@ -1118,14 +1128,14 @@ module snd_pipe_tb;
     u_dram.rd_lat_max = 600;
     for (int k = 0; k < 110; k++) send_vec(hot, k % 2, rand_vec_line(k % 2), tag);
     t0 = cyc;
-    while (u_dut.u_tracker.tk_vec_count_q != 7'd96 && cyc - t0 < 400) @(posedge clk);
-    if (u_dut.u_tracker.tk_vec_count_q != 7'd96) fail("vector ops never reached the store limit");
+    while (u_dut.u_tracker.u_vec_count.vc_count_q != 7'd96 && cyc - t0 < 400) @(posedge clk);
+    if (u_dut.u_tracker.u_vec_count.vc_count_q != 7'd96) fail("vector ops never reached the store limit");
     repeat (20) @(posedge clk);
     for (int i = 0; i < 24; i++) send_write(33'h0_0007_4000 + i, rand_line(), 64'h00ff_0000_0000_ff00);
     t0 = cyc;
     while (wr_q.size() != 0 && cyc - t0 < 200) begin
       @(posedge clk);
-      if (u_dut.u_tracker.tk_vec_count_q != 7'd96) waited = 1;
+      if (u_dut.u_tracker.u_vec_count.vc_count_q != 7'd96) waited = 1;
     end
     $display("MEASURE vec_limit: %0d store entries held by vector ops, 24 partial writes accepted in %0d cycles%s",
              vec_held_max, cyc - t0, waited ? ", a vector op retired meanwhile" : "");
