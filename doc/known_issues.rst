@@ -47,8 +47,10 @@ Synthesis and Timing document, sections 4.2 and 5.
        cycles (``pipe_vec_rmw``). The integer RMW test has READY lines too,
        with a longest hold of 180 cycles.
    * - Vector targets at the ports
-     - Not measured in this revision's tests. The pipeline figures are in
-       the Line Pipeline document, section 12.
+     - Measured by the ``meas_vec_*`` tests of ``dv/lists/vec.list``, whose
+       figures are in the Test Plan, section 10.3. The buffer hold cannot
+       be read at the ports (section 4.1). The pipeline figures are in the
+       Line Pipeline document, section 12.
 
 2 Checks Not Run or Partly Run
 ==============================
@@ -309,8 +311,10 @@ The checks below cover less than the plan of the vector ops asks for.
      - ``vec_scalar_mix`` and ``vec_scalar_mix_strict`` send a vector op
        straight behind a binary32 FADD of one lane of the same line, on a
        fill and on the buffered line, and the results are compared with the
-       reference model. No cover point of the pipeline shows that the two
-       met in the adders, so the test plan names none.
+       reference model. Whether they hit ``c_pipe_vec_behind_fadd`` of the
+       pipeline was not measured, because ``make coverage`` was not run on
+       this revision, so the test plan names that point for the pipeline
+       tests only.
    * - Scalar bound behind the limit
      - The bound of the ``vec_stall`` tests is built from sections 12.2 and
        15.5 with c = 3 and s = 3 and 5 cycles for the other pipeline's
