@@ -63,6 +63,7 @@ function automatic void amo_drive();
     if (t >= 0) begin
       amo_cur     = amo_q.pop_front();
       amo_cur.tag = 10'(t);
+      amo_cur.t_shown = cycle + 1;
       tag_busy[t] = 1;
       amo_req_tag      <= amo_cur.tag;
       amo_req_op       <= amo_cur.op;

@@ -270,6 +270,7 @@ module tb_top;
   `include "tb_retain.svh"
   `include "tb_mgmt.svh"
   `include "tb_sched.svh"
+  `include "tb_vec.svh"
 
   // ==========================================================================
   // Cycle loop
@@ -334,6 +335,7 @@ module tb_top;
       if (apb_first_state != 0) apb_first_step();
       axi_sample();
       amo_sample();
+      vec_sample();
 
       // A reset asked for by a test is asserted just after this edge, with
       // every input idle, so that no return or credit is driven in reset
@@ -532,7 +534,12 @@ module tb_top;
   `include "tb_tests_retain_review.svh"
   `include "tb_tests_retain.svh"
   `include "tb_tests_stamps.svh"
+  `include "tb_tests_vec.svh"
   `include "tb_dispatch.svh"
+
+  // Cover points after the tests, to keep the random streams of the tests
+  // as they were
+  `include "tb_vec_cov.svh"
 
   function automatic void summary();
     $display("summary: %0d cycles", cycle);
