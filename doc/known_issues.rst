@@ -345,7 +345,7 @@ The checks below cover less than the plan of the vector ops asks for.
      - The testbench counts vector ops accepted and not yet answered, per
        pipeline, which can exceed the entries held by the one or two cycles
        from retirement to response. ``c_vec_held_96`` and the peaks of the
-       Test Plan, section 10.3, use that count. The count of the tracker
+       Test Plan, section 11.3, use that count. The count of the tracker
        itself is checked only by the bound checkers of the pipeline.
    * - Lane classes at the top level
      - The cover points ``c_vec_lane_*`` take the lane classes from the
