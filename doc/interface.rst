@@ -1968,7 +1968,10 @@ pipeline (VEC_STORE_MAX). A vector op that reaches the tracker while vector
 ops hold 96 entries of its pipeline, or while no entry is free, waits at the
 head of that pipeline's atomic source. The atomics behind it in the same
 pipeline wait too, and once the atomic intake of that pipeline is full
-``amo_req_ready`` falls, which holds back requests to both pipelines.
+``amo_req_ready`` falls, which holds back requests to both pipelines. A
+waiting vector op holds back nothing that was accepted before it: the reads,
+write-backs and queued requests of its line and of every other line go on,
+so the vector ops that hold entries retire.
 
 The wait ends when a vector op of the pipeline retires. The oldest vector op
 holding an entry was accepted before the waiting one, so the wait is bounded

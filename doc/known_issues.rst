@@ -57,7 +57,8 @@ Synthesis and Timing document, sections 4.2 and 5.
 
 The checks below have not been run, or cover less than the whole design.
 The layout, equivalence and gate-level runs named were made on 2026-12-21, on
-the RTL of this revision.
+the RTL of release 1.1. None of them has been run on the patrol repair or the
+vector reduce ops of this revision, so this revision is not a release.
 
 .. list-table::
    :header-rows: 1
@@ -69,19 +70,23 @@ the RTL of this revision.
      - ``make pnr`` lays out the whole engine at reduced sizes (32 tracker
        entries, 32 buffers, 64 pool slots, 16 reorder slots, 32
        write-pending slots, 16-line retained line caches), not at full
-       size. Its run on this revision passed: every net routed, no router
+       size. Its run on release 1.1 passed: every net routed, no router
        DRC violation, and setup and hold met at WC and BC (Synthesis and
-       Timing, section 6.4).
+       Timing, section 6.4). It has not been run on this revision. The
+       reduced sizes keep 16 store entries, below the 96 that vector ops may
+       hold at full size, and the size script does not yet scale
+       ``VEC_STORE_MAX``, so the reduced engine of this revision is not yet
+       defined.
    * - Equivalence of the routed netlist
      - ``make equiv`` proved the routed netlist (in 1,136 s) and the
-       synthesized netlist (in 1,549 s) of the reduced engine of this
-       revision equal to the RTL at the same sizes, and the routed netlist
+       synthesized netlist (in 1,549 s) of the reduced engine of release
+       1.1 equal to the RTL at the same sizes, and the routed netlist
        equal to the synthesized one register by register (in 50 s). The
        engine at full size, power connections and timing are not covered
        (Synthesis and Timing, section 7).
    * - Gate-level simulation
      - ``make synth gate`` passed all 5 tests of the gate list on the
-       547,812-cell netlist of this revision: reset from an unknown state
+       547,812-cell netlist of release 1.1: reset from an unknown state
        with idle and with unknown payload inputs, and ``rand_mixed``,
        ``err_correctable`` and ``reset_mid`` of the top-level list. The
        retained line cache is off in them, as after reset, so no gate-level
@@ -93,7 +98,7 @@ the RTL of this revision.
        gate-level test runs patrol scrub or starts from a random state.
    * - Simulation of the reduced engine
      - The top-level testbench runs on the reduced include files, outside
-       any make target. On this revision it ran the 10 random tests of the
+       any make target. On release 1.1 it ran the 10 random tests of the
        top-level list at their list seeds with ``SCH_ID_W`` = 7 and 5-bit
        entry and write-pending indices. 9 passed. The tenth,
        ``rand_mixed_wl``, checks that 128 writes were outstanding, the
@@ -141,11 +146,14 @@ the RTL of this revision.
        in the cycle model, a store of 2 entries and a limit of 1.
    * - Vector adds held at the limit
      - ``cycle_vector_progress-no-RULE_VEC_LEFT_OUT`` deadlocks when a vector
-       add held at the store limit is presented to the tracker, because a
+       add held at the store limit stays presented to the tracker, because a
        presented request holds off the re-read and the end of its line
-       (Protocol Models document, section 5.4). The specification and the
-       Line pipeline document do not yet say that such a vector add is left
-       out of arbitration.
+       (Protocol Models document, section 5.4). The source arbiter of the
+       pipeline takes the atomic source out of arbitration from the cycle
+       after the tracker refuses a vector op at the limit until the count
+       falls, so the op is presented for one cycle only. This is checked by
+       ``vec_stall_limit`` and ``vec_stall_limit_strict``, which hold four
+       vector ops over the limit and pass, and is not proved.
    * - Equivalence of the renamed tracker with release 1.0
      - ``make equiv-release`` proves the hazard tracker and the
        write-pending table equal to release 1.0 at the reduced sizes of
