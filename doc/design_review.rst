@@ -641,3 +641,84 @@ changed with it.
      - ``make test TESTS='retain_rc3 retain_rc3_reads retain_rc3_pwrite'``:
        0.50, 0.50 and 0.51 lines per cycle.
      - Passes
+
+8 Review of the Vector Reduce Atomics
+=====================================
+
+The plan of the vector reduce atomics (Interface 15, Design) was reviewed by
+a reviewer who had only the requirements and the plan. The cases below were
+shown with a concrete failing case, and the plan was changed as the fix
+column says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 7 24 25 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - VR-1
+     - Vector ops to distinct lines at one request per cycle across both
+       pipelines, with a 120-cycle read. Each op holds a store entry for
+       about 129 cycles, so a limit of 48 entries is reached by cycle 96
+       and the pipeline carries 48 / 129 = 0.37 lines per cycle. Even 64
+       entries give 0.496.
+     - high
+     - The write data store has 128 entries per pipeline, of which vector
+       ops may hold 96 (Interface 15.5).
+     - ``meas_vec_rmw``: 0.50 lines per cycle at the ports, at most 68
+       vector ops of pipeline 0 accepted and not answered. ``pipe_vec_rmw``:
+       0.498 lines per cycle, 67 entries held at the peak. ``c_vec_held_96``
+       is hit by ``vec_stall_limit``.
+     - Open: 0.498 at the pipeline (Known Issues)
+   * - VR-2
+     - 64 vector ops to one filling line, then scalar atomics to buffered
+       lines in both pipelines. At the store limit the vector op at the
+       head of the atomic intake waits, the intake fills, and the port
+       stops atomics for both pipelines for about 110 cycles, in strict
+       mode for thousands.
+     - high
+     - With 128 entries and a limit of 96 the budgeted cases never reach
+       the limit. The specification states the stall at the limit and its
+       bound (Interface 15.5).
+     - ``vec_stall`` and ``vec_stall_strict``: scalar latencies within the
+       bound, 9 and 10 cycles inside. ``vec_stall_limit`` and
+       ``vec_stall_limit_strict``: four vector ops over the limit, scalars
+       6 and 10 cycles inside, the first op over the limit accepted 128
+       cycles after the oldest against R + 18 = 138. ``vec_rand_shared``
+       and ``vec_rand_shared_strict``: per-line order against the reference
+       model. ``cycle_vector`` and ``cycle_vector_progress`` of the protocol
+       models.
+     - Passes
+   * - VR-3
+     - The plan said that a lane added to -0.0 is unchanged. A lane holding
+       a NaN, or an integer such as 0xFFFFFFFF whose bits form one, comes
+       back as the canonical NaN.
+     - medium
+     - Every lane follows the NaN rule of FADD, and the specification says
+       so (Interface 15.2).
+     - ``vec_fp_add_gaps``, ``vec_fp_add_back_to_back`` and
+       ``vec_fp_add_gaps_s3`` with the negative-zero vectors of both
+       formats; ``vec_nan_zero`` at the top level, bit for bit against the
+       reference model.
+     - Passes
+   * - VR-4
+     - A missed vector op holds its buffer for 1 + 120 + 3 + 1 + 1 + 3 + 1 =
+       130 cycles, because its operand comes from the store, which a scalar
+       FADD does not read. 64 buffers then carry at most 0.49 lines per
+       cycle.
+     - high
+     - The head op's pool slot and store entry are to be read while the
+       fill is in the decoder, so that the op enters the adder as its line
+       reaches the context (Design). The RTL reads the operand one cycle
+       before issue, once the head op is in its context's op queue, which
+       happens in the cycle the line arrives, so this fix is not built.
+     - ``pipe_vec_rmw``: mean buffer hold 126.6 cycles, longest 208 while a
+       line waits for a context. ``meas_vec_rmw``: read command to write
+       command 130 to 137 cycles per line, the same span as one FADD per
+       line (``meas_vec_rmw_fadd``). Both are known issues of
+       ``make test``.
+     - Open (Known Issues)
