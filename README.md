@@ -12,10 +12,16 @@ ASAP7. The testbenches are SystemVerilog.
 Release 1.1 is tagged `v1.1`. It adds the retained line cache to release 1.0
 (`v1.0`), registers the read command pick so that the whole engine meets
 320 MHz by the estimate of synthesis, and names the tracker's signals in
-whole words. Every feature of the Interface Specification is built, every CI
-target passes except `make test`, where `pipe_retain_toggle` fails in this
-revision, `make pnr` passes, and no data corruption or hang is known.
-The issues that remain are listed at the end of this file.
+whole words.
+
+This revision adds two changes to release 1.1 that are not yet part of a
+release. A patrol read that finds the DRAM copy of a retained line
+uncorrectable now takes the retained line and writes it back. The vector
+reduce atomics VFADD32 and VFADDBF16 are built and wired into `snd_top`, with
+their tests, proofs and mutant rows, but two figures of their plan are missed
+at the pipeline, and layout, equivalence and gate-level runs have not been
+made on this revision. The issues that remain are listed at the end of this
+file.
 
 ## Block diagram
 
@@ -114,6 +120,20 @@ its plan, stated in the Interface Specification, section 14.2.
 | Lines per cycle per pipeline of those 16 hot lines at W = 120 | N / (W + 12) = 0.121, a budget | 0.117 | `meas_retain_rate` |
 | RMW lines per cycle per pipeline, cache on and no hits: atomics, partial writes, lone reads beside | 0.5 | 0.504, 0.504, 0.500 | `pipe_rmw_amo_retain`, `pipe_rmw_pwrite_retain`, `pipe_rmw_mixed_retain` |
 | RMW lines per cycle per pipeline, cache on and no hits: one FP add per line, lone reads beside, partial writes, R = W = 120 | 0.5 | 0.50, 0.50, 0.51 | `retain_rc3`, `retain_rc3_reads`, `retain_rc3_pwrite` |
+
+The vector reduce atomics add the figures below, targets of the Interface
+Specification, section 15.6. The figures at the ports are those of the
+Test Plan, section 11.3.
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| Vector op that hits a buffered line, handshake to `amo_rsp_valid` | 9 cycles | 7 cycles | `meas_vec_hit` |
+| k-th of 64 vector ops to one filling line, from the line's data | 3k + 8 cycles | 4 cycles inside | `meas_vec_fold` |
+| Dependent vector ops to one line | one every 3 cycles | one every 3.00 cycles | `meas_vec_fold` |
+| Four lines of one pipeline in contexts with vector ops queued | one op per cycle | 120 ops in 120 cycles | `meas_vec_contexts` |
+| One vector op per line, R = W = 120, lines per cycle per pipeline | 0.5 | 0.50 at the ports, 0.498 at the pipeline (missed) | `meas_vec_rmw`, `pipe_vec_rmw` |
+| Buffer hold in that run | 128 cycles | 130 to 137 cycles from read command to write command, up to 208 at the pipeline (missed) | `meas_vec_rmw`, `pipe_vec_rmw` |
+| AXI partial writes beside a line with 97 vector ops queued | accepted before a vector op retires | last accepted 766 cycles before the first vector op is answered | `meas_vec_pwrite_beside` |
 
 The cache is off after reset, so the first table was measured with it off.
 The pipeline tests of the hit latency, folding, dependent FP adds and the RMW
@@ -223,6 +243,13 @@ The Known Issues document in `doc/` holds, in short:
 
 - the whole engine meets 320 MHz by the estimate of synthesis with 9 ps to
   spare, less than the estimate moves between runs of equal logic;
+- the vector reduce ops miss two figures of their plan at the pipeline,
+  0.498 lines per cycle and a buffer hold above 128 cycles, because the head
+  op's operand is read when its line reaches the context, not during the
+  decode;
+- layout, equivalence and gate-level simulation were last run on release
+  1.1, not on this revision, and the reduced-size build does not yet scale
+  the store limit of the vector ops;
 - layout and equivalence cover the engine at reduced sizes, and gate-level
   simulation runs the netlist of synthesis without delays;
 - the renamed hazard tracker is proved equal to release 1.0 by the make
@@ -231,7 +258,9 @@ The Known Issues document in `doc/` holds, in short:
 - the cycle stamps of the two simulators are compared on one directed test,
   because their random streams differ, and not in the unit testbenches;
 - mutant M22 is proved equivalent at reduced size only, and the protocol
-  models hold the retained line cache at cut-down sizes only;
+  models hold the retained line cache and the vector adds at cut-down sizes
+  only, with the runs of the repair and the vector adds made one by one,
+  not in a full `make model`;
 - the proof of the retained line cache runs at 4 entries, no mutant row
   lies on the lookup and serve lines of the scheduler interface, four of
   its cover points are inferred at the ports, and the random test of the
