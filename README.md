@@ -152,14 +152,14 @@ and 2 (M47 and M54) are open while they have no finished equivalence proof
 (Mutant Table document).
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
-(`make synth-units`). The whole engine at full size, with the retained line
-cache, meets 320 MHz with 9 ps to spare by the estimate of synthesis
-(`make synth`). Figures and paths are in the Synthesis and Timing document
+(`make synth-units`). The whole engine at full size, with the patrol repair
+and the vector reduce ops, meets 320 MHz with 39 ps to spare by the estimate
+of synthesis (`make synth`), 639,189 cells. Figures and paths are in the Synthesis and Timing document
 in `syn/`.
 
 ## Layout
 
-The whole engine has 632,486 cells after synthesis, more than ten times the
+The whole engine has 639,189 cells after synthesis, more than ten times the
 40,000 cells up to which a block is laid out whole, so `make pnr` lays it out
 at reduced sizes: 32 tracker entries, 32 line buffers, 64 pool slots,
 16 store entries, 16 reorder slots and 32 write-pending slots per pipeline.
@@ -241,8 +241,9 @@ the tools document in `tools/`.
 
 The Known Issues document in `doc/` holds, in short:
 
-- the whole engine meets 320 MHz by the estimate of synthesis with 9 ps to
-  spare, less than the estimate moves between runs of equal logic;
+- the whole engine meets 320 MHz by the estimate of synthesis with 39 ps to
+  spare, where the estimate has moved 20 ps to 25 ps between runs of equal
+  logic, and with 5 ps and 9 ps in the runs of each change alone;
 - the vector reduce ops miss two figures of their plan at the pipeline,
   0.498 lines per cycle and a buffer hold above 128 cycles, because the head
   op's operand is read when its line reaches the context, not during the
