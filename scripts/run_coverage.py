@@ -292,6 +292,28 @@ def percent(hit, total):
 # Main
 # ----------------------------------------------------------------------------
 
+
+# Tests that fail in the coverage build alone, each with its reason. They run
+# and count like xfail rows. A line without a reason, or naming no test of
+# the lists, stops the run.
+KNOWN_FAILURES = "dv/coverage/known_failures.txt"
+
+
+def coverage_known_failures(tests):
+    names = {test[0] for test in tests}
+    known = set()
+    if not os.path.exists(KNOWN_FAILURES):
+        return known
+    with open(KNOWN_FAILURES) as listing:
+        for number, line in enumerate(listing, 1):
+            words = line.split("#")[0].split(None, 1)
+            if not words:
+                continue
+            if len(words) < 2 or words[0] not in names:
+                sys.exit(f"coverage: {KNOWN_FAILURES}:{number}: needs a test of the lists and a reason")
+            known.add(words[0])
+    return known
+
 def main():
     verilator = env("COV_VERILATOR")
     vflags = env("COV_VFLAGS")
@@ -368,7 +390,7 @@ def main():
 
     # Tests of a testbench start as soon as it is built, while the others
     # still compile
-    xfails = {test[0] for test in tests if test[5]}
+    xfails = {test[0] for test in tests if test[5]} | coverage_known_failures(tests)
     results = {}
     start = time.time()
     futures = []
