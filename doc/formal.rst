@@ -496,9 +496,10 @@ the task.
      - 6
      - proved
 
-The tasks were last run on the revision that adds the patrol repair and the
-vector reduce ops, by ``make formal`` in the CI script on a clean clone
-(Known Issues lists the result of that run).
+All 85 property instances in 17 tasks passed, 84 proved for every
+reachable state and one to its bound, in ``make formal`` of the CI script on
+a clean clone of the revision that adds the patrol repair and the vector
+reduce ops.
 
 4 Planted Faults
 ================

@@ -144,7 +144,7 @@ the rate tests above).
 `make coverage` measured 99.9% of the RTL's lines (1,541 of 1,543) and 99.8%
 of its branches (1,015 of 1,017) over every test list, against 90%, and hit
 all 104 cover points of the test plan.
-`make formal` proves 80 properties in 16 tasks at reduced sizes, 79 of them
+`make formal` proves 85 properties in 17 tasks at reduced sizes, 84 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
 `make mutants` runs 60 deliberate one-line faults, each on a copy of the
 RTL: 53 are killed by their tests, 3 are proved equivalent, 2 are waived,
