@@ -141,9 +141,11 @@ rates print the same cycles with the cache enabled and no hits
 (`pipe_hit_latency_retain`, `pipe_fold_retain`, `pipe_fadd_chain_retain` and
 the rate tests above).
 
-`make coverage` measured 99.9% of the RTL's lines (1,541 of 1,543) and 99.8%
-of its branches (1,015 of 1,017) over every test list, against 90%, and hit
-all 104 cover points of the test plan.
+`make coverage` measured 99.9% of the RTL's lines (1,640 of 1,642) and 99.8%
+of its branches (1,085 of 1,087) over every test list, against 90%, and hit
+all 138 cover points of the test plan. Eight pipeline tests of the vector
+ops fail in its Verilator build alone, because of their testbench, and are
+listed there as known issues.
 `make formal` proves 85 properties in 17 tasks at reduced sizes, 84 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
 `make mutants` runs 60 deliberate one-line faults, each on a copy of the
