@@ -461,8 +461,24 @@ module snd_pipe_tb;
     return {d[63], 15'((e + 127) * 128 + int'(n) - 128)};
   endfunction
 
+  // Exact binary64 of a bfloat16 lane, built by hand because one simulator
+  // takes shortreal as real
   function automatic bit [63:0] bf16_wide(bit [15:0] h);
-    return $realtobits(real'($bitstoshortreal({h, 16'h0})));
+    bit s = h[15];
+    bit [7:0] e = h[14:7];
+    bit [6:0] f = h[6:0];
+    bit [6:0] ff;
+    int k;
+    if (e == 8'hff) return {s, 11'h7ff, f, 45'd0};
+    if (e != 8'h00) return {s, 11'(e) + 11'd896, f, 45'd0};
+    if (f == 7'd0) return {s, 63'd0};
+    ff = f;
+    k  = 0;
+    while (!ff[6]) begin
+      ff = ff << 1;
+      k++;
+    end
+    return {s, 11'(896 - k), ff[5:0], 46'd0};
   endfunction
 
   function automatic line_t vec_result(line_t old, line_t opnd, bit bf16);
