@@ -454,12 +454,21 @@ module snd_replay_seq (
   wire [STORE_W-1:0] sq_vo_rd_idx;
   wire [ LINE_W-1:0] sq_vec_operand;
 
+  // Vector op landing into an empty op queue
+  wire [ KIND_W-1:0] sq_f1_kind = fetch_payload[PAY_KIND_LSB+:KIND_W];
+  wire [ SIZE_W-1:0] sq_f1_size = fetch_payload[PAY_SIZE_LSB+:SIZE_W];
+  wire               sq_f1_first = sq_f1_valid_q && !sq_head_valid[sq_f1_ctx_q] && (sq_f1_kind == KIND_AMO) &&
+      (sq_f1_size == SIZE_64);
+
   snd_vec_operand u_vec_operand (
       .clk        (clk),
       .rst_n      (rst_n),
       .head_want  (sq_head_vec),
       .head_store (sq_head_store),
       .write_head (sq_head_write != {CONTEXTS{1'b0}}),
+      .first_valid(sq_f1_first),
+      .first_ctx  (sq_f1_ctx_q),
+      .first_store(fetch_payload[PAY_STORE_LSB+:STORE_W]),
       .issue_valid(sq_s0_vec),
       .issue_ctx  (sq_s0_ctx),
       .ready      (sq_vec_ready),

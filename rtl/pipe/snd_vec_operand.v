@@ -8,6 +8,9 @@ module snd_vec_operand (
     head_want,
     head_store,
     write_head,
+    first_valid,
+    first_ctx,
+    first_store,
     issue_valid,
     issue_ctx,
     ready,
@@ -26,6 +29,11 @@ module snd_vec_operand (
   input wire [CONTEXTS-1:0] head_want;
   input wire [CONTEXTS*STORE_W-1:0] head_store;
   input wire write_head;
+
+  // Vector op landing from the pool into an empty op queue
+  input wire first_valid;
+  input wire [CTX_W-1:0] first_ctx;
+  input wire [STORE_W-1:0] first_store;
 
   // Issue of a vector op
   input wire issue_valid;
@@ -58,13 +66,19 @@ module snd_vec_operand (
   wire [CONTEXTS-1:0] vo_pick;
   reg [CTX_W-1:0] vo_pick_ctx;
 
+  // The first op of a turn reads its operand in the cycle it lands from the
+  // pool, ahead of the heads already waiting, so that a vector op on a fill
+  // is ready when its line leaves the decoder.
+  wire vo_first = first_valid && !write_head;
+  wire [CTX_W-1:0] vo_read_ctx = vo_first ? first_ctx : vo_pick_ctx;
+
   snd_rr_arbiter #(
       .N(CONTEXTS)
   ) u_pick (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (vo_want),
-      .advance(1'b1),
+      .advance(!vo_first),
       .grant  (vo_pick)
   );
 
@@ -78,8 +92,8 @@ module snd_vec_operand (
     end
   end
 
-  assign rd_valid = (vo_want != {CONTEXTS{1'b0}});
-  assign rd_idx   = head_store[vo_pick_ctx*STORE_W+:STORE_W];
+  assign rd_valid = vo_first || (vo_want != {CONTEXTS{1'b0}});
+  assign rd_idx   = vo_first ? first_store : head_store[vo_pick_ctx*STORE_W+:STORE_W];
   assign ready    = vo_held_q | vo_land;
 
   // ==========================================================================
@@ -102,7 +116,7 @@ module snd_vec_operand (
   end
 
   always @(posedge clk) begin
-    vo_land_ctx_q <= vo_pick_ctx;
+    vo_land_ctx_q <= vo_read_ctx;
     if (vo_land_q && !vo_issue_land) begin
       vo_line_q[vo_land_ctx_q] <= rd_data;
     end

@@ -991,6 +991,9 @@ module snd_pipe_tb;
     hold_max = 0;
     hold_n = 0;
     wr_cmd_cycle.delete();
+    line_alloc_cycle.delete();
+    line_hold.delete();
+    line_capture.delete();
     for (int i = 0; i < lines; i++) begin
       line_addr_t line = 33'h0_0100_0000 + i;
       if (use_writes) send_write(line, rand_line(), 64'h0000_0000_ffff_0000);
@@ -1011,6 +1014,7 @@ module snd_pipe_tb;
              wr_cmd_cycle[first] - start, wr_cmd_cycle[last] - start, rate);
     $display("MEASURE rmw_rate buffer hold: mean %0.1f cycles, longest %0d, over %0d buffers", real'(hold_sum) /
              real'((hold_n == 0) ? 1 : hold_n), hold_max, hold_n);
+    report_line_hold("rmw_rate", wr_cmd_cycle[first], wr_cmd_cycle[last], 1'b0);
     if (rate < 0.5) fail("RMW rate below 0.5 lines per cycle");
   endtask
 
@@ -1099,6 +1103,50 @@ module snd_pipe_tb;
     if (rst_n && int'(u_dut.u_tracker.u_vec_count.vc_count_q) > vec_held_max) vec_held_max = int'(u_dut.u_tracker.u_vec_count.vc_count_q);
   end
 
+  // Line hold, buffer allocation to encoder capture, of each line of the
+  // RMW runs, with the capture cycle for the steady-state window
+  int line_alloc_cycle[line_addr_t];
+  int line_hold[$];
+  int line_capture[$];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_tracker.tk_alloc_buf) line_alloc_cycle[u_dut.u_tracker.req_line] = cyc;
+      for (int c = 0; c < 4; c++) begin
+        if (u_dut.trk_enc_take[c]) begin
+          line_addr_t l = u_dut.u_seq.ctx_line[c*33+:33];
+          if (line_alloc_cycle.exists(l)) begin
+            line_hold.push_back(cyc - line_alloc_cycle[l]);
+            line_capture.push_back(cyc);
+            line_alloc_cycle.delete(l);
+          end
+        end
+      end
+    end
+  end
+
+  // Line holds of the lines captured between two cycles
+  task automatic report_line_hold(string name, int from_cycle, int to_cycle, bit check);
+    int n = 0;
+    int over = 0;
+    int least = 1 << 30;
+    int most = 0;
+    int typical[int];
+    int mode = 0;
+    foreach (line_hold[i]) begin
+      if (line_capture[i] >= from_cycle && line_capture[i] <= to_cycle) begin
+        n++;
+        if (line_hold[i] > 128) over++;
+        if (line_hold[i] < least) least = line_hold[i];
+        if (line_hold[i] > most) most = line_hold[i];
+        typical[line_hold[i]]++;
+      end
+    end
+    foreach (typical[h]) if (!typical.exists(mode) || typical[h] > typical[mode]) mode = h;
+    $display("MEASURE %s line hold, allocation to encoder capture, %0d lines of the steady state: %0d to %0d cycles, %0d lines at %0d, %0d over 128 (target 128)",
+             name, n, least, most, typical[mode], mode, over);
+    if (check && (n == 0 || over != 0)) fail("line held over 128 cycles from allocation to encoder capture");
+  endtask
+
   // One vector op per line, R = W = 120: the RMW rate and the buffer hold
   task automatic test_vec_rmw();
     int lines = n_ops;
@@ -1121,6 +1169,9 @@ module snd_pipe_tb;
     hold_n = 0;
     vec_held_max = 0;
     wr_cmd_cycle.delete();
+    line_alloc_cycle.delete();
+    line_hold.delete();
+    line_capture.delete();
     for (int i = 0; i < lines; i++) send_vec(33'h0_0110_0000 + i, i % 2, rand_vec_line(i % 2), tag);
     while ((amo_q.size() || wr_cmd_cycle.size() < lines) && cyc - start < 40 * lines) @(posedge clk);
     if (wr_cmd_cycle.size() < lines) begin
@@ -1133,6 +1184,7 @@ module snd_pipe_tb;
     $display("MEASURE vec_rmw: %0.3f lines per cycle (target 0.5), buffer hold mean %0.1f longest %0d, peak %0d store entries held by vector ops",
              rate, real'(hold_sum) / real'((hold_n == 0) ? 1 : hold_n), hold_max, vec_held_max);
     if (rate < 0.5) fail("vector RMW rate below 0.5 lines per cycle");
+    report_line_hold("vec_rmw", wr_cmd_cycle[first], wr_cmd_cycle[last], $test$plusargs("check_hold"));
   endtask
 
   // Vector ops on a hot filling line reach the store limit; partial writes
