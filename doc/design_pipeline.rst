@@ -228,12 +228,15 @@ leaves the decoder, so the two never meet. ``rob_wr_*`` is registered.
 3.6 Vector ops
 --------------
 
-A vector op reads its operand from the write data store one cycle ahead of
-issue, into the operand register of its context (``snd_vec_operand``). The
-read is made as soon as the op is at the head of its context's op queue,
-while no write is at the head of any context, because a write reads the
-store in its issue cycle. An operand that arrives in the cycle its op issues
-goes straight to the execute stage. In the execute stage the vector adder
+A vector op reads its operand from the write data store at least one cycle
+ahead of issue, into the operand register of its context
+(``snd_vec_operand``). The first op of a turn is read in the cycle it lands
+from the pool into its empty op queue, taking the read port ahead of the
+heads already waiting, so that a vector op on a fill has its operand when
+its line leaves the decoder. Any other vector op is read once it is at the
+head of its op queue. No read is made while a write is at the head of any
+context, because a write reads the store in its issue cycle. An operand that
+arrives in the cycle its op issues goes straight to the execute stage. In the execute stage the vector adder
 takes the operand from a register and the working line as seen by an
 integer op, and the response (data 0) is pushed and the store entry freed
 as for any atomic. The sum replaces the whole working line 3 cycles later.
@@ -257,25 +260,32 @@ a+7    Sum written into the working line, line dirty
 
 For a line that is filling, the stages below were read from the trace of
 ``pipe_vec_fold``, with cycle *d* the cycle of ``sch_rd_data_valid``. The
-head op reaches the op queue of its context with the line, so its operand
-is read in that cycle and the op issues one cycle after an integer op would.
+head op's pool slot and store entry are both read while the codeword is in
+the decoder, so the op issues in the cycle its line reaches the context, as
+an integer op does.
 
 =====  =====================================================================
 Cycle  Action
 =====  =====================================================================
 d      Codeword into the decoder, context reserved
 d+1    Pool read of the head op
-d+3    Head op in the op queue, line in the context, operand read
-d+4    Issue (S0), the operand arrives
-d+5    Execute (S1), response pushed
-d+6    ``rsp_valid`` of the first op
-d+7    A write-back at once may be granted, as the sum is one cycle away
-d+8    Sum written into the working line and taken by the encoder
+d+2    Head op lands from the pool, operand read from the store
+d+3    Line in the context, operand arrives, issue (S0)
+d+4    Execute (S1), response pushed
+d+5    ``rsp_valid`` of the first op
+d+6    A write-back at once may be granted, as the sum is one cycle away
+d+7    Sum written into the working line and taken by the encoder
 =====  =====================================================================
+
+The early read needs the pool's read port in cycle d+1 and the store's in
+cycle d+2. A pool read of another context or a write at the head of a
+context delays it, and the op then reads its operand as a head op, a cycle
+or more later. A READY line's first op lands in the cycle after its load and
+is read in the same way.
 
 A vector op behind a vector op on its line issues 3 cycles after it and
 takes the sum at the adder input (section 3.3), so the k-th folded vector
-op answers at d+3k+3. Any other op behind a vector op waits until the sum
+op answers at d+3k+2. Any other op behind a vector op waits until the sum
 is in the working line. A scrub waits too, because its execute stage writes
 the working line back unchanged and would overwrite the sum. A vector op
 behind an FP add on its line executes as the FP result lands and takes it
@@ -285,7 +295,7 @@ A context may be granted its end while the sum of its last vector op is in
 the adder's last stage, but only as a write-back at once with no ops left in
 its queue. The context shows the sum on its line output in the landing
 cycle, so the encoder that takes the line in that cycle encodes the sum.
-This keeps a context for 8 cycles from a fill to the encoder, one cycle
+This keeps a context for 7 cycles from a fill to the encoder, one cycle
 less than an end granted as the sum lands. An integer op keeps it for 6.
 
 On a poisoned line the vector op answers POISON or SLVERR by the UE mode in
@@ -778,16 +788,21 @@ between lines, cache on and no hits,
 R = 120, W = 40
 Vector op on a buffered line, cycles        7          5                    ``pipe_vec_latency``
 from pipeline input to rsp_valid
-k-th of 64 folded vector ops, rsp_valid     d+3k+7     d+3k+3 (k = 1..64)   ``pipe_vec_fold``
+k-th of 64 folded vector ops, rsp_valid     d+3k+7     d+3k+2 (k = 1..64)   ``pipe_vec_fold``
 after the fill (R = 120)
 Dependent vector ops to one line            1 per 3    1 per 3              ``pipe_vec_fold``
 Vector ops queued on four lines in          1 per 1    96 in 96 cycles      ``pipe_vec_contexts``
 contexts
-RMW lines per cycle, one vector op per      0.5        0.498 (fails)        ``pipe_vec_rmw``
+RMW lines per cycle, one vector op per      0.5        0.504                ``pipe_vec_rmw``
 line, R = W = 120
-Buffer hold with one vector op per line,    128 at     126.6 mean, 208      ``pipe_vec_rmw``
+Buffer hold with one vector op per line,    128 at     125.5 mean, 203      ``pipe_vec_rmw``
 allocation to release, R = W = 120          most       longest
-Store entries held by vector ops at that    about 65   67 at peak           ``pipe_vec_rmw``
+Line hold with one vector op per line,      128 at     130 to 137 (fails)   ``pipe_vec_hold``
+allocation to encoder capture, lines of     most
+the steady state, R = W = 120
+Line hold with one integer op per line,     none       129 to 136           ``pipe_rmw_amo_w120``
+allocation to encoder capture, the same
+Store entries held by vector ops at that    about 65   66 at peak           ``pipe_vec_rmw``
 rate
 Partial writes beside vector ops holding    no wait    24 accepted in 25    ``pipe_vec_limit``
 96 entries                                             cycles, no vector
@@ -798,13 +813,24 @@ The vector targets at the pipeline are those of the Interface Specification,
 section 15.6, less the port register and the response return, the two cycles
 by which the integer hit differs between ``pipe_hit_latency`` and
 ``meas_hit_latency`` (one cycle, the response return, for the fold). A vector
-op takes a context for 8 cycles from its fill to the encoder against 6 for
-an integer op (section 3.6), so at 0.5 lines per cycle the four contexts are
-busy nearly all the time. Fills that find no context free wait in their
-buffers as READY lines, the mean buffer hold rises from 125.0 to 126.6
-cycles, and the rate falls to 0.498, below the target. ``pipe_vec_rmw`` is
-listed as a known issue. The buffer hold counted here ends when a line enters
-its context, and the longest hold is that of a READY line.
+op takes a context for 7 cycles from its fill to the encoder against 6 for
+an integer op (section 3.6), so at 0.5 lines per cycle the four contexts
+keep up with the fills, and the rate is that of integer ops. The buffer hold
+counted here ends when a line enters its context. It is 126 cycles for a
+line whose fill finds a context free, and longer for a fill that waits in
+its buffer as a READY line, most of all while the first lines of the run
+return faster than the contexts take them.
+
+The line hold counts from the buffer's allocation to the cycle the encoder
+takes the line (``pipe_vec_rmw`` and ``pipe_vec_hold`` record it for the
+lines captured between the 200th and the 1,800th write). 1,320 of the 1,601
+lines of that window took 130 cycles and the rest up to 137, against the
+128 of the target. From the line's arrival in its context to the encoder a
+vector op takes 4 cycles, the adder's 3 and the capture, so the 2 cycles
+over are those from allocation to the context, 126 against 124 in the plan
+(allocation 1, read 120, decoder 3). An integer op per line measures 129 on
+the same count. ``pipe_vec_hold`` fails on it and is listed as a known
+issue.
 
 Each RMW test queues all 2,000 lines at once, so the sources stay full and
 the pipeline runs at its own pace, and it measures the write commands per

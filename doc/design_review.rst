@@ -669,11 +669,11 @@ column says.
      - high
      - The write data store has 128 entries per pipeline, of which vector
        ops may hold 96 (Interface 15.5).
-     - ``meas_vec_rmw``: 0.50 lines per cycle at the ports, at most 68
+     - ``meas_vec_rmw``: 0.50 lines per cycle at the ports, at most 67
        vector ops of pipeline 0 accepted and not answered. ``pipe_vec_rmw``:
-       0.498 lines per cycle, 67 entries held at the peak. ``c_vec_held_96``
+       0.504 lines per cycle, 66 entries held at the peak. ``c_vec_held_96``
        is hit by ``vec_stall_limit``.
-     - Open: 0.498 at the pipeline (Known Issues)
+     - Passes
    * - VR-2
      - 64 vector ops to one filling line, then scalar atomics to buffered
        lines in both pipelines. At the store limit the vector op at the
@@ -687,7 +687,7 @@ column says.
      - ``vec_stall`` and ``vec_stall_strict``: scalar latencies within the
        bound, 9 and 10 cycles inside. ``vec_stall_limit`` and
        ``vec_stall_limit_strict``: four vector ops over the limit, scalars
-       6 and 10 cycles inside, the first op over the limit accepted 128
+       6 and 10 cycles inside, the first op over the limit accepted 127
        cycles after the oldest against R + 18 = 138. ``vec_rand_shared``
        and ``vec_rand_shared_strict``: per-line order against the reference
        model. ``cycle_vector`` and ``cycle_vector_progress`` of the protocol
@@ -711,14 +711,18 @@ column says.
        FADD does not read. 64 buffers then carry at most 0.49 lines per
        cycle.
      - high
-     - The head op's pool slot and store entry are to be read while the
-       fill is in the decoder, so that the op enters the adder as its line
-       reaches the context (Design). The RTL reads the operand one cycle
-       before issue, once the head op is in its context's op queue, which
-       happens in the cycle the line arrives, so this fix is not built.
-     - ``pipe_vec_rmw``: mean buffer hold 126.6 cycles, longest 208 while a
-       line waits for a context. ``meas_vec_rmw``: read command to write
-       command 130 to 137 cycles per line, the same span as one FADD per
-       line (``meas_vec_rmw_fadd``). Both are known issues of
+     - The head op's pool slot is read in the cycle after its context is
+       reserved, and its store entry in the cycle the op lands from the
+       pool, both while the fill is in the decoder. The op issues in the
+       cycle its line reaches the context (Line Pipeline document, section
+       3.6).
+     - ``pipe_vec_rmw``: 0.504 lines per cycle, buffer hold 126 cycles for
+       a line whose fill finds a context. ``pipe_vec_hold``: 130 to 137
+       cycles from allocation to encoder capture, 4 of them from the
+       context to the encoder as planned, and 2 over the plan before the
+       context, as for an integer op (129). ``meas_vec_rmw``: read command
+       to write command 129 to 136 cycles, one less than one FADD per line
+       (``meas_vec_rmw_fadd``). Both hold tests are known issues of
        ``make test``.
-     - Open (Known Issues)
+     - Rate met. Hold missed by 2 cycles after two designs, listed in the
+       Known Issues

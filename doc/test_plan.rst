@@ -452,7 +452,7 @@ point. Random tests hit most points as well.
        section 12)
      - 15.6
      - ``pipe_vec_latency``, ``pipe_vec_fold``, ``pipe_vec_contexts``,
-       ``pipe_vec_rmw`` (known issue)
+       ``pipe_vec_rmw``, ``pipe_vec_hold`` (known issue)
      - None
 
 4 Corner Cases
@@ -1202,7 +1202,7 @@ The targets are those of the Interface Specification, section 15.6.
    * - 64 vector ops to one filling line, k-th response after the data,
        worst margin over d+3k+8
      - 0 cycles or less
-     - 4 cycles inside
+     - 5 cycles inside
      - ``meas_vec_fold``
    * - Dependent vector ops to one line, cycles per op
      - 3
@@ -1221,17 +1221,17 @@ The targets are those of the Interface Specification, section 15.6.
    * - Read command to write command of each line of that run, for the
        buffer hold of 128 cycles
      - 128 cycles
-     - 130 to 137 cycles (known issue)
+     - 129 to 136 cycles (known issue)
      - ``meas_vec_rmw``
    * - Vector ops of pipeline 0 accepted and not yet answered in that run,
        peak
      - None
-     - 68
+     - 67
      - ``meas_vec_rmw``
    * - 24 AXI partial writes beside a line with 97 vector ops queued, last
        accepted against the first vector op answered
      - Before it
-     - 766 cycles before it
+     - 765 cycles before it
      - ``meas_vec_pwrite_beside``
    * - Scalar atomics behind 64 vector ops to one filling line, worst
        latency from the port, folding and strict
@@ -1240,21 +1240,20 @@ The targets are those of the Interface Specification, section 15.6.
      - ``vec_stall``, ``vec_stall_strict``
    * - The same behind 100 vector ops, four of them over the limit
      - Bound of section 11.2
-     - 45 and 927 cycles, 6 and 10 cycles inside
+     - 44 and 923 cycles, 6 and 10 cycles inside
      - ``vec_stall_limit``, ``vec_stall_limit_strict``
    * - First vector op over the limit, acceptance after the oldest one's,
        folding and strict
      - R + 18 = 138 cycles
-     - 128 cycles in both
+     - 127 cycles in both
      - ``vec_stall_limit``, ``vec_stall_limit_strict``
 
 The ports do not show when the encoder captures a line, so the buffer hold
 of the Interface Specification, section 15.6, is read from the span between
 the read command and the write command of each line. That span also holds
 the cycles from encoder capture to the write command. ``meas_vec_rmw_fadd``
-sends one binary32 FADD per line in the same run and measured the same 130
-to 137 cycles, so the vector op adds no cycle to the span of a scalar FP
-add. Both lines are marked as known issues.
+sends one binary32 FADD per line in the same run and measured 130 to 137
+cycles, one more than the run with the vector ops. Both lines are marked as known issues.
 
 In strict mode no line stays idle in a buffer (section 11.2), so the scalar
 atomics of ``vec_stall_strict`` and ``vec_stall_limit_strict`` find their

@@ -128,12 +128,12 @@ Test Plan, section 11.3.
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Vector op that hits a buffered line, handshake to `amo_rsp_valid` | 9 cycles | 7 cycles | `meas_vec_hit` |
-| k-th of 64 vector ops to one filling line, from the line's data | 3k + 8 cycles | 4 cycles inside | `meas_vec_fold` |
+| k-th of 64 vector ops to one filling line, from the line's data | 3k + 8 cycles | 5 cycles inside | `meas_vec_fold` |
 | Dependent vector ops to one line | one every 3 cycles | one every 3.00 cycles | `meas_vec_fold` |
 | Four lines of one pipeline in contexts with vector ops queued | one op per cycle | 120 ops in 120 cycles | `meas_vec_contexts` |
-| One vector op per line, R = W = 120, lines per cycle per pipeline | 0.5 | 0.50 at the ports, 0.498 at the pipeline (missed) | `meas_vec_rmw`, `pipe_vec_rmw` |
-| Buffer hold in that run | 128 cycles | 130 to 137 cycles from read command to write command, up to 208 at the pipeline (missed) | `meas_vec_rmw`, `pipe_vec_rmw` |
-| AXI partial writes beside a line with 97 vector ops queued | accepted before a vector op retires | last accepted 766 cycles before the first vector op is answered | `meas_vec_pwrite_beside` |
+| One vector op per line, R = W = 120, lines per cycle per pipeline | 0.5 | 0.50 at the ports, 0.504 at the pipeline | `meas_vec_rmw`, `pipe_vec_rmw` |
+| Line hold in that run, allocation to encoder capture | 128 cycles | 130 to 137 cycles at the pipeline (missed), 129 to 136 from read command to write command | `pipe_vec_hold`, `meas_vec_rmw` |
+| AXI partial writes beside a line with 97 vector ops queued | accepted before a vector op retires | last accepted 765 cycles before the first vector op is answered | `meas_vec_pwrite_beside` |
 
 The cache is off after reset, so the first table was measured with it off.
 The pipeline tests of the hit latency, folding, dependent FP adds and the RMW
@@ -246,10 +246,9 @@ The Known Issues document in `doc/` holds, in short:
 - the whole engine meets 320 MHz by the estimate of synthesis with 39 ps to
   spare, where the estimate has moved 20 ps to 25 ps between runs of equal
   logic, and with 5 ps and 9 ps in the runs of each change alone;
-- the vector reduce ops miss two figures of their plan at the pipeline,
-  0.498 lines per cycle and a buffer hold above 128 cycles, because the head
-  op's operand is read when its line reaches the context, not during the
-  decode;
+- the vector reduce ops hold a line 130 cycles from allocation to encoder
+  capture against 128, 2 cycles over the plan before the line reaches its
+  context, as an integer op does (129);
 - layout, equivalence and gate-level simulation were last run on release
   1.1, not on this revision, and the reduced-size build does not yet scale
   the store limit of the vector ops;
