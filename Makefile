@@ -237,8 +237,10 @@ formal:
 # unit kept. PNR_SIZES holds the reduced values, which scripts/reduce_sizes.py
 # writes into copies of the include files. SCH_ID_W goes down with the entry
 # and write-pending indices, although any width that holds both counts builds.
+# VEC_STORE_MAX keeps its share of the store (96 of 128 at full size).
 PNR_SIZES    ?= ENTRIES=32 ENTRY_W=5 ENT_CNT_W=6 BUFFERS=32 BUF_W=5 FREE_CNT_W=6 SLOTS=64 SLOT_W=6 QLEN_W=7 \
-                STORE_ENTRIES=16 STORE_W=4 ROB_SLOTS=16 ROB_W=4 WP_SLOTS=32 WP_W=5 SCH_ID_W=5 BUF_LOW_MARK=4
+                STORE_ENTRIES=16 STORE_W=4 VEC_STORE_MAX=12 VEC_CNT_W=4 ROB_SLOTS=16 ROB_W=4 WP_SLOTS=32 WP_W=5 \
+                SCH_ID_W=5 BUF_LOW_MARK=4
 PNR_DIR       = $(BUILD)/layout
 PNR_INCLUDE   = $(PNR_DIR)/include
 PNR_SYN_DIR   = $(PNR_DIR)/syn

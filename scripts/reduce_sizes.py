@@ -32,6 +32,7 @@ COUNT_WIDTHS = [
     ("ENTRIES", "ENT_CNT_W"),
     ("BUFFERS", "FREE_CNT_W"),
     ("SLOTS", "QLEN_W"),
+    ("VEC_STORE_MAX", "VEC_CNT_W"),
 ]
 
 
@@ -64,6 +65,9 @@ def width_errors(value):
         errors.append("BUF_LOW_MARK + BANKS must not exceed BUFFERS")
     if value["BUF_LOW_MARK"] > value["ENTRIES"]:
         errors.append("BUF_LOW_MARK must not exceed ENTRIES")
+    # Vector ops leave store entries free for queued partial writes
+    if value["VEC_STORE_MAX"] >= value["STORE_ENTRIES"]:
+        errors.append("VEC_STORE_MAX must be below STORE_ENTRIES")
     if value["CTX_OP_LIMIT"] >= 2 ** value["TAKEN_W"]:
         errors.append("CTX_OP_LIMIT must fit into TAKEN_W")
     return errors
