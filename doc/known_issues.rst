@@ -143,19 +143,6 @@ vector reduce ops of this revision, so this revision is not a release.
        three runs, and the wait bound of a served codeword is met there
        trivially. The vector adds are checked on one pipeline, with one line
        in the cycle model, a store of 2 entries and a limit of 1.
-   * - Pipeline vector tests in the coverage build
-     - ``pipe_vec_random``, ``pipe_vec_hot``, ``pipe_vec_strict``,
-       ``pipe_vec_retain``, ``pipe_vec_latency``, ``pipe_vec_fold``,
-       ``pipe_vec_contexts`` and ``pipe_vec_limit`` pass in ``make test``
-       and fail in the Verilator build of ``make coverage``. The pipeline
-       testbench widens each bfloat16 lane with ``$bitstoshortreal``, which
-       Verilator takes as ``real``, so the testbench's own model of a
-       bfloat16 vector op is wrong there, and the responses and lines that
-       follow differ from it. The top-level vector tests, whose reference
-       model adds lanes in integer arithmetic, pass in both builds. The
-       eight tests are listed in ``dv/coverage/known_failures.txt``, run,
-       and count neither their result nor their coverage in ``make
-       coverage``.
    * - Vector adds held at the limit
      - ``cycle_vector_progress-no-RULE_VEC_LEFT_OUT`` deadlocks when a vector
        add held at the store limit stays presented to the tracker, because a
