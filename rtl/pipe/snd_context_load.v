@@ -184,11 +184,15 @@ module snd_context_load (
   assign lone_load = cl_lone_load;
   assign lone_ctx  = cl_lone_ctx;
 
-  // A fill takes a context when no READY line is waiting for one
-  wire cl_fill_load = fill_valid && !lone_s0 && has_buf_s0 && !ready_any && (cl_free_after_lone != {CONTEXTS{1'b0}});
+  // A fill takes a context when no READY line is waiting for one. Any fill
+  // keeps its context from a hit in that cycle, because whether the fill is
+  // lone or buffered comes from the entry table late in the cycle, and the
+  // hit's load reaches the buffer release and the buffer pick.
+  wire cl_fill_claim = fill_valid && !ready_any && (cl_free_after_lone != {CONTEXTS{1'b0}});
+  wire cl_fill_load = cl_fill_claim && !lone_s0 && has_buf_s0;
   wire [CTX_W-1:0] cl_fill_ctx = first_ctx(cl_free_after_lone);
   wire [CONTEXTS-1:0] cl_free_after_fill = cl_free_after_lone &
-      ~({{(CONTEXTS - 1) {1'b0}}, cl_fill_load} << cl_fill_ctx);
+      ~({{(CONTEXTS - 1) {1'b0}}, cl_fill_claim} << cl_fill_ctx);
   wire [CTX_W-1:0] cl_hit_ctx = first_ctx(cl_free_after_fill);
   wire cl_hit_free_any = (cl_free_after_fill != {CONTEXTS{1'b0}});
 
