@@ -14,13 +14,14 @@ are open.
 1 Missed Targets
 ================
 
-One figure of the vector reduce ops is missed (below). The whole engine meets 320 MHz at the ASAP7 slow corner with 39 ps to spare by
-the estimate of synthesis (``make synth``). The runs of each change of this
-revision alone met it with 5 ps and 9 ps, less than the 20 ps to 25 ps by
-which the estimate of one path has moved between runs of equal logic, so a
-change elsewhere in the engine can make it miss again. The
-runs of ``make synth`` at full size since release 1.0 are listed in the
-Synthesis and Timing document, sections 4.2 and 5.
+One figure of the vector reduce ops is missed (below). The whole engine
+meets 320 MHz at the ASAP7 slow corner with 88 ps to spare by the estimate
+of synthesis (``make synth``). The run before the last change of the RTL
+missed it by 88 ps on a path that the change then cut, and the estimate of
+one path has moved by 20 ps to 25 ps between runs of equal logic, so a
+change elsewhere in the engine can make it miss again. The runs of
+``make synth`` at full size since release 1.0 are listed in the Synthesis
+and Timing document, sections 4.2 and 5.
 
 .. list-table::
    :header-rows: 1
@@ -30,8 +31,8 @@ Synthesis and Timing document, sections 4.2 and 5.
      - State
    * - 320 MHz for the whole engine at full size, by the estimate of
        synthesis at the ASAP7 slow corner
-     - Met with 39 ps to spare (``make synth`` on this revision, with the
-       patrol repair and the vector reduce ops, 639,189 cells). Release 1.0 missed by 26 ps on the read pick.
+     - Met with 88 ps to spare (``make synth`` on this revision, 638,026
+       cells). Release 1.0 missed by 26 ps on the read pick.
    * - Each line buffer held at most 128 cycles from allocation to encoder
        capture, with one vector op per line at R = W = 120 (Interface
        Specification, section 15.6)

@@ -155,8 +155,8 @@ and 2 (M47 and M54) are open while they have no finished equivalence proof
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
 (`make synth-units`). The whole engine at full size, with the patrol repair
-and the vector reduce ops, meets 320 MHz with 39 ps to spare by the estimate
-of synthesis (`make synth`), 639,189 cells. Figures and paths are in the Synthesis and Timing document
+and the vector reduce ops, meets 320 MHz with 88 ps to spare by the estimate
+of synthesis (`make synth`), 638,026 cells. Figures and paths are in the Synthesis and Timing document
 in `syn/`.
 
 ## Layout
@@ -243,9 +243,9 @@ the tools document in `tools/`.
 
 The Known Issues document in `doc/` holds, in short:
 
-- the whole engine meets 320 MHz by the estimate of synthesis with 39 ps to
+- the whole engine meets 320 MHz by the estimate of synthesis with 88 ps to
   spare, where the estimate has moved 20 ps to 25 ps between runs of equal
-  logic, and with 5 ps and 9 ps in the runs of each change alone;
+  logic, and the run before the last change of the RTL missed by 88 ps;
 - the vector reduce ops hold a line 130 cycles from allocation to encoder
   capture against 128, 2 cycles over the plan before the line reaches its
   context, as an integer op does (129);
