@@ -834,7 +834,10 @@ A fill with ops queued goes into a free context, merged with the buffer's
 byte-valid bytes, and the line's buffer is released as the line enters the
 context. The context is reserved as the codeword enters the decoder, and
 only while no READY line waits for one. Otherwise the fill is written into
-the buffer and the line waits as READY. A fill with no op queued (a line
+the buffer and the line waits as READY. Any fill keeps the context it would
+take from a hit in the same cycle, even a lone fill or one without a buffer,
+because the entry table gives those flags too late in the cycle for the
+hit's load, which releases the hit's buffer into the next buffer pick. A fill with no op queued (a line
 whose only requests were writes merged at once) is written into the buffer,
 and the line becomes IDLE.
 
