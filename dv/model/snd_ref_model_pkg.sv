@@ -535,6 +535,14 @@ package snd_ref_model_pkg;
     int        n_vec_rsp[2];
     longint    last_progress;
 
+    // Vector ops by what they met, for picking seeds
+    int        n_vec_total;
+    int        n_vec_poison;
+    int        n_vec_illegal;
+    int        n_vec_behind_pwrite;
+    int        n_vec_behind_fadd;
+    int        n_vec_behind_vec;
+
     function new();
       dram = new();
     endfunction
@@ -615,10 +623,22 @@ package snd_ref_model_pkg;
     function void record(bit [33:0] line, req_rec r);
       line_rec lr = get(line);
       lval_t   v = apply(r, lr.current(), 0);
+      if (r.kind == KIND_AMO && is_vector_op(r.amo.op)) count_vector(lr);
       lr.reqs.push_back(r);
       lr.vals.push_back(v);
       lr.last_acc   = cycle;
       last_progress = cycle;
+    endfunction
+
+    // The request of the line accepted just before a vector op
+    function void count_vector(line_rec lr);
+      req_rec prev;
+      n_vec_total++;
+      if (lr.reqs.size() == 0) return;
+      prev = lr.reqs[$];
+      if (prev.kind == KIND_PWRITE) n_vec_behind_pwrite++;
+      else if (prev.kind == KIND_AMO && prev.amo.op == OP_FADD) n_vec_behind_fadd++;
+      else if (prev.kind == KIND_AMO && is_vector_op(prev.amo.op)) n_vec_behind_vec++;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -978,6 +998,7 @@ package snd_ref_model_pkg;
       e.t_rsp   = cycle;
       e.checked = 1;
       if (!e.legal) begin
+        if (is_vector_op(e.op)) n_vec_illegal++;
         if (status != ST_DECERR || data != 0)
           fail($sformatf("illegal atomic tag %h op %0d size %0d addr %h: status %0d data %h, expected DECERR and 0",
                          tag, e.op, e.size, e.addr, status, data));
@@ -988,6 +1009,7 @@ package snd_ref_model_pkg;
         return;
       end
       if (is_vector_op(e.op)) n_vec_rsp[e.pipe]++;
+      if (is_vector_op(e.op) && e.exp_poison) n_vec_poison++;
       if (e.exp_poison) begin
         bit ok_poison = (status == ST_POISON);
         bit ok_error = (status == ST_SLVERR);

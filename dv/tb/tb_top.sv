@@ -556,6 +556,9 @@ module tb_top;
     $display("summary: readies checked after %0d of %0d resets", readies_checked, resets_done);
     $display("summary: most writes outstanding at the scheduler %0d and %0d, port stalls AW %0d W %0d AR %0d",
              sched[0].wr_out_most, sched[1].wr_out_most, n_aw_stall, n_w_stall, n_ar_stall);
+    $display("summary: vector ops %0d, on poisoned lines %0d, illegal %0d, behind a partial write %0d, an FP add %0d, a vector op %0d, most held %0d and %0d",
+             model.n_vec_total, model.n_vec_poison, model.n_vec_illegal, model.n_vec_behind_pwrite,
+             model.n_vec_behind_fadd, model.n_vec_behind_vec, vec_held_peak[0], vec_held_peak[1]);
   endfunction
 
   initial begin
