@@ -386,4 +386,12 @@ The checks below cover less than the plan of the vector ops asks for.
        15.5 with c = 3 and s = 3 and 5 cycles for the other pipeline's
        intake. The specification gives no bound for a scalar atomic held
        back at the atomic port, so that term is the testbench's.
+   * - Store limit in random traffic
+     - No random test reaches the limit of 96 store entries. Over the seed
+       runs of the Test Plan, section 11.2, the most vector ops of one
+       pipeline accepted and not yet answered was 72 (``rand_amo_hot_retain``
+       with ``+PCT_VEC=30``, seed 103). At the top level the limit is
+       reached only by ``vec_stall_limit``, ``vec_stall_limit_strict`` and
+       ``meas_vec_pwrite_beside``, in their fixed order, and never among
+       random reads, writes, poisoned lines or served reads.
 

@@ -930,7 +930,7 @@ Soundings-AMO Design Review, RC-2, so the rate is 3.6% below that figure.
 ``meas_retain_rate`` prints it and does not fail on it.
 
 10 Vector FP Adder Unit Test
-=====================
+============================
 
 ``tb_vec_fp_add`` tests ``snd_vec_fp_add`` on its own. Each vector is one
 op: a 512-bit old line and operand in one format and the line expected,
@@ -1041,7 +1041,7 @@ point of back-to-back ops the same name as the scalar adder's checker does,
 so the coverage data hold one count for both. The figures of sections 6
 and 7 were measured before the vector adder was added, and the full
 ``make coverage`` has not been run since.
-=======
+
 11 Vector Reduce Atomics
 ========================
 
@@ -1154,6 +1154,15 @@ write-back is compared with the reference model. The tests are listed below.
      - Random vector and scalar ops with reads and writes on six shared
        lines, 35% vector ops
      -
+   * - ``vec_rand_shared_pwrite``
+     - ``vec_rand_shared`` at seed 102, the seed of 20 whose vector ops
+       most often came straight behind a partial write of their line
+       (122 times)
+     -
+   * - ``vec_poison_mix``
+     - ``err_ue_poison`` with ``+PCT_VEC=30`` at seed 105, the seed of 10
+       that answered the most vector ops on poisoned lines (34)
+     -
    * - ``meas_vec_hit``, ``meas_vec_fold``, ``meas_vec_contexts``,
        ``meas_vec_rmw``, ``meas_vec_pwrite_beside``
      - The figures of section 11.3
@@ -1167,6 +1176,51 @@ when an old, operand or result bfloat16 lane is subnormal.
 ``c_vec_held_96`` is hit when 96 vector ops of one pipeline have been
 accepted and not yet answered. An op retires a cycle or two before its
 response, so this count can only exceed the entries held.
+
+The random tests that send vector ops were also run on other seeds than
+those of their list lines, with ``make test`` and ``SEEDS``. Every test
+prints a summary line of its vector ops: the number accepted, those
+answered on poisoned lines, the illegal ones, those accepted straight
+behind a partial write, an FP add or another vector op of their line, and
+the most accepted and not yet answered in each pipeline. The runs are
+listed below, and every run passed.
+
+.. list-table:: Seed runs of the random tests with vector ops
+   :header-rows: 1
+   :widths: 52 22 12 14
+
+   * - Tests
+     - Plusargs
+     - Seeds
+     - Passed
+   * - ``rand_amo_hot``, ``rand_mixed``
+     - Those of the list
+     - 101 to 120
+     - 40 of 40
+   * - ``vec_rand_shared``, ``vec_rand_shared_strict``,
+       ``vec_backpressure``
+     - Those of the list
+     - 101 to 120
+     - 60 of 60
+   * - ``rand_mixed_strict``, ``rand_init``, ``rand_mixed_wl``,
+       ``rand_mixed_wl_c8``, ``rand_amo_hot_wl``, ``rand_mixed_retain``,
+       ``rand_amo_hot_retain``, ``rand_mixed_strict_retain``
+     - Those of the list
+     - 112 to 120
+     - 72 of 72
+   * - ``rand_mixed``, ``rand_mixed_strict``, ``rand_amo_hot``,
+       ``rand_mixed_retain``, ``rand_amo_hot_retain``,
+       ``rand_mixed_wl_c8``, ``err_ue_poison``
+     - Those of the list and ``+PCT_VEC=30``
+     - 101 to 110
+     - 70 of 70
+
+Seeds 101 to 111 of the third row were not run, nor the rows that start
+from a random state (``_ri``) and ``rand_mixed_s2``, which runs as
+``rand_mixed`` on a seed given. ``rand_axi`` sends no atomics, and
+``rand_retain_repair`` sends no vector ops. The most vector ops of one
+pipeline accepted and not yet answered in any of these runs was 72, so no
+random run reached the limit of 96 entries.
 
 The bound of the scalar atomics in the ``vec_stall`` tests is taken from
 the Interface Specification, sections 12.2 and 15.5. A scalar shown in
