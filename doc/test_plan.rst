@@ -1215,9 +1215,12 @@ listed below, and every run passed.
      - 101 to 110
      - 70 of 70
 
-Seeds 101 to 111 of the third row were not run, nor the rows that start
-from a random state (``_ri``) and ``rand_mixed_s2``, which runs as
-``rand_mixed`` on a seed given. ``rand_axi`` sends no atomics, and
+The directed tests of the table above from ``model_vec`` to
+``vec_stall_limit``, other than ``vec_backpressure``, passed on seeds 101
+to 105 (75 of 75 runs). ``vec_stall_limit_strict`` and the
+measurements were not run on other seeds. Seeds 101 to 111 of the third
+row were not run, nor the rows that start from a random state (``_ri``)
+and ``rand_mixed_s2``, which runs as ``rand_mixed`` on a seed given. ``rand_axi`` sends no atomics, and
 ``rand_retain_repair`` sends no vector ops. The most vector ops of one
 pipeline accepted and not yet answered in any of these runs was 72, so no
 random run reached the limit of 96 entries.
