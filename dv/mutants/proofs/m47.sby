@@ -16,7 +16,7 @@ cover: depth 3
 smtbmc yices
 
 [script]
-read_slang --top snd_hazard_tracker --top snd_hazard_tracker_mut -I. snd_rr_pick.v snd_entry_table.v snd_context_load.v snd_wr_pending.v snd_buf_ctrl.v snd_hazard_tracker.v snd_hazard_tracker_mut.v
+read_slang --top snd_hazard_tracker --top snd_hazard_tracker_mut -I. snd_rr_pick.v snd_entry_table.v snd_context_load.v snd_wr_pending.v snd_buf_ctrl.v snd_vec_count.v snd_hazard_tracker.v snd_hazard_tracker_mut.v
 proc
 flatten -nocleanup
 memory_map
@@ -42,6 +42,7 @@ opt -fast
 {root}/rtl/pipe/snd_context_load.v
 {root}/rtl/pipe/snd_wr_pending.v
 {root}/rtl/pipe/snd_buf_ctrl.v
+{root}/rtl/pipe/snd_vec_count.v
 {root}/{rtl_file}
 {work}/snd_hazard_tracker_mut.v
 {root}/dv/mutants/proofs/m47_miter.sv
