@@ -20,6 +20,15 @@ read_slang --top snd_pipe --top snd_pipe_mut -U SYNTHESIS -I. snd_fifo.v snd_rr_
 proc
 flatten -nocleanup
 
+# Every path from the retain end index to a port or a register other than
+# rt_ctx_q passes through the outputs of the cut below
+select -set reach snd_pipe/w:rt_end_ctx %co*:rt_go:enc_in_valid:enc_in_line:enc_in_poison:enc_in_meta
+select -assert-none @reach snd_pipe/o:* %i
+select -assert-count 1 @reach snd_pipe/t:$dff snd_pipe/t:$adff snd_pipe/t:$dffe snd_pipe/t:$adffe snd_pipe/t:$aldff snd_pipe/t:$sdff snd_pipe/t:$memwr_v2 %u %u %u %u %u %u %i
+select -set reach snd_pipe_mut/w:rt_end_ctx %co*:rt_go:enc_in_valid:enc_in_line:enc_in_poison:enc_in_meta
+select -assert-none @reach snd_pipe_mut/o:* %i
+select -assert-count 1 @reach snd_pipe_mut/t:$dff snd_pipe_mut/t:$adff snd_pipe_mut/t:$dffe snd_pipe_mut/t:$adffe snd_pipe_mut/t:$aldff snd_pipe_mut/t:$sdff snd_pipe_mut/t:$memwr_v2 %u %u %u %u %u %u %i
+
 # Keep the retain write alone: its go flag and the encoder inputs are its
 # outputs, and the wires that feed it from the rest of the pipeline become
 # free inputs
