@@ -189,11 +189,14 @@ vector reduce ops of this revision, so this revision is not a release.
        entries ``abc pdr`` had not finished after 900 s.
    * - Mutant rows of the retained line cache
      - Five rows lie on new logic of the cache unit (M37, M38, M40, M42 and
-       M45), and six rows of the fifth draw on the cache lines that release
-       1.1 added to the scheduler interface, the pipeline, the sequencer
-       contexts and the registers (M50 to M55). The lookup and serve lines
-       of the scheduler interface still have no row (Mutant Table, section
-       8).
+       M45), six rows of the fifth draw on the cache lines that release 1.1
+       added to the scheduler interface, the pipeline, the sequencer
+       contexts and the registers (M50 to M55). The four rows of the seventh
+       draw lie on the lookup and serve lines of the scheduler interface
+       (M64 to M67) and are all killed. Those lines hold no data
+       line that takes an operator, so the seventh draw is all control and
+       the table holds 34 control and 30 data rows (Mutant Table, section
+       2).
    * - Mutant rows M47, M48, M54 and M55
      - M47 and M54 survive their tests and are open. The equivalence proof
        of M47, written for an 8-entry build of the tracker, has not

@@ -148,7 +148,7 @@ bitor-to-bitand     ``|``        ``&``
 xor-to-or           ``^``        ``|``
 ==================  ===========  ===========
 
-The table holds six draws, listed below.
+The table holds seven draws, listed below.
 
 =====  ==========  =====================  =========================  ==========
 Draw   Rows        Seed                   Class                      Command
@@ -159,6 +159,7 @@ Draw   Rows        Seed                   Class                      Command
 4      M42 to M49  ``soundings-draw-4``   4 control, 4 data          ``draw_mutants.py --lines DIFF TABLE 8 soundings-draw-4``
 5      M50 to M55  ``soundings-draw-5``   3 control, 3 data          ``draw_mutants.py --files FILES --lines dv/mutants/draw5.lines TABLE 6 soundings-draw-5``
 6      M56 to M63  ``soundings-draw-6``   4 control, 4 data          ``draw_mutants.py --lines dv/mutants/draw6.lines TABLE 8 soundings-draw-6``
+7      M64 to M67  ``soundings-draw-7``   4 control, 0 data          ``draw_mutants.py --files rtl/pipe/snd_sched_if.v --lines dv/mutants/draw7.lines TABLE 4 soundings-draw-7 4``
 =====  ==========  =====================  =========================  ==========
 
 Three rows of the first draw had left the table (section 5), two control and
@@ -177,7 +178,7 @@ five rows of the scheduler interface fell on lines that the cache left
 unchanged: the read credit test and count (M36 and M41), which served reads
 now pass by, and the write queue push and credit count (M34, M35 and M39).
 No row of this draw is on the lookup, serve or served codeword queue lines
-of the scheduler interface (section 8).
+of the scheduler interface, which the seventh draw was taken on.
 
 The fourth draw was limited by line to what release 1.1 added to the RTL of
 release 1.0. The tags ``v1.0`` and ``v1.1`` are not in the repository, so
@@ -237,6 +238,22 @@ operand read name ``pipe_vec_random``, rows in the vector FP adder name
 The write ID row (M55) keeps ``pipe_random_1``. The table now holds 60
 rows, 30 of each class.
 
+The seventh draw was taken on the lookup of the head read, the serve path
+and the served codeword queue of the scheduler interface, which no earlier
+draw had reached. ``dv/mutants/draw7.lines`` holds the 58 lines that
+``scripts/mutant_lines.py --files rtl/pipe/snd_sched_if.v 53fb9af ea8a1f1``
+lists in the lookup block (lines 143 to 164) and in the returns block
+(lines 296 to 351). The range ends at the revision of the draw rather than
+at release 1.1, so that the serve condition, last changed by the repair of
+f466fa5, is listed too. Of the 58 lines, 13 are candidates and all of them
+are control. One holds M52, so 12 remained. With no data line among them a
+draw of half control cannot be taken: the draw with the default split
+stopped with 2 lines drawn of 4 and appended nothing. The draw was
+therefore taken with a control count of 4. Its rows name
+``pipe_random_retain``, the test of the file in the script, and were
+committed before any of them ran. The table now holds 64 rows, 34 control
+and 30 data.
+
 3 Locating a Row
 ================
 
@@ -291,8 +308,9 @@ occurs more than once and has no context gets one. Nothing runs.
 
 The results of M01 to M41 below were printed by ``make mutants JOBS=3`` on
 the RTL of this revision, with the retained line cache in both pipelines,
-those of M42 to M49 by the run of the fourth draw and those of M50 to M63
-by the run of the fifth and sixth draws, both described after the table.
+those of M42 to M49 by the run of the fourth draw, those of M50 to M63
+by the run of the fifth and sixth draws and those of M64 to M67 by the run
+of the seventh draw, all described after the table.
 Every row was located at its line in its named file, so none moved. File
 paths are relative to ``rtl/``, and runs of spaces in the old and new text are
 shown as one space. The table file holds the exact text, with the line
@@ -613,7 +631,7 @@ numbers, contexts and notes.
      - ``rt_end_ctx = {CTX_W{1'b0}};``
      - ``rt_end_ctx = {CTX_W{1'b1}};``
      - ``pipe_random_retain``
-     - survived, open
+     - survived, proved
    * - M55
      - ``pipe/snd_pipe.v``
      - ``assign sif_wr_id = {{(SCH_ID_W - WP_W) {1'b0}}, enc_out_slot};``
@@ -668,6 +686,30 @@ numbers, contexts and notes.
      - ``wire add_b_is_big = add_b_exp_larger | (add_exp_equal | add_b_sig_larger);``
      - ``vec_fp_add_gaps``
      - killed
+   * - M64
+     - ``pipe/snd_sched_if.v``
+     - ``assign sif_srv_pop = sif_srvq_valid && !sch_rd_data_valid;``
+     - ``assign sif_srv_pop = sif_srvq_valid || !sch_rd_data_valid;``
+     - ``pipe_random_retain``
+     - killed
+   * - M65
+     - ``pipe/snd_sched_if.v``
+     - ``assign sif_rd_bypass = !sif_rdq_valid && rd_valid && sif_rd_leave;``
+     - ``assign sif_rd_bypass = !sif_rdq_valid || rd_valid && sif_rd_leave;``
+     - ``pipe_random_retain``
+     - killed
+   * - M66
+     - ``pipe/snd_sched_if.v``
+     - ``assign sif_rd_leave = sif_rd_serve || sif_rd_issue;``
+     - ``assign sif_rd_leave = sif_rd_serve && sif_rd_issue;``
+     - ``pipe_random_retain``
+     - killed
+   * - M67
+     - ``pipe/snd_sched_if.v``
+     - ``wire sif_rd_head_valid = sif_rdq_valid || rd_valid;``
+     - ``wire sif_rd_head_valid = sif_rdq_valid && rd_valid;``
+     - ``pipe_random_retain``
+     - killed
 
 Of the 38 rows of the first three draws, 36 were killed by their test and 2
 survived and are proved equivalent (sections 6.2 and 6.3).
@@ -709,10 +751,24 @@ pipeline, mutant and cache lists passed 75 tests and failed
 ``pipe_retain_toggle`` (Known Issues), and ``regs_apb``,
 ``vec_fp_add_gaps``, ``rand_mixed`` and ``reset_mid_retain`` passed.
 
-Of the 60 mutants of the table, 53 are killed by their test, 3 survive and
-are proved equivalent (sections 6.2, 6.3 and 6.7), 2 survive and are waived
-(section 7), and 2 survive and are open (M47 and M54, sections 6.5 and
-6.6). Rows M01 to M49 were not run again for the fifth and sixth draws.
+The four rows of the seventh draw were run on their own, after the table
+was committed, with ``make mutants MUTANTS='M64 M65 M66 M67' JOBS=2``. All
+four were killed by ``pipe_random_retain``. M64 pops the served codeword
+queue in every cycle without a read data return, and the traffic stopped
+until the cycle watchdog of the testbench ended the run at 200,000 cycles.
+M65 and M66 let the head read leave, or stay, on a wrong condition. The
+scheduler interface checker reported read commands out of order, a served
+read out of order (M65) and a read command register loaded with no read
+taken (M66), and both runs then ended at the cycle watchdog. M67 holds a
+queued read until the tracker offers another one, so the testbench's check
+of quiescence failed twice (no quiescence after 50,000 cycles). The target
+printed ``mutants: 4 killed, 0 proved equivalent, 0 waived, 0 open, 0 failed
+(none), 0 not yet run, 138 s`` and exited 0, so the draw left no survivor.
+
+Of the 64 mutants of the table, 57 are killed by their test, 4 survive and
+are proved equivalent (sections 6.2, 6.3, 6.7 and 6.8), 2 survive and are
+waived (section 7), and 1 survives and is open (M47, section 6.5). Rows M01
+to M63 were not run again for the seventh draw, except M54 for its proof.
 
 The eight rows of the third draw were first run on their own, after the
 table was committed, with ``make mutants MUTANTS='M34 M35 M36 M37 M38 M39
@@ -1089,8 +1145,8 @@ outcomes are listed below.
    * - M54
      - Default of the context index of a retain write, taken only in
        cycles without a retain end
-     - Open, no proof yet
-     - None
+     - Proved equivalent (section 6.8)
+     - Proof ``m54.sby``
    * - M55
      - Upper bits of the scheduler write ID set, in a generate branch that
        no build elaborates
@@ -1143,10 +1199,9 @@ read only under ``rt_go``, which needs ``rt_valid_q``. When a context ends
 with a retain write, the loop sets ``rt_end_ctx`` in both copies alike, so
 by this reading the fault changes no output. It survived ``pipe_hot_retain``
 and ``pipe_retain_latency``, and fails ``pipe_retain_toggle`` only as the
-unmutated RTL does. An equivalence proof would have to hold the whole line
-pipeline, because the lines sit in ``snd_pipe`` itself and not in a unit of
-their own, and the proof of the smaller tracker (section 6.5) has not
-finished. No proof was written, and M54 is listed in
+unmutated RTL does. The lines sit in ``snd_pipe`` itself and not in a unit
+of their own, so the equivalence proof is taken on the retain write cut
+from the pipeline (section 6.8). It passes, and M54 has left
 ``dv/mutants/open.txt``.
 
 M55 is waived (section 7). M62 survived the seven vector tests and
@@ -1175,6 +1230,53 @@ flags differ.
 The assumption is not proved. ``a_no_req_after_reset`` of the tracker
 checker asserts it in every test that binds that checker, which are the
 line pipeline and top-level testbenches.
+
+6.8 Equivalence Proof of M54
+----------------------------
+
+M54 changes the value that ``rt_end_ctx`` takes in cycles without a retain
+end from context 0 to the last context. The retain write of ``snd_pipe``
+is a small block (``rt_end``, ``rt_end_ctx``, the registers ``rt_valid_q``
+and ``rt_ctx_q``, ``rt_go`` and the encoder input select), and what it
+computes is read only at the encoder inputs. The smallest unit that holds the line is the whole pipeline, so the proof cuts
+this block out of it.
+
+The script of ``m54.sby`` reads the pipeline and its mutant copy at the
+sizes of the RTL, flattens both, removes the output ports of each and
+turns the wires that feed the block from the rest of the pipeline into free
+inputs. These are the end grants and actions of the tracker, the more,
+poison, hot, line and data outputs of the contexts, the captured
+write-back line and the tracker's encoder request fields. The outputs are
+``rt_go`` and the four encoder inputs (valid, line, poison and meta data).
+Everything else is removed as unused, ``check -assert`` stops the proof if
+any wire is left without a driver, and the script also stops if
+``rt_ctx_q`` is not kept. What remains is 47 cells in each copy. The
+miter (``dv/mutants/proofs/m54_miter.sv``) starts both copies in reset,
+leaves every other input free and asserts that no output differs at any
+cycle. The cut block with free inputs can do all that the block in the
+pipeline can, so equal outputs here mean that the two pipelines never
+differ. The proof passes by k-induction at depth 4, and its cover task
+reaches a retain write in both copies. On the shared machine (load average
+about 40) ``dv/mutants/proofs/prove.py M54`` took 10 minutes of wall clock
+and about 3 minutes of processor time, most of it spent reading the
+pipeline.
+
+``make mutants MUTANTS='M54' JOBS=2`` ran the row's test, which it
+survived, and then the proof, and printed ``mutants: 0 killed, 1 proved
+equivalent, 0 waived, 0 open, 0 failed (none), 0 not yet run, 494 s`` and
+exited 0. That run was made before the check of the cut described below
+was added to the script. The proof with the check was run again with
+``prove.py`` and passed.
+
+As a check that the miter sees a change of the block, the same proof was
+run once by hand with the retain end's own index (``rt_end_ctx =
+c[CTX_W-1:0];``) set to context 0 instead. It failed in the base case and
+in the induction step.
+
+Before the cut, the script checks in each copy that nothing outside the
+cut reads the faulted value. The forward cone of ``rt_end_ctx``, followed through cells
+and stopped at ``rt_go`` and the encoder inputs, must hold no output port
+and no register other than ``rt_ctx_q``, else the proof stops.
 
 7 Waivers
 =========
@@ -1216,16 +1318,20 @@ The following limits are known.
   repeated from the repository.
 * M47 is open. Its proof is written for an 8-entry build of the tracker,
   not the 128-entry build, and has not finished (section 6.5).
-* M54 is open. No equivalence proof of the line pipeline has been written
-  (section 6.6).
+* The proof of M54 runs on the retain write cut from the line pipeline,
+  not on the whole pipeline. The script checks that the cut holds every
+  reader of the faulted value (section 6.8).
 * The proof of M62 assumes that the tracker sees no request in the first
   cycle after reset, which is asserted in simulation only (section 6.7).
 * The fifth draw put six rows on the cache lines that release 1.1 added to
   the scheduler interface (the served codeword queue push, M52), the
   pipeline (the retain write, M54, and the write ID, M55), the sequencer
-  contexts (M51 and M53) and the registers (M50). No row is on the lookup
-  or serve lines of the scheduler interface, and none of the lines that
+  contexts (M51 and M53) and the registers (M50). None of the lines that
   release 1.1 added to ``snd_replay_seq.v`` is a candidate (section 2).
+* The seventh draw, on the lookup and serve lines of the scheduler
+  interface, holds four control rows and no data row, because no data line
+  of those blocks takes an operator. The table is no longer balanced, with
+  34 control and 30 data rows (section 2).
 * M55 lies in a generate branch that no build elaborates, and is waived
   (section 7). A row drawn on such a branch can only be waived or read by
   hand, because the draw does not know which branches a build elaborates.

@@ -148,10 +148,10 @@ ops fail in its Verilator build alone, because of their testbench, and are
 listed there as known issues.
 `make formal` proves 85 properties in 17 tasks at reduced sizes, 84 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
-`make mutants` runs 60 deliberate one-line faults, each on a copy of the
-RTL: 53 are killed by their tests, 3 are proved equivalent, 2 are waived,
-and 2 (M47 and M54) are open while they have no finished equivalence proof
-(Mutant Table document).
+`make mutants` runs 64 deliberate one-line faults, each on a copy of the
+RTL: 57 are killed by their tests, 4 are proved equivalent, 2 are waived,
+and 1 (M47) is open while its equivalence proof has not finished (Mutant
+Table document).
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
 (`make synth-units`). The whole engine at full size, with the patrol repair
@@ -264,14 +264,13 @@ The Known Issues document in `doc/` holds, in short:
   models hold the retained line cache and the vector adds at cut-down sizes
   only, with the runs of the repair and the vector adds made one by one,
   not in a full `make model`;
-- the proof of the retained line cache runs at 4 entries, no mutant row
-  lies on the lookup and serve lines of the scheduler interface, four of
-  its cover points are inferred at the ports, and the random test of the
+- the proof of the retained line cache runs at 4 entries, four of its
+  cover points are inferred at the ports, and the random test of the
   repair from the cache checks every repair it sees but cannot tell a patrol
   read of a held line that was not repaired;
-- mutants M47 and M54 are open, because neither has a finished equivalence
-  proof, M48 and M55 are waived, and the proof of M62 rests on an
-  assumption asserted in simulation only;
+- mutant M47 is open, because its equivalence proof has not finished, M48
+  and M55 are waived, and the proof of M62 rests on an assumption asserted
+  in simulation only;
 - limits stated in the specification: poison against proportional errors,
   the buffer margin above a 123-cycle read, write-backs without credits, the
   wait with every write-pending slot busy, device faults under a retained
