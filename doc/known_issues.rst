@@ -198,11 +198,12 @@ vector reduce ops of this revision, so this revision is not a release.
        the table holds 34 control and 30 data rows (Mutant Table, section
        2).
    * - Mutant rows M47, M48, M54 and M55
-     - M47 and M54 survive their tests and are open. The equivalence proof
-       of M47, written for an 8-entry build of the tracker, has not
-       finished. M54, the default context index of a retain write in the
-       pipeline, changes no output when read from the RTL, but no proof of
-       the line pipeline has been written. M48 and M55 are waived, the most
+     - M47 survives its test and is open, because its equivalence proof,
+       written for an 8-entry build of the tracker, has not finished. M54
+       is proved equivalent on the retain write cut from the line pipeline
+       with the wires that feed it free, not on the whole pipeline, and the
+       script checks that the cut holds every reader of the faulted value.
+       M48 and M55 are waived, the most
        that the table allows. M48 changes only the order of read commands
        in a corner after reset, which the Interface Specification leaves
        open, and M55 lies in a generate branch for a scheduler ID wider
