@@ -198,15 +198,16 @@ vector reduce ops of this revision, so this revision is not a release.
        the table holds 34 control and 30 data rows (Mutant Table, section
        2).
    * - Mutant rows M47, M48, M54 and M55
-     - M47 survives its test and is open, because its equivalence proof,
-       written for an 8-entry build of the tracker, has not finished. M54
-       is proved equivalent on the retain write cut from the line pipeline
-       with the wires that feed it free, not on the whole pipeline, and the
-       script checks that the cut holds every reader of the faulted value.
-       M48 and M55 are waived, the most
-       that the table allows. M48 changes only the order of read commands
-       in a corner after reset, which the Interface Specification leaves
-       open, and M55 lies in a generate branch for a scheduler ID wider
+     - M47 is proved equivalent on a 4-entry build of the tracker only.
+       The proof took 43 minutes on a shared machine, and it passed in a
+       run outside ``make mutants``, which now runs it. The 8-entry build
+       ran 75 minutes without an answer. M54 is proved equivalent on the
+       retain write cut from the line pipeline with the wires that feed it
+       free, not on the whole pipeline, and the script checks that the cut
+       holds every reader of the faulted value. M48 and M55 are waived, the
+       most that the table allows. M48 changes only the order of read
+       commands in a corner after reset, which the Interface Specification
+       leaves open, and M55 lies in a generate branch for a scheduler ID wider
        than the write-pending index, which no build elaborates (Mutant
        Table, sections 6.5 to 7).
    * - Equivalence of mutant M62

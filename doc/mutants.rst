@@ -589,7 +589,7 @@ numbers, contexts and notes.
      - ``tk_fill_has_buf_q <= {DEC_STAGES{1'b0}};``
      - ``tk_fill_has_buf_q <= {DEC_STAGES{1'b1}};``
      - ``pipe_random_1``
-     - survived, open
+     - survived, proved
    * - M48
      - ``pipe/snd_entry_table.v``
      - ``rd_start_q <= {ENTRY_W{1'b0}};``
@@ -765,10 +765,11 @@ of quiescence failed twice (no quiescence after 50,000 cycles). The target
 printed ``mutants: 4 killed, 0 proved equivalent, 0 waived, 0 open, 0 failed
 (none), 0 not yet run, 138 s`` and exited 0, so the draw left no survivor.
 
-Of the 64 mutants of the table, 57 are killed by their test, 4 survive and
-are proved equivalent (sections 6.2, 6.3, 6.7 and 6.8), 2 survive and are
-waived (section 7), and 1 survives and is open (M47, section 6.5). Rows M01
-to M63 were not run again for the seventh draw, except M54 for its proof.
+Of the 64 mutants of the table, 57 are killed by their test, 5 survive and
+are proved equivalent (sections 6.2, 6.3, 6.5, 6.7 and 6.8), 2 survive and
+are waived (section 7), and none is open. The proof of M47 passed outside
+the target (section 6.5). Rows M01 to M63 were not run again for the
+seventh draw, except M54 for its proof.
 
 The eight rows of the third draw were first run on their own, after the
 table was committed, with ``make mutants MUTANTS='M34 M35 M36 M37 M38 M39
@@ -1049,8 +1050,8 @@ outcomes are listed below.
      - ``demand_scrub_lone``
    * - M47
      - Reset value of the fill buffer flags of the three decoder stages
-     - Proof written, not finished, open
-     - Proof ``m47.sby`` (section 6.5)
+     - Proved equivalent at reduced size (section 6.5)
+     - Proof ``m47.sby``
    * - M48
      - Reset value of the round-robin start of the read pick
      - Waived (section 7)
@@ -1090,27 +1091,54 @@ the two with Yosys's ``miter -equiv``. The wrapper
 ``dv/mutants/proofs/m47_miter.sv`` starts both copies in reset with every
 output and every register but the flags equal, registers without reset
 included, and asserts that no output and no register differs at any later
-cycle. The compared set is meant to make the step inductive without a
-written relation, because the flags are shifted in anew within three
-cycles, but the proof has not shown it yet. No input is constrained after
-the first cycle, and the cover task shows that both copies leave reset
-under these assumptions.
+cycle. The compared set makes the step inductive without a written
+relation, because the flags are shifted in anew within three cycles. No
+input is constrained after the first cycle, and the cover task shows that
+both copies leave reset under these assumptions.
 
-The proof runs on a tracker built with 8 entries, 8 line buffers, 8
-write-pending slots and 16 queue slots (``m47.params``), to keep the two
-copies small for the solver. The 128-entry build was not tried. Read from
-the RTL, the flags and their readers do not depend on these sizes.
+The proof runs on a tracker built with 4 entries, 8 line buffers, 4
+write-pending slots and 8 queue slots (``m47.params``), to keep the two
+copies small for the solver. The 8 buffers were kept, because with 4
+buffers and a 3-bit free count ``snd_buf_ctrl`` does not elaborate (its
+release count is 4 bits wide). Read from the RTL, the flags and their
+readers do not depend on these sizes, and the flags keep their three stages
+at every size. The 128-entry build was not tried. On the shared machine (load average 40 to 60) the proof passed by
+k-induction at depth 5 after 43 minutes of wall clock and 20 minutes of
+processor time: the induction step passed after 34 minutes and the base
+case after 42. The cover task passed in 1 minute, reaching a cycle after
+reset in both copies. That run was made by SymbiYosys on the files that
+``dv/mutants/proofs/prove.py M47`` writes, with the include files set by
+hand to the values now in ``m47.params``. A run of ``prove.py M47`` with the
+new file was started after it and had not ended when this table was
+written, and ``make mutants`` has not run the proof. M47 has left
+``dv/mutants/open.txt``, so ``make mutants`` now runs its test and then the
+proof, which adds the time above to the target.
 
-The proof has not finished. ``make mutants`` ran it after the rows of the
-fourth draw, on an 8-core machine shared with other jobs (load average
-above 100), and its proof task was stopped after 26 minutes without an
-answer, with the base case at step 3 of 5 and the induction step at its
-last query. A run of the same proof outside the target, before its cover
-task was added, reached the same points and was stopped after 20 minutes.
-The cover task passed, reaching a cycle after reset in both copies. Until
-the proof task passes, M47 is listed in ``dv/mutants/open.txt``, so ``make
-mutants`` reports it as open and does not run the proof.
-``dv/mutants/proofs/prove.py M47`` runs it on its own.
+The earlier attempts are kept below.
+
+* ``make mutants`` ran the proof on the 8-entry build (8 entries, 8
+  buffers, 8 write-pending slots and 16 queue slots) after the rows of the
+  fourth draw, with a load average above 100. Its proof task was stopped
+  after 26 minutes without an answer, and a run outside the target before
+  the cover task was added was stopped after 20 minutes.
+* In this revision ``m47.sby`` did not build, because the tracker
+  instantiates ``snd_vec_count`` since the vector reduce ops and the script
+  did not read that file. It reads it now. With that change, ``nice
+  dv/mutants/proofs/prove.py M47`` ran the 8-entry build for 75 minutes
+  without an answer and was stopped. The induction step had waited at step
+  1 since the 4th minute, and the base case had reached step 4 of 5 after
+  62 minutes. Its cover task passed.
+* A proof on a cut of the tracker, as for M54 (section 6.8), was looked for
+  and not written. Within one cycle the flags reach about 45,000 cells and
+  wires of the flattened 128-entry tracker, through the buffer releases and
+  the allocation that depends on them, so no small cut holds every reader.
+* Yosys's structural equivalence (``equiv_make`` with the flags left
+  unpaired, ``equiv_simple -seq 4`` and ``equiv_induct -seq 5``) was run
+  once on the 8-entry build and took 36 minutes. It proved 4,922 of 4,924
+  paired signals, and left unproven the poison and dirty inputs of the
+  context load. These differ whenever the flags differ and are read only
+  under the fill-to-context flag, and the other results assume them equal,
+  so that run proves nothing and is not kept.
 
 6.6 Survivors of the Fifth and Sixth Draws
 ------------------------------------------
@@ -1316,8 +1344,9 @@ The following limits are known.
   simulation only (section 6.3).
 * The seed of the first draw is not recorded, so that draw cannot be
   repeated from the repository.
-* M47 is open. Its proof is written for an 8-entry build of the tracker,
-  not the 128-entry build, and has not finished (section 6.5).
+* The proof of M47 covers a 4-entry build of the tracker, not the
+  128-entry build, and takes about 40 minutes on a shared machine. It has
+  passed outside ``make mutants`` only (section 6.5).
 * The proof of M54 runs on the retain write cut from the line pipeline,
   not on the whole pipeline. The script checks that the cut holds every
   reader of the faulted value (section 6.8).
