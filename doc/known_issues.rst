@@ -199,8 +199,9 @@ vector reduce ops of this revision, so this revision is not a release.
        2).
    * - Mutant rows M47, M48, M54 and M55
      - M47 is proved equivalent on a 4-entry build of the tracker only.
-       The proof took 43 minutes on a shared machine, and it passed in a
-       run outside ``make mutants``, which now runs it. The 8-entry build
+       The proof took 18 to 43 minutes on a shared machine and has passed
+       with the proof script only, not yet in ``make mutants``, which now
+       runs it. The 8-entry build
        ran 75 minutes without an answer. M54 is proved equivalent on the
        retain write cut from the line pipeline with the wires that feed it
        free, not on the whole pipeline, and the script checks that the cut

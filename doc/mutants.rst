@@ -1108,9 +1108,10 @@ processor time: the induction step passed after 34 minutes and the base
 case after 42. The cover task passed in 1 minute, reaching a cycle after
 reset in both copies. That run was made by SymbiYosys on the files that
 ``dv/mutants/proofs/prove.py M47`` writes, with the include files set by
-hand to the values now in ``m47.params``. A run of ``prove.py M47`` with the
-new file was started after it and had not ended when this table was
-written, and ``make mutants`` has not run the proof. M47 has left
+hand to the values now in ``m47.params``. ``prove.py M47`` was then run
+with the new file and passed in 18 minutes of wall clock and 17 minutes of
+processor time, with less load on the machine. ``make mutants`` has not
+run the proof. M47 has left
 ``dv/mutants/open.txt``, so ``make mutants`` now runs its test and then the
 proof, which adds the time above to the target.
 
@@ -1345,8 +1346,8 @@ The following limits are known.
 * The seed of the first draw is not recorded, so that draw cannot be
   repeated from the repository.
 * The proof of M47 covers a 4-entry build of the tracker, not the
-  128-entry build, and takes about 40 minutes on a shared machine. It has
-  passed outside ``make mutants`` only (section 6.5).
+  128-entry build, and took 18 to 43 minutes on a shared machine. It has
+  passed with ``prove.py`` only, not yet in ``make mutants`` (section 6.5).
 * The proof of M54 runs on the retain write cut from the line pipeline,
   not on the whole pipeline. The script checks that the cut holds every
   reader of the faulted value (section 6.8).

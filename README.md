@@ -151,7 +151,7 @@ for every reachable state and the AXI read order to a depth of 10 cycles.
 `make mutants` runs 64 deliberate one-line faults, each on a copy of the
 RTL: 57 are killed by their tests, 5 are proved equivalent and 2 are
 waived (Mutant Table document). The proof of M47, at reduced size, has
-passed in a run outside the target only.
+passed with the proof script, outside the target only.
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
 (`make synth-units`). The whole engine at full size, with the patrol repair
