@@ -148,7 +148,7 @@ bitor-to-bitand     ``|``        ``&``
 xor-to-or           ``^``        ``|``
 ==================  ===========  ===========
 
-The table holds seven draws, listed below.
+The table holds eight draws, listed below.
 
 =====  ==========  =====================  =========================  ==========
 Draw   Rows        Seed                   Class                      Command
@@ -160,6 +160,7 @@ Draw   Rows        Seed                   Class                      Command
 5      M50 to M55  ``soundings-draw-5``   3 control, 3 data          ``draw_mutants.py --files FILES --lines dv/mutants/draw5.lines TABLE 6 soundings-draw-5``
 6      M56 to M63  ``soundings-draw-6``   4 control, 4 data          ``draw_mutants.py --lines dv/mutants/draw6.lines TABLE 8 soundings-draw-6``
 7      M64 to M67  ``soundings-draw-7``   4 control, 0 data          ``draw_mutants.py --files rtl/pipe/snd_sched_if.v --lines dv/mutants/draw7.lines TABLE 4 soundings-draw-7 4``
+8      M68 to M71  ``soundings-draw-8``   4 control, 0 data          ``draw_mutants.py --lines dv/mutants/draw8.lines TABLE 4 soundings-draw-8 4``
 =====  ==========  =====================  =========================  ==========
 
 Three rows of the first draw had left the table (section 5), two control and
@@ -251,8 +252,17 @@ draw of half control cannot be taken: the draw with the default split
 stopped with 2 lines drawn of 4 and appended nothing. The draw was
 therefore taken with a control count of 4. Its rows name
 ``pipe_random_retain``, the test of the file in the script, and were
-committed before any of them ran. The table now holds 64 rows, 34 control
-and 30 data.
+committed before any of them ran.
+
+The eighth draw was taken on the lines that read a vector op's operand
+during the decode and on the context claim of a fill. ``dv/mutants/draw8.lines``
+holds the 22 lines that ``scripts/mutant_lines.py ea8a1f1 HEAD`` lists in
+``snd_vec_operand.v``, ``snd_replay_seq.v`` and ``snd_context_load.v``. Five
+of them are candidates, all control, so the draw was taken with a control
+count of 4. The rows named ``pipe_random_1``, the default of the folder,
+which sends no vector op, so the three rows on the operand read were given
+``pipe_vec_random`` before any run, and the table was committed before any
+of them ran. The table now holds 68 rows, 38 control and 30 data.
 
 3 Locating a Row
 ================
@@ -309,8 +319,9 @@ occurs more than once and has no context gets one. Nothing runs.
 The results of M01 to M41 below were printed by ``make mutants JOBS=3`` on
 the RTL of this revision, with the retained line cache in both pipelines,
 those of M42 to M49 by the run of the fourth draw, those of M50 to M63
-by the run of the fifth and sixth draws and those of M64 to M67 by the run
-of the seventh draw, all described after the table.
+by the run of the fifth and sixth draws, those of M64 to M67 by the run
+of the seventh draw and those of M68 to M71 by the run of the eighth, all
+described after the table.
 Every row was located at its line in its named file, so none moved. File
 paths are relative to ``rtl/``, and runs of spaces in the old and new text are
 shown as one space. The table file holds the exact text, with the line
@@ -710,6 +721,30 @@ numbers, contexts and notes.
      - ``wire sif_rd_head_valid = sif_rdq_valid && rd_valid;``
      - ``pipe_random_retain``
      - killed
+   * - M68
+     - ``pipe/snd_vec_operand.v``
+     - ``assign rd_valid = vo_first || (vo_want != {CONTEXTS{1'b0}});``
+     - ``assign rd_valid = vo_first || (vo_want == {CONTEXTS{1'b0}});``
+     - ``pipe_vec_random``
+     - killed
+   * - M69
+     - ``pipe/snd_vec_operand.v``
+     - ``wire vo_first = first_valid && !write_head;``
+     - ``wire vo_first = first_valid || !write_head;``
+     - ``pipe_vec_random``
+     - killed
+   * - M70
+     - ``pipe/snd_replay_seq.v``
+     - ``wire sq_f1_first = sq_f1_valid_q && !sq_head_valid[sq_f1_ctx_q] && (sq_f1_kind == KIND_AMO) &&``
+     - ``wire sq_f1_first = sq_f1_valid_q && !sq_head_valid[sq_f1_ctx_q] && (sq_f1_kind != KIND_AMO) &&``
+     - ``pipe_vec_rmw``
+     - killed
+   * - M71
+     - ``pipe/snd_context_load.v``
+     - ``wire cl_fill_claim = fill_valid && !ready_any && (cl_free_after_lone != {CONTEXTS{1'b0}});``
+     - ``wire cl_fill_claim = fill_valid && !ready_any && (cl_free_after_lone == {CONTEXTS{1'b0}});``
+     - ``pipe_random_1``
+     - killed
 
 Of the 38 rows of the first three draws, 36 were killed by their test and 2
 survived and are proved equivalent (sections 6.2 and 6.3).
@@ -765,11 +800,28 @@ of quiescence failed twice (no quiescence after 50,000 cycles). The target
 printed ``mutants: 4 killed, 0 proved equivalent, 0 waived, 0 open, 0 failed
 (none), 0 not yet run, 138 s`` and exited 0, so the draw left no survivor.
 
-Of the 64 mutants of the table, 57 are killed by their test, 5 survive and
+The four rows of the eighth draw were run on their own, after the table was
+committed, with ``make mutants MUTANTS='M68 M69 M70 M71' JOBS=2``. M68 makes a
+store read in every cycle in which no head waits for one, and the run ended
+at the cycle watchdog. M69 makes the read of a landing op in every cycle
+with no write at a head, whether or not a vector op lands, so contexts take
+operands that are not theirs, and ``pipe_vec_random`` failed its checks. M71 lets a fill claim a context when none is free, and
+the run ended at the cycle watchdog. M70 survived ``pipe_vec_random``: with
+the kind test inverted the read during the decode is never made for a
+vector op, and the op reads its operand once it is at the head of its
+queue, a cycle later, which changes no result. The run printed ``mutants: 3
+killed, 0 proved equivalent, 0 waived, 0 open, 1 failed (M70), 0 not yet
+run, 166 s`` and exited 1. M70 was given ``pipe_vec_rmw``, which checks the
+rate of 0.5 lines per cycle that the later read lowers to 0.498, and
+``make mutants MUTANTS='M70' JOBS=1`` printed ``mutants: 1 killed, 0 proved
+equivalent, 0 waived, 0 open, 0 failed (none), 0 not yet run, 15 s`` and
+exited 0.
+
+Of the 68 mutants of the table, 61 are killed by their test, 5 survive and
 are proved equivalent (sections 6.2, 6.3, 6.5, 6.7 and 6.8), 2 survive and
 are waived (section 7), and none is open. The proof of M47 passed outside
 the target (section 6.5). Rows M01 to M63 were not run again for the
-seventh draw, except M54 for its proof.
+seventh and eighth draws, except M54 for its proof.
 
 The eight rows of the third draw were first run on their own, after the
 table was committed, with ``make mutants MUTANTS='M34 M35 M36 M37 M38 M39
@@ -1361,7 +1413,9 @@ The following limits are known.
 * The seventh draw, on the lookup and serve lines of the scheduler
   interface, holds four control rows and no data row, because no data line
   of those blocks takes an operator. The table is no longer balanced, with
-  34 control and 30 data rows (section 2).
+  34 control and 30 data rows (section 2). The eighth draw, on the operand
+  read and the context claim, adds four more control rows, for 38 control
+  and 30 data.
 * M55 lies in a generate branch that no build elaborates, and is waived
   (section 7). A row drawn on such a branch can only be waived or read by
   hand, because the draw does not know which branches a build elaborates.

@@ -148,8 +148,8 @@ ops fail in its Verilator build alone, because of their testbench, and are
 listed there as known issues.
 `make formal` proves 85 properties in 17 tasks at reduced sizes, 84 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
-`make mutants` runs 64 deliberate one-line faults, each on a copy of the
-RTL: 57 are killed by their tests, 5 are proved equivalent and 2 are
+`make mutants` runs 68 deliberate one-line faults, each on a copy of the
+RTL: 61 are killed by their tests, 5 are proved equivalent and 2 are
 waived (Mutant Table document). The proof of M47, at reduced size, has
 passed with the proof script, outside the target only.
 
