@@ -789,20 +789,30 @@ The tests of the list are given below.
    * - ``gate_reset_mid``
      - ``tb_top``
      - ``reset_mid`` of the top-level list, seed 33, ``+N=800``
+   * - ``gate_vec_smoke``
+     - ``tb_top``
+     - ``vec_smoke`` of the vector list, seed 402
+   * - ``gate_vec_rand_shared``
+     - ``tb_top``
+     - ``vec_rand_shared`` of the vector list, seed 425, with ``+N=300``
+       in place of 1,500 to keep the run short
 
 8.2 Results
 -----------
 
-The netlist was written by ``make synth gate BUILD=build/lead SYN_THREADS=4``
-from the RTL of release 1.0, and the gate-level tests have not been run on
-this revision. It has 527,423 cells, 103,227 of them
-registers, and 130 RAM macros. Synthesis exited non-zero because its estimate
-of the layout misses the 3,125 ps clock by 26 ps, and the netlist was
-written. The whole run took about 10 minutes and ``make gate`` exited 0.
+The netlist was written by ``make synth BUILD=build/final3 SYN_THREADS=4``
+from the RTL of this revision, and ``make gate BUILD=build/final3`` ran the
+list on it. It has 638,026 cells, 123,710 of them registers, and 158 RAM
+macros. Synthesis met the 3,125 ps clock by the estimate of the layout, with
+88 ps to spare. ``make gate`` exited 0 after about 14 minutes on a shared
+machine.
 
 The results are listed below. Each ``tb_top`` test ran the same number of
 cycles as the same line at RTL, and the netlist differed from the RTL copy in
-no compared cycle.
+no compared cycle. An earlier run of the list on the netlist of the revision
+before the last change of the context load failed ``gate_reset_mid`` with
+205 mismatches, because the RTL copy had been compiled after that change
+and so differed from the netlist. That run is not counted.
 
 .. list-table:: Results of make gate
    :header-rows: 1
@@ -819,33 +829,46 @@ no compared cycle.
      - None (96 checks of 14 outputs)
      - 94
      - Pass
-     - 4.0 s
+     - 7.5 s
    * - ``gate_reset_x_payload``
      - 1
      - None (96 checks of 14 outputs)
      - 94
      - Pass
-     - 3.7 s
+     - 7.8 s
    * - ``gate_rand_mixed``
      - 13
-     - 862 read beats, 1,034 partial writes, 44 full writes, 579 atomics
-     - 2,531
+     - 867 read beats, 1,421 partial writes, 54 full writes, 566 atomics
+     - 2,858
      - Pass
-     - 91.1 s
+     - 156.9 s
    * - ``gate_err_correctable``
      - 21
-     - 738 read beats, 777 partial writes, 63 full writes, 378 atomics,
-       63 error events
-     - 2,115
+     - 766 read beats, 917 partial writes, 62 full writes, 385 atomics,
+       93 error events
+     - 2,114
      - Pass
-     - 62.9 s
+     - 147.9 s
    * - ``gate_reset_mid``
      - 33
-     - 1,010 read beats, 1,098 partial writes, 82 full writes, 511
-       atomics, 56 error events, 2 resets
-     - 2,846
+     - 962 read beats, 1,068 partial writes, 63 full writes, 518
+       atomics, 52 error events, 2 resets
+     - 2,929
      - Pass
-     - 50.5 s
+     - 374.5 s
+   * - ``gate_vec_smoke``
+     - 402
+     - 8 read beats, 4 full writes, 16 atomics, vector ops among them
+     - 1,643
+     - Pass
+     - 70.3 s
+   * - ``gate_vec_rand_shared``
+     - 425
+     - 285 read beats, 294 partial writes, 15 full writes, 212 atomics,
+       vector ops among them
+     - 1,258
+     - Pass
+     - 61.5 s
 
 To show that the checks can fail, two deliberate test faults were applied by
 hand to copies of the netlist and run outside ``make gate``. They are listed
