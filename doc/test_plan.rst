@@ -807,9 +807,8 @@ macros. Synthesis met the 3,125 ps clock by the estimate of the layout, with
 88 ps to spare. ``make gate`` exited 0 after about 14 minutes on a shared
 machine.
 
-The results are listed below. Each ``tb_top`` test ran the same number of
-cycles as the same line at RTL, and the netlist differed from the RTL copy in
-no compared cycle. An earlier run of the list on the netlist of the revision
+The results are listed below. The netlist differed from the RTL copy in no
+compared cycle of any ``tb_top`` test. An earlier run of the list on the netlist of the revision
 before the last change of the context load failed ``gate_reset_mid`` with
 205 mismatches, because the RTL copy had been compiled after that change
 and so differed from the netlist. That run is not counted.
@@ -858,14 +857,13 @@ and so differed from the netlist. That run is not counted.
      - 374.5 s
    * - ``gate_vec_smoke``
      - 402
-     - 8 read beats, 4 full writes, 16 atomics, vector ops among them
+     - 8 read beats, 4 full writes, 16 atomics
      - 1,643
      - Pass
      - 70.3 s
    * - ``gate_vec_rand_shared``
      - 425
-     - 285 read beats, 294 partial writes, 15 full writes, 212 atomics,
-       vector ops among them
+     - 285 read beats, 294 partial writes, 15 full writes, 212 atomics
      - 1,258
      - Pass
      - 61.5 s
