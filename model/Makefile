@@ -85,6 +85,20 @@ cycle_vector_SET          := LINES=1 VECTOR=true VECTOR_FEW=true WORDS=1 FP_ADDS
 cycle_vector_progress_SRC := snd_cycle.m
 cycle_vector_progress_SET := $(cycle_vector_SET) DATA_LINES=0 STALL_CHECK=true MAX_STALL=20
 
+# Time limits of the cycle runs. Under nice on a shared host these ran out of
+# TIME_LIMIT, so each has its own limit, about three times the longest run
+# seen there. A run that ends past it still fails.
+RUN_LIMIT := 1200
+
+cycle_LIMIT                := $(RUN_LIMIT)
+cycle_progress_LIMIT       := $(RUN_LIMIT)
+cycle_contexts_LIMIT       := $(RUN_LIMIT)
+cycle_wp_full_LIMIT        := $(RUN_LIMIT)
+cycle_cache_LIMIT          := $(RUN_LIMIT)
+cycle_cache_data_LIMIT     := $(RUN_LIMIT)
+cycle_cache_progress_LIMIT := $(RUN_LIMIT)
+cycle_repair_LIMIT         := $(RUN_LIMIT)
+
 # Rules that each give a counterexample when taken out
 MSG_RULES         := RULE_LONE_READ_AHEAD RULE_FULL_BEATS_FILL
 CYCLE_RULES       := RULE_LONE_READ_AHEAD RULE_FULL_BEATS_FILL \
@@ -144,7 +158,7 @@ $(OUT)/%.bin: $(OUT)/%.c
 	$(CC) $(CFLAGS) -o $@ $< $(LDLIBS)
 
 $(OUT)/%.pass: $(OUT)/%.bin FORCE
-	sh run_model.sh pass $(TIME_LIMIT) $< $(OUT)/$*.log > $@.tmp || (cat $@.tmp; rm -f $@.tmp; exit 1)
+	sh run_model.sh pass $(or $($*_LIMIT),$(TIME_LIMIT)) $< $(OUT)/$*.log > $@.tmp || (cat $@.tmp; rm -f $@.tmp; exit 1)
 	mv $@.tmp $@
 
 $(OUT)/%.fail: $(OUT)/%.bin FORCE
