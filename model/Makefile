@@ -85,11 +85,14 @@ cycle_vector_SET          := LINES=1 VECTOR=true VECTOR_FEW=true WORDS=1 FP_ADDS
 cycle_vector_progress_SRC := snd_cycle.m
 cycle_vector_progress_SET := $(cycle_vector_SET) DATA_LINES=0 STALL_CHECK=true MAX_STALL=20
 
-# Time limits of the cycle runs. Under nice on a shared host these ran out of
-# TIME_LIMIT, so each has its own limit, about three times the longest run
-# seen there. A run that ends past it still fails.
-RUN_LIMIT := 1200
+# Time limits of the long runs. Under nice on a shared host, with a load
+# average near 45 on 8 cores, cycle took 932 s and msg_cache 324 s, so these
+# runs have their own limit. A run that ends past it still fails.
+RUN_LIMIT := 1800
 
+msg_line_LIMIT             := $(RUN_LIMIT)
+msg_lines_LIMIT            := $(RUN_LIMIT)
+msg_cache_LIMIT            := $(RUN_LIMIT)
 cycle_LIMIT                := $(RUN_LIMIT)
 cycle_progress_LIMIT       := $(RUN_LIMIT)
 cycle_contexts_LIMIT       := $(RUN_LIMIT)
