@@ -133,12 +133,20 @@ vector reduce ops of this revision, so this revision is not a release.
        the list seed only.
    * - Protocol models
      - Run outside CI by ``make model``, which needs the Debian package
-       ``rumur``. The last full run passed the first ten models in 1,715 s
-       with two verifier threads, and every counterexample run ended on its
-       error. The five runs of the repair rule and the vector adds passed
-       one by one and were not part of a full run. Of the first ten, only
-       ``cycle_wp_full`` was run again, and on a host loaded near 150 it
-       passed only without the 300 s limit, with its earlier state count.
+       ``rumur``. On this revision every run was made on a shared host under
+       ``nice``, with two verifier threads and a load average between 30
+       and 65 from other jobs. All fifteen passed, thirteen of them alone and
+       ``cycle_progress`` and ``cycle_contexts`` in the full run. Ten of
+       them took from 193 s to 1,018 s, past or near the 300 s of
+       ``TIME_LIMIT``, and ``cycle``, ``cycle_progress``, ``cycle_contexts``
+       and ``msg_cache`` failed for it. These ten and ``cycle_repair``, which
+       ran out of the limit beside other runs before, now have a limit of
+       1,800 s of their own in the Makefile. The full ``make model
+       THREADS=2`` was started with the earlier limits (1,200 s for the
+       cycle runs, 300 s for ``msg_cache``) and had passed its first five
+       runs when the results were recorded. Its result is not known, and
+       the Makefile with the limits of 1,800 s has not been run in full
+       (Protocol Models document, section 5).
        The models leave out what the
        Protocol Models document lists in sections 2 and 3. The cycle model
        holds the retained line cache only at cut-down sizes, split over

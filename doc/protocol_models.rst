@@ -51,15 +51,18 @@ File                       Contents
 
 Each run is a copy of a model with some constants set by ``set_consts.sh``.
 The copy, its C verifier (``rumur``, then ``cc -O2 -mcx16``) and its log go to
-``build/model/``. A run passes only when the search ends within the time limit
-(``TIME_LIMIT``, 300 s), every property holds and every cover is hit. A
-time-out, a missing verdict or a cover not hit fails ``make model``. Rumur
-comes from the Debian package ``rumur`` (version 2025.02.02 was used), which
-CI does not install, and a missing ``rumur`` fails the build of the first
-run. ``THREADS`` sets the threads of each verifier (0, the default, uses
-every core). Fields that no longer hold a value (a freed entry, slot
-or request, a context that is not loaded) are undefined, so that they do not
-split states.
+``build/model/``. A run passes only when the search ends within its time
+limit, every property holds and every cover is hit. The limit is
+``TIME_LIMIT`` (300 s), except for the three message runs of about two million
+states and the eight cycle runs other than the vector runs, which take
+``RUN_LIMIT`` (1,800 s) because they ran past 300 s or near it on a shared
+host (section 5). A time-out, a missing verdict or a cover not hit fails
+``make model``. Rumur comes from the Debian package ``rumur`` (version
+2025.02.02 was used), which CI does not install, and a missing ``rumur`` fails
+the build of the first run. ``THREADS`` sets the threads of each verifier (0,
+the default, uses every core). Fields that no longer hold a value (a freed
+entry, slot or request, a context that is not loaded) are undefined, so that
+they do not split states.
 
 1.1 Runs
 --------
@@ -825,58 +828,80 @@ end within five minutes.
 5 Results
 =========
 
-The runs of the last ``make model`` are listed below. It was run as
-``make model THREADS=2``, each verifier with two threads, on a shared host
-with other jobs running (a load average that fell from 78 to 12 on 8 cores
-during the run). The times are wall times and vary with the load. The state
-counts of the first six runs are those of the run before the cache was added.
+The runs below were made on this revision on a shared host of 8 cores, every
+verifier with two threads and under ``nice``, while other jobs kept the load
+average between 30 and 65 for most of the runs. The times are wall times of
+the verifier without its build, and they vary with the load, by up to a factor
+of five against earlier runs of the same model. Three sets of runs were made:
 
-==========================  =========  ===========  ========  ======
-Run                         States     Rules fired  Time (s)  Result
-==========================  =========  ===========  ========  ======
-``msg_line``                2,157,343  4,538,783    105       passed
-``msg_lines``               2,110,488  9,380,752    132       passed
-``cycle``                   566,571    1,867,010    205       passed
-``cycle_progress``          380,292    1,295,020    128       passed
-``cycle_contexts``          691,644    2,288,000    225       passed
-``cycle_wp_full``           257,566    809,753      76        passed
-``msg_cache``               2,019,904  8,464,875    97        passed
-``cycle_cache``             280,200    2,720,608    147       passed
-``cycle_cache_data``        449,421    2,360,885    189       passed
-``cycle_cache_progress``    319,484    1,228,042    119       passed
-``msg_repair``              688,842    3,095,164    80        passed
-``cycle_repair``            111,301    401,318      111       passed
-``msg_vector``              256,361    708,643      23        passed
-``cycle_vector``            24,177     59,999       13        passed
-``cycle_vector_progress``   15,409     39,401       6         passed
-==========================  =========  ===========  ========  ======
+* ``make model THREADS=2``, the full run (column *make model*), with the
+  limits of the Makefile as they then stood, 1,200 s for the eight cycle
+  runs listed with their own limit in section 1 and 300 s for the others,
+* the first five runs alone, one at a time, by their own targets
+  (``make -C model THREADS=2 ../build/model/<run>.pass``) with the limit of
+  300 s, before any run had a limit of its own,
+* ``cycle`` and the last ten runs alone, one at a time, with every limit
+  raised to 1,800 s (``make -C model THREADS=2 TIME_LIMIT=1800
+  RUN_LIMIT=1800 ../build/model/<run>.pass``), most of them beside the full
+  run.
 
-The last five runs were made one at a time after the table above, each by
-its own make target (``make -C model ../build/model/<run>.pass``), with two
-verifier threads (``msg_repair``, ``msg_vector``) or four, under load
-averages between 95 and 160 on 8 cores from other jobs. Of
-the first ten runs only ``cycle_wp_full`` was run again after the repair
-and vector parts were added. Its make run ran out of the 300 s limit under a
-load average near 150, and the same verifier run alone without the limit
-passed with the same 257,566 states and 809,753 rules fired as in the table,
-in 290 s. The new parts are behind constants that the ten runs leave false,
-and each of their sized copies was translated by Rumur, but the other nine
-verdicts are those of the earlier run.
+The column *Alone* gives the time of a run alone with the limit of 1,800 s,
+or with 300 s where that run passed. ``cycle``, ``cycle_progress`` and
+``cycle_contexts`` ran out of 300 s alone with no verdict, and ``msg_cache``
+needed 324 s, so each of them fails with the old limit. The Result column
+is the verdict under the limits that the Makefile now sets.
 
-``make model`` took 1,715 s in all, with the builds. The run before the
-cache, with a verifier thread per core under load averages between 52 and
-77, took 462 s for the first six runs, and earlier runs of them under load
-averages between 50 and 85 took at most 107 s (``msg_line``), 143 s
-(``msg_lines``) and 126 s (``cycle_contexts``).
+==========================  =========  ===========  =====  ==========  ======
+Run                         States     Rules fired  Alone  make model  Result
+                                                    (s)    (s)
+==========================  =========  ===========  =====  ==========  ======
+``msg_line``                2,157,343  4,538,783    115    246         passed
+``msg_lines``               2,110,488  9,380,752    152    193         passed
+``cycle``                   566,571    1,867,010    808    932         passed
+``cycle_progress``          380,292    1,295,020    > 300  774         passed
+``cycle_contexts``          691,644    2,288,000    > 300  1,018       passed
+``cycle_wp_full``           257,566    809,753      415    --          passed
+``msg_cache``               2,019,904  8,464,875    324    --          passed
+``cycle_cache``             280,200    2,720,608    600    --          passed
+``cycle_cache_data``        449,421    2,360,885    788    --          passed
+``cycle_cache_progress``    319,484    1,228,042    691    --          passed
+``msg_repair``              688,842    3,095,164    70     --          passed
+``cycle_repair``            111,301    401,318      160    --          passed
+``msg_vector``              256,361    708,643      22     --          passed
+``cycle_vector``            24,177     59,999       12     --          passed
+``cycle_vector_progress``   15,409     39,401       8      --          passed
+==========================  =========  ===========  =====  ==========  ======
+
+The full run had not ended when these results were recorded. It had passed
+its first five runs in 3,423 s with their builds, and ``cycle_wp_full`` was
+running. Its total time and result are therefore not known, and the
+Makefile as it now stands, with the limits of 1,800 s, has not been run in
+full. ``msg_cache`` runs in it with the limit of 300 s, which it passed alone
+only in 324 s, so the full run can fail there under the same load.
+
+Every state count equals that of the earlier run of the same model, the first
+ten of which were made before the repair and the vector adds were added. The
+new parts are behind constants that those ten runs leave false.
+``cycle_wp_full``, which earlier passed only without the 300 s limit on a host
+loaded near 150, took 415 s alone under a load near 50 with the same 257,566
+states.
 
 ``make -C model counterexamples`` runs each model once for every rule of
 section 6, with that rule taken out, and passes only when each such run ends
-on an error trace. Its results are listed in section 6.3. It took 639 s
-in all, after the runs of the table above, before the repair and vector
-runs were added. The three counterexample runs of RP-1 and VL-1 were run
-one by one and each ended on its error, ``msg_repair`` in 65 s,
-``cycle_repair`` in 425 s and ``cycle_vector_progress`` in 44 s, with the
-builds, under the same load.
+on an error trace. Its results are listed in section 6.3. It was not run on
+this revision. It took 639 s in all on an earlier revision, before the
+repair and vector runs were added, and the three counterexample runs of
+RP-1 and VL-1 were then run one by one and each ended on its error. On this
+revision ``cycle_vector_progress-no-RULE_VEC_LEFT_OUT`` was run again by its
+own target with a limit of 1,800 s and ended on the progress assertion in
+89 s with its build.
+
+The vector runs were also checked against a fault. A copy of ``cycle_vector``
+in which the ops of a line no longer wait for a vector add in flight, run
+once outside ``make model``, ended on the invariant that the working line
+of a context equals the reference. With the progress run of VL-1, this
+shows that the order and progress checks of the vector runs see the vector
+add and the store limit at these sizes.
 
 5.1 Found with the write-pending table
 --------------------------------------
