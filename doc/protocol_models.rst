@@ -73,73 +73,73 @@ applied. The four runs from ``msg_cache`` hold the retained line cache, the
 two repair runs hold the cache with DRAM faults, and the last three hold the
 vector adds.
 
-========================  =======  ======================================  ==========
-Run                       Model    Sizes                                   Checks
-========================  =======  ======================================  ==========
-``msg_line``              message  Line A alone, 3 requests, 3 pool        all, data
-                                   slots, 1 buffer, 1 context,
-                                   1 write-pending slot
-``msg_lines``             message  Line A and the other lines, 2 requests  all, data
-                                   on A, 2 pool slots, 2 buffers,
-                                   1 context, 1 write-pending slot
-``cycle``                 cycle    2 lines (values on one, partial writes  all, data
-                                   and adds only on the other),
-                                   2 requests, 2 pool slots, 1 buffer,
-                                   1 context, 2 write-pending slots
-``cycle_progress``        cycle    2 lines, 2 requests, 2 pool slots,      all but
-                                   2 buffers, 1 context, 2 write-pending   data,
-                                   slots, progress bound 12                progress
-``cycle_contexts``        cycle    2 lines, 2 requests, 2 pool slots,      all but
-                                   1 buffer, 2 contexts, 2 write-pending   data,
-                                   slots, progress bound 14                progress
-``cycle_wp_full``         cycle    2 lines, 2 requests, 2 pool slots,      all but
-                                   1 buffer, 1 context, 1 write-pending    data,
-                                   slot, progress bound 15                 progress
-``msg_cache``             message  As ``msg_line`` with 2 requests and     all, data
-                                   2 pool slots, and the cache entry of
-                                   line A
-``cycle_cache``           cycle    2 lines (partial writes and adds only   all but
-                                   on the second), no FP adds,             data
-                                   2 requests, 2 pool slots, 1 buffer,
-                                   1 context, 1 write-pending slot, reads
-                                   of 2 cycles, a cache of 1 entry,
-                                   ENABLE written at any cycle
-``cycle_cache_data``      cycle    2 lines, each with reads, partial       all, data
-                                   writes, full writes and adds and clean
-                                   or corrected fills, values on one line
-                                   of one word, 2 requests, 2 pool slots,
-                                   1 buffer, 1 context, 1 write-pending
-                                   slot, a cache of 1 entry, ENABLE set
-                                   throughout
-``cycle_cache_progress``  cycle    As ``cycle_cache`` with ENABLE set      all but
-                                   throughout, progress bound 15           data,
-                                                                           progress
-``msg_repair``            message  As ``msg_cache`` with one word and      all, data
-                                   DRAM faults of line A
-``cycle_repair``          cycle    2 lines, values on the first of one     all, data
-                                   word, which sees reads, adds and
-                                   scrubs with clean fills and UE only
-                                   from a stored fault, partial writes
-                                   and adds on the second, 2 requests,
-                                   2 pool slots,
-                                   1 buffer, 1 context, 1 write-pending
-                                   slot, a cache of 1 entry, ENABLE set
-                                   throughout
-``msg_vector``            message  Line A alone, one word, 2 requests,     all, data
-                                   2 pool slots, 1 buffer, 1 context,
-                                   a store of 2 entries, a vector limit
-                                   of 1, an atomic intake of 2
-``cycle_vector``          cycle    1 line of one word with partial writes  all, data
-                                   of word 0, full writes, adds and
-                                   vector adds and no corrected fills,
-                                   2 requests, 2 pool slots, 1 buffer,
-                                   1 context, 1 write-pending slot, a
-                                   store of 2 entries, a vector limit of
-                                   1, an atomic intake of 1
-``cycle_vector_progress`` cycle    As ``cycle_vector`` without values,     all but
-                                   progress bound 20                       data,
-                                                                           progress
-========================  =======  ======================================  ==========
+==========================  =======  ======================================  ==========
+Run                         Model    Sizes                                   Checks
+==========================  =======  ======================================  ==========
+``msg_line``                message  Line A alone, 3 requests, 3 pool        all, data
+                                     slots, 1 buffer, 1 context,
+                                     1 write-pending slot
+``msg_lines``               message  Line A and the other lines, 2 requests  all, data
+                                     on A, 2 pool slots, 2 buffers,
+                                     1 context, 1 write-pending slot
+``cycle``                   cycle    2 lines (values on one, partial writes  all, data
+                                     and adds only on the other),
+                                     2 requests, 2 pool slots, 1 buffer,
+                                     1 context, 2 write-pending slots
+``cycle_progress``          cycle    2 lines, 2 requests, 2 pool slots,      all but
+                                     2 buffers, 1 context, 2 write-pending   data,
+                                     slots, progress bound 12                progress
+``cycle_contexts``          cycle    2 lines, 2 requests, 2 pool slots,      all but
+                                     1 buffer, 2 contexts, 2 write-pending   data,
+                                     slots, progress bound 14                progress
+``cycle_wp_full``           cycle    2 lines, 2 requests, 2 pool slots,      all but
+                                     1 buffer, 1 context, 1 write-pending    data,
+                                     slot, progress bound 15                 progress
+``msg_cache``               message  As ``msg_line`` with 2 requests and     all, data
+                                     2 pool slots, and the cache entry of
+                                     line A
+``cycle_cache``             cycle    2 lines (partial writes and adds only   all but
+                                     on the second), no FP adds,             data
+                                     2 requests, 2 pool slots, 1 buffer,
+                                     1 context, 1 write-pending slot, reads
+                                     of 2 cycles, a cache of 1 entry,
+                                     ENABLE written at any cycle
+``cycle_cache_data``        cycle    2 lines, each with reads, partial       all, data
+                                     writes, full writes and adds and clean
+                                     or corrected fills, values on one line
+                                     of one word, 2 requests, 2 pool slots,
+                                     1 buffer, 1 context, 1 write-pending
+                                     slot, a cache of 1 entry, ENABLE set
+                                     throughout
+``cycle_cache_progress``    cycle    As ``cycle_cache`` with ENABLE set      all but
+                                     throughout, progress bound 15           data,
+                                                                             progress
+``msg_repair``              message  As ``msg_cache`` with one word and      all, data
+                                     DRAM faults of line A
+``cycle_repair``            cycle    2 lines, values on the first of one     all, data
+                                     word, which sees reads, adds and
+                                     scrubs with clean fills and UE only
+                                     from a stored fault, partial writes
+                                     and adds on the second, 2 requests,
+                                     2 pool slots,
+                                     1 buffer, 1 context, 1 write-pending
+                                     slot, a cache of 1 entry, ENABLE set
+                                     throughout
+``msg_vector``              message  Line A alone, one word, 2 requests,     all, data
+                                     2 pool slots, 1 buffer, 1 context,
+                                     a store of 2 entries, a vector limit
+                                     of 1, an atomic intake of 2
+``cycle_vector``            cycle    1 line of one word with partial writes  all, data
+                                     of word 0, full writes, adds and
+                                     vector adds and no corrected fills,
+                                     2 requests, 2 pool slots, 1 buffer,
+                                     1 context, 1 write-pending slot, a
+                                     store of 2 entries, a vector limit of
+                                     1, an atomic intake of 1
+``cycle_vector_progress``   cycle    As ``cycle_vector`` without values,     all but
+                                     progress bound 20                       data,
+                                                                             progress
+==========================  =======  ======================================  ==========
 
 In every run but ``cycle_cache_data`` a line has two words, and in every run
 a context yields after 1 op while another line waits. The cycle runs use
