@@ -860,8 +860,8 @@ Run                         States     Rules fired  Alone  make model  Result
 ``cycle``                   566,571    1,867,010    808    932         passed
 ``cycle_progress``          380,292    1,295,020    > 300  774         passed
 ``cycle_contexts``          691,644    2,288,000    > 300  1,018       passed
-``cycle_wp_full``           257,566    809,753      415    --          passed
-``msg_cache``               2,019,904  8,464,875    324    --          passed
+``cycle_wp_full``           257,566    809,753      415    233         passed
+``msg_cache``               2,019,904  8,464,875    324    122         passed
 ``cycle_cache``             280,200    2,720,608    600    --          passed
 ``cycle_cache_data``        449,421    2,360,885    788    --          passed
 ``cycle_cache_progress``    319,484    1,228,042    691    --          passed
@@ -873,11 +873,11 @@ Run                         States     Rules fired  Alone  make model  Result
 ==========================  =========  ===========  =====  ==========  ======
 
 The full run had not ended when these results were recorded. It had passed
-its first five runs in 3,423 s with their builds, and ``cycle_wp_full`` was
+its first seven runs in 4,050 s with their builds, and ``cycle_cache`` was
 running. Its total time and result are therefore not known, and the
 Makefile as it now stands, with the limits of 1,800 s, has not been run in
-full. ``msg_cache`` runs in it with the limit of 300 s, which it passed alone
-only in 324 s, so the full run can fail there under the same load.
+full. ``msg_cache`` passed in it within its limit of 300 s because the load
+fell near 11 for a few minutes, where alone it had needed 324 s.
 
 Every state count equals that of the earlier run of the same model, the first
 ten of which were made before the repair and the vector adds were added. The
