@@ -85,6 +85,23 @@ cycle_vector_SET          := LINES=1 VECTOR=true VECTOR_FEW=true WORDS=1 FP_ADDS
 cycle_vector_progress_SRC := snd_cycle.m
 cycle_vector_progress_SET := $(cycle_vector_SET) DATA_LINES=0 STALL_CHECK=true MAX_STALL=20
 
+# Time limits of the long runs. Under nice on a shared host, with a load
+# average near 45 on 8 cores, cycle took 932 s and msg_cache 324 s, so these
+# runs have their own limit. A run that ends past it still fails.
+RUN_LIMIT := 1800
+
+msg_line_LIMIT             := $(RUN_LIMIT)
+msg_lines_LIMIT            := $(RUN_LIMIT)
+msg_cache_LIMIT            := $(RUN_LIMIT)
+cycle_LIMIT                := $(RUN_LIMIT)
+cycle_progress_LIMIT       := $(RUN_LIMIT)
+cycle_contexts_LIMIT       := $(RUN_LIMIT)
+cycle_wp_full_LIMIT        := $(RUN_LIMIT)
+cycle_cache_LIMIT          := $(RUN_LIMIT)
+cycle_cache_data_LIMIT     := $(RUN_LIMIT)
+cycle_cache_progress_LIMIT := $(RUN_LIMIT)
+cycle_repair_LIMIT         := $(RUN_LIMIT)
+
 # Rules that each give a counterexample when taken out
 MSG_RULES         := RULE_LONE_READ_AHEAD RULE_FULL_BEATS_FILL
 CYCLE_RULES       := RULE_LONE_READ_AHEAD RULE_FULL_BEATS_FILL \
@@ -144,7 +161,7 @@ $(OUT)/%.bin: $(OUT)/%.c
 	$(CC) $(CFLAGS) -o $@ $< $(LDLIBS)
 
 $(OUT)/%.pass: $(OUT)/%.bin FORCE
-	sh run_model.sh pass $(TIME_LIMIT) $< $(OUT)/$*.log > $@.tmp || (cat $@.tmp; rm -f $@.tmp; exit 1)
+	sh run_model.sh pass $(or $($*_LIMIT),$(TIME_LIMIT)) $< $(OUT)/$*.log > $@.tmp || (cat $@.tmp; rm -f $@.tmp; exit 1)
 	mv $@.tmp $@
 
 $(OUT)/%.fail: $(OUT)/%.bin FORCE
