@@ -450,13 +450,13 @@ module snd_replay_seq (
   // The store has one read port. A write reads it in its issue cycle, and
   // a vector op reads it ahead into a register of its context, so that the
   // adder takes its operand from a flop.
-  wire               sq_vo_rd_valid;
+  wire sq_vo_rd_valid;
   wire [STORE_W-1:0] sq_vo_rd_idx;
-  wire [ LINE_W-1:0] sq_vec_operand;
+  wire [LINE_W-1:0] sq_vec_operand;
 
   // Vector op landing into an empty op queue
-  wire [ KIND_W-1:0] sq_f1_kind = fetch_payload[PAY_KIND_LSB+:KIND_W];
-  wire [ SIZE_W-1:0] sq_f1_size = fetch_payload[PAY_SIZE_LSB+:SIZE_W];
+  wire [KIND_W-1:0] sq_f1_kind = fetch_payload[PAY_KIND_LSB+:KIND_W];
+  wire [SIZE_W-1:0] sq_f1_size = fetch_payload[PAY_SIZE_LSB+:SIZE_W];
   wire               sq_f1_first = sq_f1_valid_q && !sq_head_valid[sq_f1_ctx_q] && (sq_f1_kind == KIND_AMO) &&
       (sq_f1_size == SIZE_64);
 
