@@ -85,11 +85,12 @@ vector reduce ops of this revision, so this revision is not a release.
        engine at full size, power connections and timing are not covered
        (Synthesis and Timing, section 7).
    * - Gate-level simulation
-     - ``make synth gate`` passed all 5 tests of the gate list on the
-       547,812-cell netlist of release 1.1: reset from an unknown state
-       with idle and with unknown payload inputs, and ``rand_mixed``,
-       ``err_correctable`` and ``reset_mid`` of the top-level list. The
-       retained line cache is off in them, as after reset, so no gate-level
+     - ``make synth gate`` passed all 7 tests of the gate list on the
+       638,026-cell netlist of this revision: reset from an unknown state
+       with idle and with unknown payload inputs, ``rand_mixed``,
+       ``err_correctable`` and ``reset_mid`` of the top-level list, and
+       ``vec_smoke`` and a shortened ``vec_rand_shared`` of the vector
+       list (Test Plan, section 8.2). The retained line cache is off in them, as after reset, so no gate-level
        test serves a read from the cache. The cells have zero delay and no
        clock tree, and the routed netlist is not simulated. The netlist does
        not keep the accept interface of the pipelines, so the reference
