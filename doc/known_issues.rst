@@ -57,9 +57,11 @@ Synthesis and Timing document, sections 4.2 and 5.
 ==============================
 
 The checks below have not been run, or cover less than the whole design.
-The layout, equivalence and gate-level runs named were made on 2026-12-21, on
-the RTL of release 1.1. None of them has been run on the patrol repair or the
-vector reduce ops of this revision, so this revision is not a release.
+The layout and equivalence runs named were made on the RTL of commit
+ea8a1f1, with the patrol repair and the vector reduce ops, at the reduced
+sizes of commit eced5d5. The gate-level runs were made on the RTL of release
+1.1 and have not been run on this revision, so this revision is not a
+release.
 
 .. list-table::
    :header-rows: 1
@@ -69,20 +71,24 @@ vector reduce ops of this revision, so this revision is not a release.
      - State
    * - Layout
      - ``make pnr`` lays out the whole engine at reduced sizes (32 tracker
-       entries, 32 buffers, 64 pool slots, 16 reorder slots, 32
-       write-pending slots, 16-line retained line caches), not at full
-       size. Its run on release 1.1 passed: every net routed, no router
-       DRC violation, and setup and hold met at WC and BC (Synthesis and
-       Timing, section 6.4). It has not been run on this revision. The
-       reduced sizes keep 16 store entries, below the 96 that vector ops may
-       hold at full size, and the size script does not yet scale
-       ``VEC_STORE_MAX``, so the reduced engine of this revision is not yet
-       defined.
+       entries, 32 buffers, 64 pool slots, 16 store entries of which
+       vector ops may hold 12, 16 reorder slots, 32 write-pending slots,
+       16-line retained line caches, 16-lane vector adders), not at full
+       size. Its run on this revision passed: every net routed, no router
+       DRC violation, and setup and hold met at WC and BC, with 205.8 ps
+       and 38.4 ps at WC (Synthesis and Timing, section 6.4).
+   * - Slew in the layout
+     - The final report of the flow in that run lists 15 pins above the
+       320 ps slew limit of the libraries, by up to 51.7 ps, most of them
+       on cells fed by bit 502 of the contexts' line registers in pipeline
+       0. ``make pnr`` does not judge slew, so the run passes with them.
+       Antenna violations are not counted by ``make pnr`` either. The
+       router's own check found none in that run.
    * - Equivalence of the routed netlist
-     - ``make equiv`` proved the routed netlist (in 1,136 s) and the
-       synthesized netlist (in 1,549 s) of the reduced engine of release
-       1.1 equal to the RTL at the same sizes, and the routed netlist
-       equal to the synthesized one register by register (in 50 s). The
+     - ``make equiv`` proved the routed netlist (in 993 s) and the
+       synthesized netlist (in 2,693 s) of the reduced engine of this
+       revision equal to the RTL at the same sizes, and the routed netlist
+       equal to the synthesized one register by register (in 63 s). The
        engine at full size, power connections and timing are not covered
        (Synthesis and Timing, section 7).
    * - Gate-level simulation

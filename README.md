@@ -19,9 +19,9 @@ release. A patrol read that finds the DRAM copy of a retained line
 uncorrectable now takes the retained line and writes it back. The vector
 reduce atomics VFADD32 and VFADDBF16 are built and wired into `snd_top`, with
 their tests, proofs and mutant rows, but two figures of their plan are missed
-at the pipeline, and layout, equivalence and gate-level runs have not been
-made on this revision. The issues that remain are listed at the end of this
-file.
+at the pipeline. Layout and equivalence have been run on this revision at
+reduced sizes, and gate-level simulation has not. The issues that remain are
+listed at the end of this file.
 
 ## Block diagram
 
@@ -164,30 +164,32 @@ in `syn/`.
 The whole engine has 639,189 cells after synthesis, more than ten times the
 40,000 cells up to which a block is laid out whole, so `make pnr` lays it out
 at reduced sizes: 32 tracker entries, 32 line buffers, 64 pool slots,
-16 store entries, 16 reorder slots and 32 write-pending slots per pipeline.
-Every unit and every datapath is kept, the retained line caches at their
-full 16 lines. The table gives the run of `make pnr` on the RTL before the
-vector reduce ops, at 320 MHz, with slacks in picoseconds after routing and
-extraction. Layout has not been run on the vector reduce ops.
+16 store entries (12 of them for vector ops), 16 reorder slots and 32
+write-pending slots per pipeline. Every unit and every datapath is kept, the
+retained line caches at their full 16 lines and the vector adders at their
+16 lanes. The table gives the run of `make pnr` on the RTL of this revision
+(commit ea8a1f1, with the reduced sizes of commit eced5d5), at 320 MHz, with
+slacks in picoseconds after routing and extraction.
 
 | Run | Cells | Core area | Utilization | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
 |---|---|---|---|---|---|---|---|---|---|
-| `make pnr` | 348,211 (136 macros) | 148,116 um2 | 42.7% | 238.0 | 35.2 | 1,216.0 | 8.5 | 0 | 0 |
+| `make pnr` | 432,255 (136 macros) | 175,481 um2 | 42.6% | 205.8 | 38.4 | 1,199.6 | 11.7 | 0 | 0 |
 
 The run passed every criterion of `make pnr` (Synthesis and Timing
 document, section 6): every net routed with no router DRC violation, and
 setup and hold met at the slow (WC) and fast (BC) corners, with minimum and
-maximum delays on every port. It took about 90 minutes on 4 cores of a
-shared machine.
+maximum delays on every port. The final report of the flow lists 15 pins
+above the slew limit of the libraries, which `make pnr` does not judge. It
+took 80 minutes on 4 cores of a shared machine.
 
-`make synth gate` ran five tests on the full-size netlist of synthesis of
-this revision from an unknown state: every control output was known through
-and after reset, and `rand_mixed`, `err_correctable` and `reset_mid` of the
-top-level list passed against the reference model. `make equiv` proved the
-routed netlist of the layout above, and its synthesized netlist, equal to the
-RTL at the same sizes, and the routed netlist equal to the synthesized one.
-These targets run outside CI. They were last run on 2026-12-21, on the RTL
-of this revision.
+`make equiv` proved the routed netlist of the layout above, and its
+synthesized netlist, equal to the RTL at the same sizes, and the routed
+netlist equal to the synthesized one. `make synth gate` ran five tests on
+the full-size netlist of synthesis of release 1.1 from an unknown state:
+every control output was known through and after reset, and `rand_mixed`,
+`err_correctable` and `reset_mid` of the top-level list passed against the
+reference model. It has not been run on this revision. These targets run
+outside CI.
 
 ## Building and testing
 
@@ -250,9 +252,9 @@ The Known Issues document in `doc/` holds, in short:
   0.498 lines per cycle and a buffer hold above 128 cycles, because the head
   op's operand is read when its line reaches the context, not during the
   decode;
-- layout, equivalence and gate-level simulation were last run on release
-  1.1, not on this revision, and the reduced-size build does not yet scale
-  the store limit of the vector ops;
+- gate-level simulation was last run on release 1.1, not on this revision;
+- the layout of this revision has 15 pins above the slew limit of the
+  libraries, which `make pnr` does not judge;
 - layout and equivalence cover the engine at reduced sizes, and gate-level
   simulation runs the netlist of synthesis without delays;
 - the renamed hazard tracker is proved equal to release 1.0 by the make
