@@ -9,19 +9,18 @@ replayed against one copy of the line instead of being nacked.
 The RTL is Verilog-2005 and runs on one clock, with a target of 320 MHz on
 ASAP7. The testbenches are SystemVerilog.
 
-Release 1.1 is tagged `v1.1`. It adds the retained line cache to release 1.0
-(`v1.0`), registers the read command pick so that the whole engine meets
-320 MHz by the estimate of synthesis, and names the tracker's signals in
-whole words.
+Release 1.2 is tagged `v1.2`. It adds the vector reduce atomics VFADD32
+and VFADDBF16 to release 1.1 (`v1.1`): 64-byte ops that add a vector to a
+whole line, lane by lane, in binary32 or bfloat16, with their own adder per
+pipeline and a limit on the write data store entries they may hold. A patrol
+read that finds the DRAM copy of a retained line uncorrectable now takes the
+retained line and writes it back. One figure of the vector plan is missed by
+2 cycles, the hold of a line from allocation to encoder capture (Known
+issues, at the end of this file).
 
-This revision adds two changes to release 1.1 that are not yet part of a
-release. A patrol read that finds the DRAM copy of a retained line
-uncorrectable now takes the retained line and writes it back. The vector
-reduce atomics VFADD32 and VFADDBF16 are built and wired into `snd_top`, with
-their tests, proofs and mutant rows, but two figures of their plan are missed
-at the pipeline. Layout and equivalence have been run on this revision at
-reduced sizes, and gate-level simulation has not. The issues that remain are
-listed at the end of this file.
+Release 1.1 (`v1.1`) added the retained line cache to release 1.0 (`v1.0`),
+registered the read command pick so that the whole engine meets 320 MHz by
+the estimate of synthesis, and named the tracker's signals in whole words.
 
 ## Block diagram
 
