@@ -271,6 +271,24 @@ def judge(text, code):
     return "no verdict (no kill)", f"exit {code}: {tail[0][:120]}"
 
 
+# A checker that fails in every cycle can write gigabytes before the cycle
+# watchdog ends the run, so only the two ends of a log are read. The first
+# runtime error is near its start and the test's verdict at its end.
+LOG_END_BYTES = 4 << 20
+
+
+def read_ends(path):
+    size = os.path.getsize(path)
+    with open(path, "rb") as handle:
+        if size <= 2 * LOG_END_BYTES:
+            data = handle.read()
+        else:
+            head = handle.read(LOG_END_BYTES)
+            handle.seek(size - LOG_END_BYTES)
+            data = head[:head.rfind(b"\n") + 1] + handle.read().split(b"\n", 1)[-1]
+    return data.decode(errors="replace")
+
+
 def run_one(row, place, tests, sim, build, timeout):
     ident, test = row["id"], row["test"]
     start = time.time()
@@ -303,8 +321,7 @@ def run_one(row, place, tests, sim, build, timeout):
             proc = subprocess.run(cmd, cwd=work, stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "time-out (no kill)", f"after {timeout} s", time.time() - start
-    with open(log, errors="replace") as handle:
-        verdict, reason = judge(handle.read(), proc.returncode)
+    verdict, reason = judge(read_ends(log), proc.returncode)
     return verdict, reason, time.time() - start
 
 
