@@ -149,8 +149,9 @@ release.
        ran out of the limit beside other runs before, now have a limit of
        1,800 s of their own in the Makefile. The full ``make model
        THREADS=2`` was started with the earlier limits (1,200 s for the
-       cycle runs, 300 s for ``msg_cache``) and had passed its first seven
-       runs in 4,050 s when the results were recorded. Its result is not known, and
+       cycle runs, 300 s for ``msg_cache``), passed its first seven runs in
+       4,050 s and was stopped from outside during ``cycle_cache``. Its
+       result is not known, and
        the Makefile with the limits of 1,800 s has not been run in full
        (Protocol Models document, section 5).
        The models leave out what the

@@ -872,9 +872,9 @@ Run                         States     Rules fired  Alone  make model  Result
 ``cycle_vector_progress``   15,409     39,401       8      --          passed
 ==========================  =========  ===========  =====  ==========  ======
 
-The full run had not ended when these results were recorded. It had passed
-its first seven runs in 4,050 s with their builds, and ``cycle_cache`` was
-running. Its total time and result are therefore not known, and the
+The full run passed its first seven runs in 4,050 s with their builds, and
+was then stopped from outside while ``cycle_cache`` ran, with an empty log
+for that run. Its total time and result are therefore not known, and the
 Makefile as it now stands, with the limits of 1,800 s, has not been run in
 full. ``msg_cache`` passed in it within its limit of 300 s because the load
 fell near 11 for a few minutes, where alone it had needed 324 s.
