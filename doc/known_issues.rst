@@ -56,11 +56,9 @@ and Timing document, sections 4.2 and 5.
 ==============================
 
 The checks below have not been run, or cover less than the whole design.
-The layout and equivalence runs named were made on the RTL of commit
-ea8a1f1, with the patrol repair and the vector reduce ops, at the reduced
-sizes of commit eced5d5. The gate-level runs were made on the RTL of release
-1.1 and have not been run on this revision, so this revision is not a
-release.
+The layout, equivalence and gate-level runs named were made on the RTL of
+commit 34e03c7, which differs from this revision's RTL only in the spaces of
+two declarations of ``snd_replay_seq.v``.
 
 .. list-table::
    :header-rows: 1
@@ -74,15 +72,16 @@ release.
        vector ops may hold 12, 16 reorder slots, 32 write-pending slots,
        16-line retained line caches, 16-lane vector adders), not at full
        size. Its run on this revision passed: every net routed, no router
-       DRC violation, and setup and hold met at WC and BC, with 205.8 ps
-       and 38.4 ps at WC (Synthesis and Timing, section 6.4).
+       DRC violation, and setup and hold met at WC and BC, with 365.5 ps
+       and 34.2 ps at WC (Synthesis and Timing, section 6.4).
    * - Slew in the layout
-     - The final report of the flow in that run lists 15 pins above the
-       320 ps slew limit of the libraries, by up to 51.7 ps, most of them
-       on cells fed by bit 502 of the contexts' line registers in pipeline
-       0. ``make pnr`` does not judge slew, so the run passes with them.
-       Antenna violations are not counted by ``make pnr`` either. The
-       router's own check found none in that run.
+     - The final report of the flow in that run lists 2 pins above the
+       320 ps slew limit of the libraries, by up to 21.5 ps, both outputs
+       of buffers that the flow inserted. The run of commit ea8a1f1 listed
+       15, by up to 51.7 ps. ``make pnr`` does not judge slew, so the run
+       passes with them. Antenna violations are not counted by ``make pnr``
+       either. The antenna logs of the router's global and detailed routing
+       hold no entry in that run.
    * - Equivalence of the routed netlist
      - ``make equiv`` proved the routed netlist (in 993 s) and the
        synthesized netlist (in 2,693 s) of the reduced engine of this

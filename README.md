@@ -160,26 +160,26 @@ in `syn/`.
 
 ## Layout
 
-The whole engine has 639,189 cells after synthesis, more than ten times the
+The whole engine has 638,026 cells after synthesis, more than ten times the
 40,000 cells up to which a block is laid out whole, so `make pnr` lays it out
 at reduced sizes: 32 tracker entries, 32 line buffers, 64 pool slots,
 16 store entries (12 of them for vector ops), 16 reorder slots and 32
 write-pending slots per pipeline. Every unit and every datapath is kept, the
 retained line caches at their full 16 lines and the vector adders at their
 16 lanes. The table gives the run of `make pnr` on the RTL of this revision
-(commit ea8a1f1, with the reduced sizes of commit eced5d5), at 320 MHz, with
-slacks in picoseconds after routing and extraction.
+(commit 34e03c7, whose RTL differs from the tagged one in spaces only), at
+320 MHz, with slacks in picoseconds after routing and extraction.
 
 | Run | Cells | Core area | Utilization | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
 |---|---|---|---|---|---|---|---|---|---|
-| `make pnr` | 432,255 (136 macros) | 175,481 um2 | 42.6% | 205.8 | 38.4 | 1,199.6 | 11.7 | 0 | 0 |
+| `make pnr` | 436,029 (136 macros) | 175,391 um2 | 42.7% | 365.5 | 34.2 | 1,321.6 | 10.6 | 0 | 0 |
 
 The run passed every criterion of `make pnr` (Synthesis and Timing
 document, section 6): every net routed with no router DRC violation, and
 setup and hold met at the slow (WC) and fast (BC) corners, with minimum and
-maximum delays on every port. The final report of the flow lists 15 pins
+maximum delays on every port. The final report of the flow lists 2 pins
 above the slew limit of the libraries, which `make pnr` does not judge. It
-took 80 minutes on 4 cores of a shared machine.
+took 96 minutes on 4 cores of a shared machine.
 
 `make equiv` proved the routed netlist of the layout above, and its
 synthesized netlist, equal to the RTL at the same sizes, and the routed
