@@ -633,15 +633,15 @@ case it describes, listed below with a test that reaches it.
 =========
 
 The figures below were measured by ``make coverage`` in the CI script on a
-clean clone, on the RTL of this revision, on a shared 8-core machine. The run
-built all 20 testbenches and ran 357 tests, which all passed, in 1,367 s, and
-exited 0. It measured 99.9% of lines and 99.8% of branches, every one of the
-104 cover points of the plan was hit, and ``cycle_stamps`` gave the same 22
-stamp lines in both builds.
+clean clone of this revision, on a shared 8-core machine. The run built all
+21 testbenches and ran 401 tests in 807 s: 398 passed, and the 3 known issues
+of the lists ran and were not counted. It exited 0. It measured 99.9% of
+lines and 99.8% of branches, every one of the 138 cover points of the plan
+was hit, and ``cycle_stamps`` gave the same 22 stamp lines in both builds.
 
 The line and branch figures of each file are listed below. Files without a
-procedural block or a conditional operator (``snd_top``, ``snd_axi_front``)
-have no point to count.
+procedural block or a conditional operator (``snd_top``, ``snd_axi_front``,
+``snd_ecc_extract``) have no point to count.
 
 =================================  ===========  ======  ===========  ======
 File                               Lines        %       Branches     %
@@ -650,6 +650,10 @@ File                               Lines        %       Branches     %
 ``rtl/amo/snd_amo_port.v``         5/5          100.0   2/2          100.0
 ``rtl/amo/snd_fp_add.v``           66/66        100.0   84/84        100.0
 ``rtl/amo/snd_resp_return.v``      12/12        100.0   6/6          100.0
+``rtl/amo/snd_vec_fp_add.v``       13/13        100.0   2/2          100.0
+``rtl/amo/snd_vec_fp_adder.v``     23/23        100.0   31/31        100.0
+``rtl/amo/snd_vec_fp_lane.v``      5/5          100.0   0/0          100.0
+``rtl/amo/snd_vec_fp_lzc.v``       0/0          100.0   2/2          100.0
 ``rtl/axi/snd_axi_burst.v``        0/0          100.0   6/6          100.0
 ``rtl/axi/snd_axi_read.v``         40/40        100.0   32/32        100.0
 ``rtl/axi/snd_axi_rob.v``          40/40        100.0   17/17        100.0
@@ -668,18 +672,20 @@ File                               Lines        %       Branches     %
 ``rtl/pipe/snd_context_load.v``    79/79        100.0   22/22        100.0
 ``rtl/pipe/snd_entry_table.v``     208/210      99.0    88/90        97.8
 ``rtl/pipe/snd_free_list.v``       26/26        100.0   15/15        100.0
-``rtl/pipe/snd_hazard_tracker.v``  92/92        100.0   101/101      100.0
+``rtl/pipe/snd_hazard_tracker.v``  96/96        100.0   103/103      100.0
 ``rtl/pipe/snd_line_buffer.v``     39/39        100.0   38/38        100.0
 ``rtl/pipe/snd_merge.v``           0/0          100.0   24/24        100.0
 ``rtl/pipe/snd_op_pool.v``         25/25        100.0   19/19        100.0
-``rtl/pipe/snd_pipe.v``            73/73        100.0   44/44        100.0
-``rtl/pipe/snd_replay_seq.v``      54/54        100.0   32/32        100.0
-``rtl/pipe/snd_retain_cache.v``    48/48        100.0   15/15        100.0
+``rtl/pipe/snd_pipe.v``            83/83        100.0   48/48        100.0
+``rtl/pipe/snd_replay_seq.v``      66/66        100.0   45/45        100.0
+``rtl/pipe/snd_retain_cache.v``    55/55        100.0   19/19        100.0
 ``rtl/pipe/snd_rr_pick.v``         17/17        100.0   7/7          100.0
 ``rtl/pipe/snd_sched_if.v``        39/39        100.0   30/30        100.0
 ``rtl/pipe/snd_seq_context.v``     84/84        100.0   59/59        100.0
+``rtl/pipe/snd_vec_count.v``       7/7          100.0   2/2          100.0
+``rtl/pipe/snd_vec_operand.v``     18/18        100.0   14/14        100.0
 ``rtl/pipe/snd_wr_pending.v``      38/38        100.0   16/16        100.0
-Total                              1541/1543    99.9    1015/1017    99.8
+Total                              1640/1642    99.9    1089/1091    99.8
 =================================  ===========  ======  ===========  ======
 
 Line coverage is 99.9% and branch coverage 99.8%, against the target of 90%
