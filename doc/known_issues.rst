@@ -83,10 +83,10 @@ two declarations of ``snd_replay_seq.v``.
        either. The antenna logs of the router's global and detailed routing
        hold no entry in that run.
    * - Equivalence of the routed netlist
-     - ``make equiv`` proved the routed netlist (in 993 s) and the
-       synthesized netlist (in 2,693 s) of the reduced engine of this
+     - ``make equiv`` proved the routed netlist (in 971 s) and the
+       synthesized netlist (in 3,084 s) of the reduced engine of this
        revision equal to the RTL at the same sizes, and the routed netlist
-       equal to the synthesized one register by register (in 63 s). The
+       equal to the synthesized one register by register (in 65 s). The
        engine at full size, power connections and timing are not covered
        (Synthesis and Timing, section 7).
    * - Gate-level simulation
@@ -200,9 +200,9 @@ two declarations of ``snd_replay_seq.v``.
        2).
    * - Mutant rows M47, M48, M54 and M55
      - M47 is proved equivalent on a 4-entry build of the tracker only.
-       The proof took 18 to 43 minutes on a shared machine and has passed
-       with the proof script only, not yet in ``make mutants``, which now
-       runs it. The 8-entry build
+       The proof took 18 to 43 minutes with the proof script on a shared
+       machine, and 528 s in the ``make mutants`` of the CI run on this
+       revision, which passed it. The 8-entry build
        ran 75 minutes without an answer. M54 is proved equivalent on the
        retain write cut from the line pipeline with the wires that feed it
        free, not on the whole pipeline, and the script checks that the cut

@@ -819,9 +819,13 @@ exited 0.
 
 Of the 68 mutants of the table, 61 are killed by their test, 5 survive and
 are proved equivalent (sections 6.2, 6.3, 6.5, 6.7 and 6.8), 2 survive and
-are waived (section 7), and none is open. The proof of M47 passed outside
-the target (section 6.5). Rows M01 to M63 were not run again for the
-seventh and eighth draws, except M54 for its proof.
+are waived (section 7), and none is open. Rows M01 to M63 were not run
+again for the seventh and eighth draws, except M54 for its proof. The whole
+table then ran in ``make mutants`` of the CI script on a clean clone of this
+revision, with 8 rows at a time on a shared machine. It printed ``mutants:
+61 killed, 5 proved equivalent, 2 waived, 0 open, 0 failed (none), 0 not
+yet run, 641 s`` and exited 0. The proofs took 262 s (M19), 106 s (M22),
+528 s (M47), 94 s (M54) and 1 s (M62) of that time.
 
 The eight rows of the third draw were first run on their own, after the
 table was committed, with ``make mutants MUTANTS='M34 M35 M36 M37 M38 M39

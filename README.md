@@ -180,12 +180,13 @@ took 96 minutes on 4 cores of a shared machine.
 
 `make equiv` proved the routed netlist of the layout above, and its
 synthesized netlist, equal to the RTL at the same sizes, and the routed
-netlist equal to the synthesized one. `make synth gate` ran five tests on
-the full-size netlist of synthesis of release 1.1 from an unknown state:
+netlist equal to the synthesized one. `make synth gate` ran seven tests on
+the full-size netlist of synthesis of this revision from an unknown state:
 every control output was known through and after reset, and `rand_mixed`,
-`err_correctable` and `reset_mid` of the top-level list passed against the
-reference model. It has not been run on this revision. These targets run
-outside CI.
+`err_correctable`, `reset_mid`, `vec_smoke` and a shortened
+`vec_rand_shared` passed against the reference model, with the netlist
+equal to an RTL copy in every compared cycle. These targets run outside
+CI.
 
 ## Building and testing
 
