@@ -87,8 +87,9 @@ def main():
         "SND_WB_DELAY_MASK": (1 << params["WB_DELAY_W"]) - 1,
         "SND_MARK_DEVICE_MASK": ((1 << math.ceil(math.log2(devices))) - 1) << regs["MARK_DEVICE_LSB"],
     }
-    for field in ("MODE_STRICT", "MODE_UE_ERROR", "MODE_DEMAND_SCRUB", "MARK_VALID", "IRQ_CE_THRESHOLD", "IRQ_UE",
-                  "PATROL_CTRL_ENABLE", "RETAIN_CTRL_ENABLE", "LOG_DATA1_UE", "LOG_DATA1_PATROL", "LOG_DATA1_VALID"):
+    for field in ("MODE_STRICT", "MODE_UE_ERROR", "MODE_DEMAND_SCRUB", "MODE_ECC_X8", "MARK_VALID", "IRQ_CE_THRESHOLD",
+                  "IRQ_UE", "PATROL_CTRL_ENABLE", "RETAIN_CTRL_ENABLE", "LOG_DATA1_UE", "LOG_DATA1_PATROL", "LOG_DATA1_X8",
+                  "LOG_DATA1_VALID"):
         rules[f"SND_{field}_MASK"] = 1 << regs[field]
     count_mask = (1 << params["CE_COUNT_W"]) - 1
     hi_mask = (1 << regs["PATROL_HI_W"]) - 1

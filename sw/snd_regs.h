@@ -56,7 +56,8 @@
 #define SND_REG_UE_COUNT0            0x180u
 #define SND_REG_UE_COUNT1            0x184u
 
-/* Corrected-error counter of device d (0 to 9) on subchannel s (0 or 1) */
+/* Corrected-error counter of device d on subchannel s (0 or 1). d is the x4
+ * device (0 to 9), or the x8 device (0 to 4) with MODE.ECC_X8 set. */
 #define SND_DEVICES                  10u
 #define SND_REG_CE_COUNT_OF(s, d)    (SND_REG_CE_COUNT + 4u * (SND_DEVICES * (unsigned)(s) + (unsigned)(d)))
 
@@ -71,9 +72,11 @@
 #define SND_MODE_STRICT              0u
 #define SND_MODE_UE_ERROR            1u
 #define SND_MODE_DEMAND_SCRUB        2u
+#define SND_MODE_ECC_X8              3u
 #define SND_MODE_STRICT_MASK         (1u << SND_MODE_STRICT)
 #define SND_MODE_UE_ERROR_MASK       (1u << SND_MODE_UE_ERROR)
 #define SND_MODE_DEMAND_SCRUB_MASK   (1u << SND_MODE_DEMAND_SCRUB)
+#define SND_MODE_ECC_X8_MASK         (1u << SND_MODE_ECC_X8)
 #define SND_MODE_RESET               0x00000004u
 
 /* WB_DELAY, idle cycles before a dirty idle line is written back */
@@ -125,16 +128,19 @@
 #define SND_LOG_STATUS_OVERFLOW_MASK (0xffffu << SND_LOG_STATUS_OVERFLOW_LSB)
 
 /* LOG_DATA0 holds bits 31:0 of the record's channel line index, whose bit 0
- * is the subchannel. LOG_DATA1 holds the rest of the head record. */
+ * is the subchannel. LOG_DATA1 holds the rest of the head record. X8 is the
+ * mode the line was decoded under, and DEVICE is an x8 device when it is set. */
 #define SND_LOG_DATA1_LINE_HI_LSB    0u
 #define SND_LOG_DATA1_DEVICE_LSB     8u
 #define SND_LOG_DATA1_UE             16u
 #define SND_LOG_DATA1_PATROL         17u
+#define SND_LOG_DATA1_X8             18u
 #define SND_LOG_DATA1_VALID          31u
 #define SND_LOG_DATA1_LINE_HI_MASK   (0x3u << SND_LOG_DATA1_LINE_HI_LSB)
 #define SND_LOG_DATA1_DEVICE_MASK    (0xfu << SND_LOG_DATA1_DEVICE_LSB)
 #define SND_LOG_DATA1_UE_MASK        (1u << SND_LOG_DATA1_UE)
 #define SND_LOG_DATA1_PATROL_MASK    (1u << SND_LOG_DATA1_PATROL)
+#define SND_LOG_DATA1_X8_MASK        (1u << SND_LOG_DATA1_X8)
 #define SND_LOG_DATA1_VALID_MASK     (1u << SND_LOG_DATA1_VALID)
 
 /* RETAIN_CTRL. RETAIN_LOOKUPn and RETAIN_HITn are read-only 32-bit counters

@@ -53,6 +53,7 @@ localparam ID_VALUE                  = 32'h534e_4401;
 localparam MODE_STRICT               = 0;
 localparam MODE_UE_ERROR             = 1;
 localparam MODE_DEMAND_SCRUB         = 2;
+localparam MODE_ECC_X8               = 3;
 localparam MODE_RESET                = 32'h0000_0004;
 localparam WB_DELAY_RESET            = 32'd64;
 localparam MARK_DEVICE_LSB           = 0;
@@ -80,6 +81,7 @@ localparam LOG_DATA1_LINE_HI_LSB     = 0;
 localparam LOG_DATA1_DEVICE_LSB      = 8;
 localparam LOG_DATA1_UE              = 16;
 localparam LOG_DATA1_PATROL          = 17;
+localparam LOG_DATA1_X8              = 18;
 localparam LOG_DATA1_VALID           = 31;
 
 // Retained line cache
