@@ -22,7 +22,8 @@ Address bit 6 selects the pipeline. Each pipeline has its own scheduler
 interface, which carries 80-byte codewords (64 data bytes and 16 check bytes)
 in both directions. The codeword is the engine's own chipkill layout of eight
 RS(10,8) codewords. It corrects any single failed x4 device, and it can treat
-one marked device per subchannel as an erasure.
+one marked device per subchannel as an erasure. An x8 mode (section 16) decodes
+the same codewords for RDIMMs of x8 devices.
 
 The whole engine runs on one clock (``clk``, 320 MHz target on ASAP7) and one
 asynchronous active-low reset (``rst_n``). There is no clock-domain crossing
@@ -792,9 +793,12 @@ of value e on the device at position p gives S0 = e and S1 = e * alpha^p.
 ------------------
 
 A poisoned line is encoded from its data as usual. Then a share is added
-(XOR) to the symbols of three devices in codeword j: data device 0 and check
-devices 8 and 9. The shares give S1_j = 0 and S0_j = K_j = alpha^j +
-alpha^(j+1) in every codeword. They are listed below (hexadecimal).
+(XOR) to the symbols of three devices in codeword j. The three devices lie in
+three different x8 devices (section 16.1), two of them data devices and one a
+check device, so one pattern serves both ECC modes. The shares give S1_j = 0
+and S0_j = K_j = alpha^j + alpha^(j+1) in every codeword. They are listed
+below (hexadecimal). The table is generated, with the search for the shares
+that meet the conditions below, by ``scripts/gen_poison.py``.
 
 ========  ==  ==  ==  ==  ==  ==  ==  ==
 j         0   1   2   3   4   5   6   7
@@ -805,8 +809,8 @@ device 9  72  39  36  F3  A7  47  CB  AD
 K_j       03  06  0C  18  30  60  C0  9D
 ========  ==  ==  ==  ==  ==  ==  ==  ==
 
-When the decoder reports POISON, with or without a mark, it removes the
-device 0 share from the line data it delivers. The data of a poisoned line is
+When the decoder reports POISON, with or without a mark and in either mode,
+it removes the shares of both data devices from the line data it delivers. The data of a poisoned line is
 therefore the data it was encoded from, with any error on devices 0 to 7
 left in place. For UE the raw data is delivered unchanged.
 
@@ -831,6 +835,9 @@ lost. The shares meet these conditions:
   as POISON or UE without a mark and under a mark on any device, on every
   poisoned line whose eight codewords carry the same data (all zeros and
   all ones among them).
+* In x8 mode, every subset of the eight DQs of any x8 device, stuck at 0 or
+  at 1, decodes as POISON or UE without a mark and under a mark on any
+  nibble, on the same lines.
 
 One error is a limit of the code that no pattern avoids. An error of value
 K_j * alpha^q / (alpha^p + alpha^q) on position p in every codeword j, for a
@@ -888,10 +895,12 @@ UE, even if it alone would be correctable. A mark with a device number above
 -------------------
 
 The line data delivered is the corrected data for CORRECTED, the raw data of
-devices 0 to 7 for CLEAN and UE, and for POISON the raw data with the device 0
-share of the poison pattern removed (8.5). The decoder takes exactly
-3 cycles for every outcome. The mark is sampled when a codeword enters the
-decoder.
+devices 0 to 7 for CLEAN and UE, and for POISON the raw data with the data
+shares of the poison pattern removed (8.5). The decoder takes exactly
+3 cycles for every outcome, in both ECC modes. The mark and MODE.ECC_X8 are
+sampled when a codeword enters the decoder, and the line leaves with the
+outcome of the mode it entered with. Sections 8.6 and 8.7 give the decode of
+x4 mode, and section 16.2 what x8 mode adds.
 
 The decoder status codes are DEC_CLEAN 0, DEC_CORRECTED 1, DEC_UE 2 and
 DEC_POISON 3.
@@ -990,8 +999,9 @@ written back with the retained data.
 ----------------
 
 Each fill that is CORRECTED on an unmarked device, and each fill that is UE,
-produces one error event with the subchannel, the line, the device, the type
-and the source. A CLEAN fill, a POISON fill and a fill CORRECTED on the marked
+produces one error event with the subchannel, the line, the device, the type,
+the source and the ECC mode the fill was decoded under. In x8 mode the device
+is the x8 device (section 16.2). A CLEAN fill, a POISON fill and a fill CORRECTED on the marked
 device produce none. The source is patrol when the read was issued for a
 scrub request, and demand otherwise. Events feed the error log
 (section 9.7) and the interrupt (section 9.8).
@@ -1011,8 +1021,10 @@ Signal          Width  Meaning
 ``err_valid``   1      One event in this cycle
 ``err_line``    33     Subchannel line address
 ``err_status``  2      DEC_CORRECTED 1 or DEC_UE 2
-``err_device``  4      Device 0 to 9 for DEC_CORRECTED, undefined for UE
+``err_device``  4      Device 0 to 9 for DEC_CORRECTED, or x8 device 0 to 4
+                       when ``err_x8`` is 1. Undefined for UE
 ``err_patrol``  1      1 for a patrol source, 0 for demand
+``err_x8``      1      1 when the fill was decoded in x8 mode
 ==============  =====  ======================================================
 
 9.6 Patrol scrubber
@@ -1094,8 +1106,12 @@ e, so the registers show it from cycle e + 1.
 **Counters.** There is a 16-bit corrected-error counter for each device of
 each subchannel (CE_COUNT, 20 counters) and a 16-bit uncorrectable-error
 counter for each subchannel (UE_COUNT0 and UE_COUNT1). A CORRECTED event for
-device d of subchannel s adds one to CE_COUNT of s and d. A UE event adds one
-to UE_COUNT of its subchannel. The counters saturate at 0xFFFF and never
+device d of subchannel s adds one to CE_COUNT of s and d when it was decoded
+under the ECC mode held in MODE.ECC_X8 in the event's cycle. A CORRECTED event
+of the other mode, which is a fill that entered the decoder before a mode
+change, is logged but not counted (section 16.4). In x8 mode d is the x8
+device, so counters 5 to 9 of a subchannel do not count. A UE event adds one
+to UE_COUNT of its subchannel in either mode. The counters saturate at 0xFFFF and never
 wrap. A write with any PSTRB bit set to a counter clears it, whatever
 PWDATA. The clear acts first, so an event in the cycle of the clear leaves
 the counter at 1.
@@ -1118,9 +1134,11 @@ Register   Bits    Field     Meaning
 LOG_DATA0  31:0    LINE_LO   Channel line index bits 31:0. Bit 0 is the
                              subchannel
 LOG_DATA1  1:0     LINE_HI   Channel line index bits 33:32
-LOG_DATA1  11:8    DEVICE    Corrected device, 0 to 9. 0 for a UE record
+LOG_DATA1  11:8    DEVICE    Corrected device, 0 to 9, or x8 device 0 to 4
+                             when X8 is 1. 0 for a UE record
 LOG_DATA1  16      UE        0 corrected, 1 uncorrectable
 LOG_DATA1  17      PATROL    0 demand, 1 patrol (``err_patrol``)
+LOG_DATA1  18      X8        ECC mode of the decode, 1 for x8 (``err_x8``)
 LOG_DATA1  31      VALID     1 when a record is shown
 =========  ======  ========  =================================================
 
@@ -1138,8 +1156,9 @@ counted after it.
 
 IRQ_STATUS holds two causes, set by events and cleared by software:
 
-* CE_THRESHOLD (bit 0) is set by every CORRECTED event that leaves its
-  counter at or above CE_THRESHOLD. The counter value is the one after the
+* CE_THRESHOLD (bit 0) is set by every counted CORRECTED event (section
+  9.7) that leaves its counter at or above CE_THRESHOLD. An event that is not
+  counted sets nothing. The counter value is the one after the
   event, saturated, and the threshold is the one held in the event's cycle.
   With CE_THRESHOLD 0 or 1 every corrected event sets it. Lowering the
   threshold sets nothing by itself, and the next corrected event on a device
@@ -1188,7 +1207,8 @@ cleared by a write (section 10.5), and WO write-only, reading as 0.
 Offset  Name            Access  Reset         Contents
 ======  ==============  ======  ============  =================================
 0x000   ID              RO      0x534E4401    Block identification
-0x004   MODE            RW      0x00000004    Coalescing, UE mode, demand scrub
+0x004   MODE            RW      0x00000004    Coalescing, UE mode, demand
+                                              scrub, ECC mode
 0x008   WB_DELAY        RW      0x00000040    Idle cycles before write-back
 0x010   PATROL_CTRL     RW      0x00000000    Patrol enable
 0x014   PATROL_IVL      RW      0x00001000    Cycles between scrub requests
@@ -1237,6 +1257,8 @@ MODE            0       STRICT        0       0 folding, 1 strict (section
 MODE            1       UE_ERROR      0       0 POISON mode, 1 ERROR mode (9.2)
 MODE            2       DEMAND_SCRUB  1       Write back lines corrected on an
                                               unmarked device (9.3)
+MODE            3       ECC_X8        0       0 x4 devices, 1 x8 devices, both
+                                              subchannels (section 16)
 WB_DELAY        15:0    DELAY         64      Idle cycles before a dirty idle
                                               line is written back (11.2)
 PATROL_CTRL     0       ENABLE        0       Patrol walk on (9.6)
@@ -1254,7 +1276,8 @@ PATROL_POS_HI   1:0     POS_HI        0       Bits 33:32 of the index, as
                                               taken by the last read of
                                               PATROL_POS_LO
 PATROL_PASSES   31:0    PASSES        0       Wraps of the walk, saturating
-MARKn           3:0     DEVICE        0       Marked device, 0 to 9
+MARKn           3:0     DEVICE        0       Marked device, 0 to 9, a nibble
+                                              in x8 mode (16.3)
 MARKn           8       VALID         0       Mark in use. With DEVICE above 9
                                               it is treated as no mark
 IRQ_STATUS      0       CE_THRESHOLD  0       A device counter reached
@@ -1297,6 +1320,8 @@ UE_ERROR        When an op issues from its context
 DEMAND_SCRUB    When a fill leaves the decoder
 WB_DELAY        Every cycle, for every idle line, from cycle c+1
 MARKn           When a codeword enters the decoder
+ECC_X8          When a codeword enters the decoder, and by the error log in
+                the cycle of each event (section 16.4)
 ENABLE, IVL     Every cycle, from cycle c+1 (section 9.6)
 BASE, LIMIT     BASE at the restart in cycle c+1, LIMIT whenever a request
                 is raised, from cycle c+1 (section 9.6)
@@ -2009,3 +2034,117 @@ keeps its value when no vector op is sent.
    * - AXI partial writes beside a hot line with vector ops holding 96
        entries
      - Accepted without waiting for a vector op to retire
+
+16 ECC Mode for x8 RDIMMs
+=========================
+
+16.1 Geometry
+-------------
+
+An x8 RDIMM has five x8 devices per subchannel in place of ten x4 devices.
+MODE.ECC_X8 (reset 0) selects the x8 geometry for both subchannels. In x8
+mode, x8 device j (0 to 4) drives DQs [8j+7:8j] of every beat, which are the
+DQs of x4 devices 2j (its low nibble) and 2j+1 (its high nibble). x8 devices
+0 to 3 carry data and x8 device 4 the check symbols. Each data byte of the
+line therefore lies in one x8 device.
+
+The codeword layout of section 8.1 and the code of section 8.2 do not change.
+Each x8 device gives two symbols, one per nibble, to every codeword. The
+encoder's output does not depend on the mode, so a mode change needs no
+rewrite of memory, and a line written under either mode is read under the
+other. The poison pattern of section 8.5 serves both modes. A line poisoned
+under either mode decodes as POISON, with the same data, under the other.
+
+A symbol holds one nibble of two beats, so DQ q (0 to 3) of a nibble is bit q
+of the nibble in both beats, which are symbol bits q and q+4. An error value
+that lies on one DQ is one of the twelve values below (hexadecimal).
+
+==========  ==  ==  ==
+DQ q        Values
+==========  ==========
+0           01, 10, 11
+1           02, 20, 22
+2           04, 40, 44
+3           08, 80, 88
+==========  ==========
+
+16.2 Decoding without a mark
+----------------------------
+
+Without a mark, x8 mode decodes by the rules of section 8.6 with one more
+condition on rule 3. The rules, in order, are:
+
+1. All codewords clean: CLEAN.
+2. The poison signature in all eight codewords: POISON.
+3. Two or more codewords are not clean, and every one of them points at the
+   same position p: CORRECTED, with the device at p.
+4. Exactly one codeword is not clean, it points at a position p, and its
+   error value S0 is one of the twelve single-DQ values of section 16.1:
+   CORRECTED, with the device at p.
+5. Otherwise: UE.
+
+The added condition is needed because one x8 device covers two positions. An
+error on both nibbles of one x8 device in one beat gives one codeword two
+symbol errors, which can point at a position of another device. With the
+condition, a lone codeword is corrected only when its error looks like one
+DQ, and a fault seen in two or more codewords must point at the same position
+in each. The cases that still miscorrect are listed in section 16.6.
+
+A CORRECTED line reports x8 device k/2 (integer division) for the x4 device k
+that was corrected, both without and with a mark. The reported device is the
+device of the error event, the error log record and the counter (section
+16.4).
+
+In x8 mode the decoder therefore corrects single-bit and single-DQ errors and
+the faults of one nibble that are seen in two or more codewords, and it
+detects the other faults of one x8 device, a whole failed x8 device among
+them, except in the cases of section 16.6.
+
+16.3 Marks
+----------
+
+Marks keep the meaning and rules of section 8.7 in both modes. MARKn.DEVICE
+names a nibble, 0 to 9 in the x4 numbering, and the marked nibble is
+corrected as an erasure. Any error on another nibble, the other nibble of the
+same x8 device included, makes the line UE, and the poison signature under
+the mark is still recognized. A mode change never moves a mark.
+
+A whole x8 device is never marked. Its two erasures would use both check
+symbols of every codeword, and neither a further error nor the poison
+signature could then be seen, so a poisoned line would be returned as
+corrected with wrong data. A failed x8 device is therefore detected and its
+lines are poisoned. When only one nibble of an x8 device has failed, marking
+that nibble corrects it and keeps the detection of every other error.
+
+16.4 Mode changes, events and counters
+--------------------------------------
+
+A write of MODE.ECC_X8 in cycle c holds the new value from cycle c+1
+(section 10.4). The decoder samples the mode when a codeword enters it, so a
+fill already in the decoder finishes under the mode it entered with. A mode
+write changes no mark, no counter, no record and no line held in the engine.
+Data already decoded keeps its outcome until its residency ends.
+
+Every error event carries the mode its fill was decoded under (``err_x8``,
+section 9.5), and every record carries it in LOG_DATA1.X8 (section 9.7). A
+CORRECTED event is counted in CE_COUNT, and can set the CE_THRESHOLD cause,
+only when its mode equals MODE.ECC_X8 held in the event's cycle. An event
+decoded under the old mode after a change is therefore logged with its mode,
+but not counted and sets no interrupt cause. UE events are counted and set the
+UE cause in either mode. Counters 5 to 9 of each subchannel do not count in
+x8 mode.
+
+Demand scrub, patrol scrub and the repair of a patrol UE from the retained
+line cache (sections 9.3 and 14.4) follow their rules in both modes, with the
+device read as the x8 device where an event names one. A UE line is never
+retained (section 14.3) in either mode.
+
+Reset clears MODE.ECC_X8 with the other registers, so the first fill after a
+reset is decoded in x4 mode.
+
+16.5 Targets
+------------
+
+Every figure of sections 12, 14 and 15 keeps its value in both modes. The
+decoder adds exactly 3 cycles to every fill, CLEAN, CORRECTED, UE or POISON,
+in both modes.
