@@ -2059,14 +2059,14 @@ A symbol holds one nibble of two beats, so DQ q (0 to 3) of a nibble is bit q
 of the nibble in both beats, which are symbol bits q and q+4. An error value
 that lies on one DQ is one of the twelve values below (hexadecimal).
 
-==========  ==  ==  ==
-DQ q        Values
-==========  ==========
-0           01, 10, 11
-1           02, 20, 22
-2           04, 40, 44
-3           08, 80, 88
-==========  ==========
+====  ==========
+DQ q  Values
+====  ==========
+0     01, 10, 11
+1     02, 20, 22
+2     04, 40, 44
+3     08, 80, 88
+====  ==========
 
 16.2 Decoding without a mark
 ----------------------------
