@@ -233,23 +233,23 @@ answered at once and never reach a pipeline.
 The op codes are listed below. Codes 11 and 12 are the vector reduce
 atomics of section 15, and codes 13 to 15 are illegal.
 
-=====  ========  ==============================================================
-Code   Op        New value written
-=====  ========  ==============================================================
-0      SWAP      operand0
-1      ADD       old + operand0, modulo 2^(8B)
-2      AND       old AND operand0
-3      OR        old OR operand0
-4      XOR       old XOR operand0
-5      MIN       the smaller of old and operand0, signed
-6      MAX       the larger of old and operand0, signed
-7      MINU      the smaller of old and operand0, unsigned
-8      MAXU      the larger of old and operand0, unsigned
-9      CAS       operand1 if old equals operand0, else nothing is written
-10     FADD      old + operand0, IEEE 754 binary32 or binary64 (section 4.4)
-11     VFADD32   each binary32 lane of the line + its operand lane (section 15)
-12     VFADDBF16 each bfloat16 lane of the line + its operand lane (section 15)
-=====  ========  ==============================================================
+=====  =========  ==============================================================
+Code   Op         New value written
+=====  =========  ==============================================================
+0      SWAP       operand0
+1      ADD        old + operand0, modulo 2^(8B)
+2      AND        old AND operand0
+3      OR         old OR operand0
+4      XOR        old XOR operand0
+5      MIN        the smaller of old and operand0, signed
+6      MAX        the larger of old and operand0, signed
+7      MINU       the smaller of old and operand0, unsigned
+8      MAXU       the larger of old and operand0, unsigned
+9      CAS        operand1 if old equals operand0, else nothing is written
+10     FADD       old + operand0, IEEE 754 binary32 or binary64 (section 4.4)
+11     VFADD32    each binary32 lane of the line + its operand lane (section 15)
+12     VFADDBF16  each bfloat16 lane of the line + its operand lane (section 15)
+=====  =========  ==============================================================
 
 B is the operand size in bytes. Every op works on the full width of its size,
 so a 16-byte ADD is a 128-bit add and a 16-byte MIN compares 128-bit two's
@@ -1878,19 +1878,19 @@ Each pipeline shows its served reads as outputs of ``snd_pipe``, reached in a
 testbench as ``<top>.u_pipe0.ret_*`` and ``<top>.u_pipe1.ret_*``. The signals
 are listed below.
 
-===================  =====  ==================================================
-Signal               Width  Meaning
-===================  =====  ==================================================
-``ret_lookup_valid`` 1      A non-patrol read is looked up with ENABLE set in
-                            this cycle (its lookup cycle)
-``ret_hit_valid``    1      The read looked up in this cycle is served by the
-                            cache
-``ret_line``         33     Subchannel line address of the read
-``ret_id``           7      Entry ID of the read
-``ret_repair_valid`` 1      A patrol read is repaired (section 14.4). High in
-                            the cycle of the read's UE event on ``err_*``,
-                            whose ``err_line`` is its line
-===================  =====  ==================================================
+====================  =====  ==================================================
+Signal                Width  Meaning
+====================  =====  ==================================================
+``ret_lookup_valid``  1      A non-patrol read is looked up with ENABLE set in
+                             this cycle (its lookup cycle)
+``ret_hit_valid``     1      The read looked up in this cycle is served by the
+                             cache
+``ret_line``          33     Subchannel line address of the read
+``ret_id``            7      Entry ID of the read
+``ret_repair_valid``  1      A patrol read is repaired (section 14.4). High in
+                             the cycle of the read's UE event on ``err_*``,
+                             whose ``err_line`` is its line
+====================  =====  ==================================================
 
 A residency whose read is served has no read command at the scheduler. A
 testbench that predicts the status of a read from the errors injected by its
