@@ -803,9 +803,9 @@ that meet the conditions below, by ``scripts/gen_poison.py``.
 ========  ==  ==  ==  ==  ==  ==  ==  ==
 j         0   1   2   3   4   5   6   7
 ========  ==  ==  ==  ==  ==  ==  ==  ==
-device 0  06  14  19  01  5B  EA  08  61
-device 8  77  2B  23  EA  CC  CD  03  51
-device 9  72  39  36  F3  A7  47  CB  AD
+device 0  06  B1  13  79  1A  32  43  CE
+device 2  7D  3D  6A  1E  88  91  8A  E2
+device 8  78  8A  75  7F  A2  C3  09  B1
 K_j       03  06  0C  18  30  60  C0  9D
 ========  ==  ==  ==  ==  ==  ==  ==  ==
 
