@@ -10,6 +10,7 @@ module snd_ecc_decoder #(
     in_valid,
     in_codeword,
     in_meta,
+    mode_x8,
     mark_valid,
     mark_device,
     out_valid,
@@ -17,6 +18,7 @@ module snd_ecc_decoder #(
     out_status,
     out_device,
     out_marked,
+    out_x8,
     out_meta
 );
 
@@ -34,6 +36,7 @@ module snd_ecc_decoder #(
   input wire in_valid;
   input wire [CW_W-1:0] in_codeword;
   input wire [META_W-1:0] in_meta;
+  input wire mode_x8;
 
   // Device mark
   input wire mark_valid;
@@ -45,6 +48,7 @@ module snd_ecc_decoder #(
   output wire [DEC_W-1:0] out_status;
   output wire [DEV_W-1:0] out_device;
   output wire out_marked;
+  output wire out_x8;
   output wire [META_W-1:0] out_meta;
 
   localparam DATA_DEVICES = SYMS - 2;
@@ -115,6 +119,7 @@ module snd_ecc_decoder #(
   reg [SYND_W-1:0] dec_syndrome0_s1;
   reg [SYND_W-1:0] dec_syndrome1_s1;
   reg [  SYMS-1:0] dec_mark_onehot_s1;
+  reg              dec_x8_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,6 +136,7 @@ module snd_ecc_decoder #(
       dec_syndrome0_s1   <= dec_syndrome0_s0;
       dec_syndrome1_s1   <= dec_syndrome1_s0;
       dec_mark_onehot_s1 <= dec_mark_onehot_s0;
+      dec_x8_s1          <= mode_x8;
     end
   end
 
@@ -210,6 +216,7 @@ module snd_ecc_decoder #(
   reg              dec_clean_s2;
   reg              dec_poison_s2;
   reg              dec_marked_poison_s2;
+  reg              dec_x8_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,6 +236,7 @@ module snd_ecc_decoder #(
       dec_clean_s2         <= &dec_zero_s1;
       dec_poison_s2        <= &dec_poison_s1;
       dec_marked_poison_s2 <= &dec_marked_poison_s1;
+      dec_x8_s2            <= dec_x8_s1;
     end
   end
 
@@ -300,6 +308,7 @@ module snd_ecc_decoder #(
   reg [ DEC_W-1:0] dec_status_s3;
   reg [ DEV_W-1:0] dec_device_s3;
   reg              dec_marked_s3;
+  reg              dec_x8_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -316,6 +325,7 @@ module snd_ecc_decoder #(
       dec_status_s3 <= dec_status_s2;
       dec_device_s3 <= dec_device_s2;
       dec_marked_s3 <= dec_correct_s2 && dec_marked_s2;
+      dec_x8_s3     <= dec_x8_s2;
     end
   end
 
@@ -324,6 +334,7 @@ module snd_ecc_decoder #(
   assign out_status = dec_status_s3;
   assign out_device = dec_device_s3;
   assign out_marked = dec_marked_s3;
+  assign out_x8     = dec_x8_s3;
   assign out_meta   = dec_meta_s3;
 
 endmodule
