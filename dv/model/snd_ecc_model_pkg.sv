@@ -14,6 +14,16 @@ package snd_ecc_model_pkg;
   localparam int DEC_UE = 2;
   localparam int DEC_POISON = 3;
 
+  // Geometry
+  localparam int DEVICES = 10;
+  localparam int DATA_DEVICES = 8;
+  localparam int CODEWORDS = 8;
+  localparam int BEATS = 16;
+  localparam int BEAT_W = 40;
+  localparam int NIBBLE_W = 4;
+  localparam int X8_DEVICES = 5;
+  localparam int X8_DQS = 8;
+
   // --------------------------------------------------------------------------
   // GF(2^8) arithmetic, x^8+x^4+x^3+x^2+1
   // --------------------------------------------------------------------------
@@ -104,11 +114,30 @@ package snd_ecc_model_pkg;
   // Encode
   // --------------------------------------------------------------------------
 
-  // Poison shares of devices 0, 8 and 9, byte j for codeword j. Together
-  // they give S0 = poison_k(j) and S1 = 0.
-  localparam bit [63:0] POISON_DEV0 = 64'h6108ea5b01191406;
-  localparam bit [63:0] POISON_DEV8 = 64'h5103cdccea232b77;
-  localparam bit [63:0] POISON_DEV9 = 64'hadcb47a7f3363972;
+  // Poison shares, x4 device and byte j for codeword j. Together they give
+  // S0 = poison_k(j) and S1 = 0.
+  localparam int POISON_SHARES = 3;
+  localparam int POISON_DEVICE[POISON_SHARES] = '{0, 8, 9};
+  localparam bit [63:0] POISON_SHARE[POISON_SHARES] = '{
+      64'h6108ea5b01191406, 64'h5103cdccea232b77, 64'hadcb47a7f3363972};
+
+  function automatic bit [63:0] share_of(int k);
+    for (int i = 0; i < POISON_SHARES; i++) if (POISON_DEVICE[i] == k) return POISON_SHARE[i];
+    return '0;
+  endfunction
+
+  // Shares by device for the unit tests, zero on a device without one
+  localparam bit [63:0] POISON_DEV0 = share_of(0);
+  localparam bit [63:0] POISON_DEV8 = share_of(8);
+  localparam bit [63:0] POISON_DEV9 = share_of(9);
+
+  function automatic cw_t add_poison(cw_t cw);
+    for (int i = 0; i < POISON_SHARES; i++)
+      for (int j = 0; j < CODEWORDS; j++)
+        cw = put_sym(cw, POISON_DEVICE[i], j,
+                     get_sym(cw, POISON_DEVICE[i], j) ^ POISON_SHARE[i][8*j+:8]);
+    return cw;
+  endfunction
 
   // Check symbols p1 (device 8, x^1) and p0 (device 9, x^0) satisfy
   // c(1) = 0 and c(alpha) = 0, so p1 = (A + B) / (1 + alpha) and p0 = A + p1.
@@ -127,14 +156,10 @@ package snd_ecc_model_pkg;
       end
       p1 = gf_mul(a ^ b, inv3);
       p0 = a ^ p1;
-      if (poison) begin
-        p1 ^= POISON_DEV8[8*j+:8];
-        p0 ^= POISON_DEV9[8*j+:8];
-        cw = put_sym(cw, 0, j, get_sym(cw, 0, j) ^ POISON_DEV0[8*j+:8]);
-      end
       cw = put_sym(cw, 8, j, p1);
       cw = put_sym(cw, 9, j, p0);
     end
+    if (poison) cw = add_poison(cw);
     return cw;
   endfunction
 
@@ -146,10 +171,27 @@ package snd_ecc_model_pkg;
     return gf_pow(j) ^ gf_pow(j + 1);
   endfunction
 
-  // Data of a poisoned line as stored, without the device 0 share
+  // Data of a poisoned line as stored, without the data device shares
   function automatic line_t poison_data(cw_t cw);
-    for (int j = 0; j < 8; j++) cw = put_sym(cw, 0, j, get_sym(cw, 0, j) ^ POISON_DEV0[8*j+:8]);
+    for (int i = 0; i < POISON_SHARES; i++) begin
+      if (POISON_DEVICE[i] >= DATA_DEVICES) continue;
+      for (int j = 0; j < CODEWORDS; j++)
+        cw = put_sym(cw, POISON_DEVICE[i], j,
+                     get_sym(cw, POISON_DEVICE[i], j) ^ POISON_SHARE[i][8*j+:8]);
+    end
     return cw_to_data(cw);
+  endfunction
+
+  // Error value on one DQ of a nibble: bits q and q+4 only
+  function automatic bit single_dq(sym_t e);
+    for (int q = 0; q < NIBBLE_W; q++)
+      if (e != 0 && (e & ~(8'h11 << q)) == 0) return 1;
+    return 0;
+  endfunction
+
+  // x8 device of an x4 device
+  function automatic int x8_of(int k);
+    return k / 2;
   endfunction
 
   function automatic void syndromes(cw_t cw, output sym_t s0[8], output sym_t s1[8]);
@@ -172,15 +214,20 @@ package snd_ecc_model_pkg;
     return -1;
   endfunction
 
-  // status, corrected or raw data, device and marked flag
-  function automatic void decode(cw_t cw, bit mark_valid, int mark_dev, output int status,
-                                 output line_t data, output int device, output bit marked);
+  // Status, corrected or raw data, device and marked flag, in either mode.
+  // The mark names an x4 device in both modes. In x8 mode the device of a
+  // CORRECTED line is the x8 device of the corrected nibble.
+  function automatic void decode_mode(cw_t cw, bit x8, bit mark_valid, int mark_dev,
+                                      output int status, output line_t data, output int device,
+                                      output bit marked);
     sym_t s0[8];
     sym_t s1[8];
     bit   all_clean = 1;
     bit   poison_sig = 1;
     bit   fixable = 1;
     int   pos = -1;
+    int   dirty = 0;
+    int   dirty_j = 0;
     cw_t  fixed = cw;
     syndromes(cw, s0, s1);
     device = 0;
@@ -204,7 +251,7 @@ package snd_ecc_model_pkg;
         status = DEC_CLEAN;
       end else if (pass) begin
         status = DEC_CORRECTED;
-        device = mark_dev;
+        device = x8 ? x8_of(mark_dev) : mark_dev;
         marked = 1;
         data   = cw_to_data(fixed);
       end else if (poison_sig) begin
@@ -222,11 +269,17 @@ package snd_ecc_model_pkg;
       if (s0[j] != poison_k(j) || s1[j] != 0) poison_sig = 0;
       if (s0[j] != 0 || s1[j] != 0) begin
         int p = (s0[j] != 0 && s1[j] != 0) ? locate(s0[j], s1[j]) : -1;
+        dirty++;
+        dirty_j = j;
         if (p < 0) fixable = 0;
         else if (pos < 0) pos = p;
         else if (pos != p) fixable = 0;
       end
     end
+
+    // A lone codeword is corrected in x8 mode only for a one-DQ error value
+    if (x8 && dirty == 1 && !single_dq(s0[dirty_j])) fixable = 0;
+
     if (all_clean) begin
       status = DEC_CLEAN;
     end else if (poison_sig) begin
@@ -238,11 +291,43 @@ package snd_ecc_model_pkg;
         fixed = put_sym(fixed, dev, j, get_sym(fixed, dev, j) ^ s0[j]);
       end
       status = DEC_CORRECTED;
-      device = dev;
+      device = x8 ? x8_of(dev) : dev;
       data   = cw_to_data(fixed);
     end else begin
       status = DEC_UE;
     end
+  endfunction
+
+  // x4 mode decode
+  function automatic void decode(cw_t cw, bit mark_valid, int mark_dev, output int status,
+                                 output line_t data, output int device, output bit marked);
+    decode_mode(cw, 0, mark_valid, mark_dev, status, data, device, marked);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Poison pattern check
+  // --------------------------------------------------------------------------
+
+  // The shares must give the signature, lie in three different x8 devices
+  // and put two shares on data devices. Returns an empty string when they do.
+  function automatic string poison_pattern_fault();
+    cw_t  cw = add_poison('0);
+    sym_t s0[8];
+    sym_t s1[8];
+    int   data_shares = 0;
+    syndromes(cw, s0, s1);
+    for (int j = 0; j < CODEWORDS; j++)
+      if (s0[j] != poison_k(j) || s1[j] != 0)
+        return $sformatf("codeword %0d gives S0 %h S1 %h", j, s0[j], s1[j]);
+    for (int i = 0; i < POISON_SHARES; i++) begin
+      if (POISON_DEVICE[i] < DATA_DEVICES) data_shares++;
+      for (int k = 0; k < i; k++)
+        if (x8_of(POISON_DEVICE[i]) == x8_of(POISON_DEVICE[k]))
+          return $sformatf("shares on devices %0d and %0d lie in one x8 device",
+                           POISON_DEVICE[k], POISON_DEVICE[i]);
+    end
+    if (data_shares != 2) return $sformatf("%0d shares on data devices", data_shares);
+    return "";
   endfunction
 
   // --------------------------------------------------------------------------
@@ -259,6 +344,12 @@ package snd_ecc_model_pkg;
     static function void decode_line(cw_t cw, bit mark_valid, int mark_dev, output int status,
                                      output line_t data, output int device, output bit marked);
       decode(cw, mark_valid, mark_dev, status, data, device, marked);
+    endfunction
+
+    static function void decode_line_mode(cw_t cw, bit x8, bit mark_valid, int mark_dev,
+                                          output int status, output line_t data,
+                                          output int device, output bit marked);
+      decode_mode(cw, x8, mark_valid, mark_dev, status, data, device, marked);
     endfunction
   endclass
 

@@ -70,6 +70,12 @@ package snd_ref_model_pkg;
   bit     mark_valid[2] = '{0, 0};
   int     mark_dev[2] = '{0, 0};
 
+  // MODE.ECC_X8 as last written, and the setting before the last change.
+  // A fill near a change may be decoded under either.
+  bit     ecc_x8 = 0;
+  bit     ecc_x8_alt = 0;
+  longint ecc_x8_changed_at = -1000;
+
   function automatic void fail(string msg);
     errors++;
     if (error_prints < 40) begin
@@ -87,6 +93,12 @@ package snd_ref_model_pkg;
 
   function automatic bit mark_on(int sub);
     return mark_valid[sub] && mark_dev[sub] <= 9;
+  endfunction
+
+  // A codeword as the engine decodes it now in subchannel sub
+  function automatic void decode_now(cw_t cw, int sub, output int status, output line_t data,
+                                     output int device, output bit marked);
+    decode_mode(cw, ecc_x8, mark_on(sub), mark_dev[sub], status, data, device, marked);
   endfunction
 
   // ==========================================================================
@@ -487,7 +499,7 @@ package snd_ref_model_pkg;
       line_t data;
       lval_t v;
       int    sub = line[0];
-      decode(read(line), mark_on(sub), mark_dev[sub], status, data, device, marked);
+      decode_now(read(line), sub, status, data, device, marked);
       v.data   = data;
       v.poison = (status == DEC_UE || status == DEC_POISON);
       return v;
@@ -817,7 +829,7 @@ package snd_ref_model_pkg;
       if (!lines.exists(line)) return;
       lr = lines[line];
       if (!lr.tracked()) return;
-      decode(cw, mark_on(line[0]), mark_dev[line[0]], status, raw.data, device, marked);
+      decode_now(cw, line[0], status, raw.data, device, marked);
       raw.poison = (status == DEC_UE || status == DEC_POISON);
       if (lr.lost) begin
         n_lost_fills++;

@@ -13,6 +13,21 @@ package snd_tb_pkg;
   localparam int ERR_DEVICE = 2;
   localparam int ERR_TWO_DEVICES = 3;
   localparam int ERR_UNIFORM = 4;
+  localparam int ERR_X8 = 5;
+  localparam int ERR_KINDS = 6;
+
+  // Faults of one x8 device on chosen DQs and beats
+  localparam int X8_STUCK0 = 0;
+  localparam int X8_STUCK1 = 1;
+  localparam int X8_FLIP = 2;
+  localparam int X8_FAULT_KINDS = 3;
+
+  typedef struct {
+    int        device;
+    bit [7:0]  dqs;
+    int        kind;
+    bit [15:0] beats;
+  } x8_fault_t;
 
   // ==========================================================================
   // Scheduler and DRAM model, one per subchannel
@@ -24,6 +39,7 @@ package snd_tb_pkg;
     bit [33:0] line;
     bit [6:0]  id;
     cw_t       data;
+    bit        x8;
     longint    t_cmd;
     longint    t_take;
     longint    t_due;
@@ -55,6 +71,19 @@ package snd_tb_pkg;
     longint       due_at[bit [33:0]];
     int           err_device_only = -1;
 
+    // x8 device faults: random ones per read, persistent ones on one line
+    // or on every line, and one on the next read of a line only
+    int           pm_x8 = 0;
+    int           pm_x8_persist = 0;
+    int           x8_device_only = -1;
+    x8_fault_t    x8_line_fault[bit [33:0]];
+    x8_fault_t    x8_line_once[bit [33:0]];
+    x8_fault_t    x8_sub_fault[$];
+
+    // Set while MODE.ECC_X8 may change under traffic. A faulty read is then
+    // returned only when it decodes to the same line in both modes.
+    bit           x8_agree = 0;
+
     // Queues
     sched_cmd     waiting[$];
     sched_cmd     flight[$];
@@ -81,11 +110,16 @@ package snd_tb_pkg;
     // Counts
     int           n_rd;
     int           n_wr;
-    int           n_injected[5];
+    int           n_injected[ERR_KINDS];
     int           n_ue_injected;
     int           n_skipped;
     int           n_forced;
     int           n_persistent;
+    int           n_x8_reads;
+    int           n_x8_outcome[4];
+    int           n_x8_skipped;
+    int           n_x8_miscorrected;
+    int           n_x8_mode_skipped;
     int           n_id_shared;
     int           wr_out;
     int           wr_out_most;
@@ -149,6 +183,8 @@ package snd_tb_pkg;
       return e;
     endfunction
 
+    cw_t          stored_for_x8;
+
     function cw_t make_error(int kind);
       cw_t e = '0;
       case (kind)
@@ -164,6 +200,7 @@ package snd_tb_pkg;
           e = device_error(dev, 0);
         end
         ERR_UNIFORM: e = device_error((err_device_only >= 0) ? err_device_only : $urandom_range(0, 9), 1);
+        ERR_X8: e = x8_error(stored_for_x8, x8_random_fault());
         ERR_TWO_DEVICES: begin
           int   d1 = $urandom_range(0, 9);
           int   d2 = (d1 + $urandom_range(1, 9)) % 10;
@@ -184,6 +221,8 @@ package snd_tb_pkg;
       if (r < pm_device) return ($urandom_range(0, 3) == 0) ? ERR_UNIFORM : ERR_DEVICE;
       r -= pm_device;
       if (r < pm_two) return ERR_TWO_DEVICES;
+      r -= pm_two;
+      if (r < pm_x8) return ERR_X8;
       return ERR_NONE;
     endfunction
 
@@ -206,21 +245,32 @@ package snd_tb_pkg;
         force_pattern.delete(line);
         return read_pattern(line, stored, want, pattern, epoch_known);
       end
+      if (x8_line_once.exists(line)) begin
+        x8_fault_t f = x8_line_once[line];
+        x8_line_once.delete(line);
+        return read_x8_transient(line, stored, want, f, epoch_known);
+      end
       if (force_err.exists(line)) begin
         kind   = force_err[line];
         forced = 1;
         force_err.delete(line);
       end else if (!model.dram.is_corrupt(line)) begin
+        if (x8_persistent_on(line)) return read_x8_persistent(line, stored, want, epoch_known);
         kind = pick_kind();
       end
       if (kind == ERR_NONE) return stored;
+      stored_for_x8 = stored;
       for (int attempt = 0; attempt < 16; attempt++) begin
         cw_t   bad = stored ^ make_error(kind);
         int    status;
         int    device;
         bit    marked;
         line_t data;
-        decode(bad, mark_on(sub), mark_dev[sub], status, data, device, marked);
+        if (!modes_agree(bad)) begin
+          n_x8_mode_skipped++;
+          continue;
+        end
+        decode_now(bad, sub, status, data, device, marked);
         if (status == DEC_CLEAN || status == DEC_CORRECTED) begin
           if (!want.poison && data == want.data) begin
             n_injected[kind]++;
@@ -259,7 +309,7 @@ package snd_tb_pkg;
         bit    marked;
         line_t data;
         lval_t raw;
-        decode(bad, mark_on(sub), mark_dev[sub], status, data, device, marked);
+        decode_now(bad, sub, status, data, device, marked);
         raw.data   = data;
         raw.poison = (status == DEC_UE || status == DEC_POISON);
         if (raw == want) continue;
@@ -289,7 +339,7 @@ package snd_tb_pkg;
       bit    marked;
       line_t data;
       lval_t raw;
-      decode(bad, mark_on(sub), mark_dev[sub], status, data, device, marked);
+      decode_now(bad, sub, status, data, device, marked);
       n_forced++;
       note($sformatf("sub %0d line %h read with a given pattern, decodes %0d device %0d marked %0d",
                      sub, line, status, device, marked));
@@ -323,7 +373,7 @@ package snd_tb_pkg;
         int    device;
         bit    marked;
         lval_t raw;
-        decode(bad, mark_on(sub), mark_dev[sub], status, raw.data, device, marked);
+        decode_now(bad, sub, status, raw.data, device, marked);
         if (status != DEC_UE) continue;
         raw.poison = 1;
         model.dram.mem[line] = bad;
@@ -335,6 +385,179 @@ package snd_tb_pkg;
       end
       fail($sformatf("could not make line %h uncorrectable with two devices", line));
       return 0;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // x8 device faults
+    // ------------------------------------------------------------------------
+
+    // x8 device j drives DQs [8j+7:8j] of every beat
+    function cw_t x8_error(cw_t stored, x8_fault_t f);
+      cw_t e = '0;
+      for (int b = 0; b < BEATS; b++) begin
+        bit [7:0] flips = 8'($urandom());
+        if (!f.beats[b]) continue;
+        if (f.kind == X8_FLIP && (flips & f.dqs) == 0) flips = f.dqs;
+        for (int q = 0; q < X8_DQS; q++) begin
+          int at = BEAT_W * b + X8_DQS * f.device + q;
+          if (!f.dqs[q]) continue;
+          case (f.kind)
+            X8_STUCK0: e[at] = stored[at];
+            X8_STUCK1: e[at] = !stored[at];
+            default:   e[at] = flips[q];
+          endcase
+        end
+      end
+      return e;
+    endfunction
+
+    // Any DQ subset of one device, stuck or flipping in some beats
+    function x8_fault_t x8_random_fault();
+      x8_fault_t f;
+      int        shape = $urandom_range(0, 3);
+      f.device = (x8_device_only >= 0) ? x8_device_only : $urandom_range(0, X8_DEVICES - 1);
+      f.kind   = $urandom_range(0, X8_FAULT_KINDS - 1);
+      case (shape)
+        0: f.dqs = 8'h1 << $urandom_range(0, 7);
+        1: f.dqs = $urandom_range(0, 1) ? 8'h0f : 8'hf0;
+        2: f.dqs = 8'hff;
+        default: f.dqs = 8'($urandom_range(1, 255));
+      endcase
+      if (f.kind == X8_FLIP) begin
+        f.beats = 16'h1 << $urandom_range(0, 15);
+        if ($urandom_range(0, 1)) f.beats = 16'($urandom_range(1, 16'hffff));
+      end else begin
+        f.beats = '1;
+      end
+      return f;
+    endfunction
+
+    // Faults set by tests. A persistent fault acts on every read until
+    // cleared. A fault on the next read only leaves the DRAM copy as it is,
+    // and the test ends its residency with model.transient_over, as for
+    // transient_err.
+    function void x8_fault_line(bit [33:0] line, int device, bit [7:0] dqs, int kind,
+                                bit [15:0] beats = '1, bit persistent = 1);
+      x8_fault_t f;
+      f.device = device;
+      f.dqs    = dqs;
+      f.kind   = kind;
+      f.beats  = beats;
+      if (persistent) x8_line_fault[line] = f;
+      else x8_line_once[line] = f;
+    endfunction
+
+    function void x8_fault_all(int device, bit [7:0] dqs, int kind, bit [15:0] beats = '1);
+      x8_fault_t f;
+      f.device = device;
+      f.dqs    = dqs;
+      f.kind   = kind;
+      f.beats  = beats;
+      x8_sub_fault.push_back(f);
+    endfunction
+
+    function void x8_fault_clear();
+      x8_line_fault.delete();
+      x8_line_once.delete();
+      x8_sub_fault.delete();
+    endfunction
+
+    function bit x8_persistent_on(bit [33:0] line);
+      if (pm_x8_persist > 0 && !x8_line_fault.exists(line) &&
+          $urandom_range(0, 999) < pm_x8_persist)
+        x8_line_fault[line] = x8_random_fault();
+      return x8_line_fault.exists(line) || x8_sub_fault.size() > 0;
+    endfunction
+
+    // The line a fill of cw gives, as the engine sees it
+    function lval_t outcome(cw_t cw, bit x8, output int status);
+      int    device;
+      bit    marked;
+      lval_t v;
+      decode_mode(cw, x8, mark_on(sub), mark_dev[sub], status, v.data, device, marked);
+      v.poison = (status == DEC_UE || status == DEC_POISON);
+      return v;
+    endfunction
+
+    function bit modes_agree(cw_t cw);
+      int status_x4;
+      int status_x8;
+      if (!x8_agree) return 1;
+      return outcome(cw, 0, status_x4) == outcome(cw, 1, status_x8) &&
+          (status_x4 == DEC_UE) == (status_x8 == DEC_UE);
+    endfunction
+
+    function cw_t x8_apply(cw_t stored, bit [33:0] line);
+      cw_t bad = stored;
+      if (x8_line_fault.exists(line)) bad ^= x8_error(bad, x8_line_fault[line]);
+      foreach (x8_sub_fault[i]) bad ^= x8_error(bad, x8_sub_fault[i]);
+      return bad;
+    endfunction
+
+    // A read through persistent faults. Flips are drawn again for each
+    // attempt. An uncorrectable outcome is kept in the DRAM as for a random
+    // uncorrectable error, and it needs the fill's epoch. A miscorrection is
+    // drawn again, as the random kinds do, so these reads never return one.
+    function cw_t read_x8_persistent(bit [33:0] line, cw_t stored, lval_t want, bit epoch_known);
+      for (int attempt = 0; attempt < 16; attempt++) begin
+        cw_t   bad = x8_apply(stored, line);
+        int    status;
+        lval_t raw;
+        if (bad == stored) return stored;
+        if (!modes_agree(bad)) begin
+          n_x8_mode_skipped++;
+          continue;
+        end
+        raw = outcome(bad, ecc_x8, status);
+        if (status == DEC_CLEAN || status == DEC_CORRECTED) begin
+          if (raw == want) begin
+            n_x8_reads++;
+            n_x8_outcome[status]++;
+            return bad;
+          end
+          n_x8_miscorrected++;
+          continue;
+        end
+        if (status == DEC_POISON && raw == want) begin
+          n_x8_reads++;
+          n_x8_outcome[status]++;
+          return bad;
+        end
+        if (!epoch_known) continue;
+        n_x8_reads++;
+        n_x8_outcome[status]++;
+        model.dram.mem[line] = bad;
+        model.dram.corrupt[line] = 1;
+        model.fault_on_read(line, raw);
+        n_injected[ERR_X8]++;
+        n_ue_injected++;
+        note($sformatf("sub %0d line %h read through an x8 device fault, decodes %0d", sub, line,
+                       status));
+        return bad;
+      end
+      n_x8_skipped++;
+      return stored;
+    endfunction
+
+    function cw_t read_x8_transient(bit [33:0] line, cw_t stored, lval_t want, x8_fault_t f,
+                                    bit epoch_known);
+      cw_t   bad = stored ^ x8_error(stored, f);
+      int    status;
+      lval_t raw = outcome(bad, ecc_x8, status);
+      n_x8_reads++;
+      n_x8_outcome[status]++;
+      if (!modes_agree(bad))
+        fail($sformatf("x8 fault on line %h decodes differently in the two modes", line));
+      if (raw == want && status != DEC_UE) return bad;
+      if (!epoch_known) begin
+        fail($sformatf("could not inject an x8 device fault into line %h: its fill epoch is unknown",
+                       line));
+        return stored;
+      end
+      model.fill_transient(line, raw, want);
+      n_injected[ERR_X8]++;
+      n_ue_injected++;
+      return bad;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -353,6 +576,7 @@ package snd_tb_pkg;
       c.line     = chan_line(addr);
       c.id       = id;
       c.t_cmd    = cycle;
+      c.x8       = ecc_x8;
       last_cmd_cycle = cycle;
       if (is_write) begin
         n_wr++;
@@ -391,6 +615,19 @@ package snd_tb_pkg;
     // ------------------------------------------------------------------------
     // One cycle
     // ------------------------------------------------------------------------
+
+    // The fault of a read was chosen under the mode of its command. A fill
+    // that meets the other mode must decode to the same line.
+    function void fill_mode_check(sched_cmd c);
+      int status_then;
+      int status_now;
+      if (c.x8 == ecc_x8) return;
+      if (outcome(c.data, c.x8, status_then) != outcome(c.data, ecc_x8, status_now) ||
+          (status_then == DEC_UE) != (status_now == DEC_UE))
+        fail($sformatf("sub %0d line %h: read with a fault chosen in %s mode decodes %0d in %s mode, %0d before; set x8_agree",
+                       sub, c.line, c.x8 ? "x8" : "x4", status_now, ecc_x8 ? "x8" : "x4",
+                       status_then));
+    endfunction
 
     function void step();
       sched_cmd keep[$];
@@ -441,6 +678,7 @@ package snd_tb_pkg;
       o_wr_done  = 0;
       if (rd_ret.size() > 0) begin
         sched_cmd c = rd_ret.pop_front();
+        fill_mode_check(c);
         o_rd_valid = 1;
         o_rd_id    = c.id;
         o_rd_data  = c.data;

@@ -12,9 +12,14 @@ localparam bit [31:0] ID_VALUE = 32'h534e_4401;
 
 int wb_delay_now = 64;
 
+// Held by one access at a time, as a mode writer may run beside the test
+bit apb_lock = 0;
+
 task automatic apb_access(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
                           output bit [31:0] rdata, output bit err);
   int waits = 0;
+  while (apb_lock) @(cycle_done);
+  apb_lock = 1;
   @(cycle_done);
   apb_psel    <= 1;
   apb_penable <= 0;
@@ -39,16 +44,26 @@ task automatic apb_access(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0
   err   = apb_pslverr_seen;
   apb_psel    <= 0;
   apb_penable <= 0;
+  apb_lock = 0;
 endtask
 
 task automatic apb_write(bit [11:0] addr, bit [31:0] data);
   bit [31:0] rdata;
   bit        err;
   int        mark_sub = (addr == REG_MARK1);
+  bit        x8_change = (addr == REG_MODE && data[3] != ecc_x8);
   if (addr == REG_MARK0 || addr == REG_MARK1) begin
     mark_alt_valid[mark_sub]  = data[8];
     mark_alt_dev[mark_sub]    = int'(data[3:0]);
     mark_changed_at[mark_sub] = cycle;
+  end
+
+  // While the write is under way a fill may meet the new mode, so both are
+  // tried from here. The register monitor takes the new mode when the
+  // write completes.
+  if (x8_change) begin
+    ecc_x8_alt        = data[3];
+    ecc_x8_changed_at = cycle;
   end
   apb_access(1, addr, data, 4'hf, rdata, err);
   if (err) fail($sformatf("APB write to %h got PSLVERR", addr));
@@ -72,8 +87,14 @@ task automatic apb_read(bit [11:0] addr, output bit [31:0] data, output bit err)
   apb_access(0, addr, 0, 0, data, err);
 endtask
 
+// Keeps the ECC mode as it is
 task automatic set_mode(bit strict, bit ue_error, bit demand_scrub = 1);
-  apb_write(REG_MODE, {29'd0, demand_scrub, ue_error, strict});
+  apb_write(REG_MODE, {28'd0, ecc_x8, demand_scrub, ue_error, strict});
+endtask
+
+// Keeps the other MODE bits as last written
+task automatic set_ecc_x8(bit value);
+  apb_write(REG_MODE, {28'd0, value, mode_demand_scrub, mode_ue_error, mode_strict});
 endtask
 
 task automatic set_wb_delay(int n);

@@ -26,6 +26,7 @@ task automatic run_test(string name);
     if ($value$plusargs("WB_DELAY=%d", delay) && delay != 64) set_wb_delay(delay);
   end
   retain_from_args();
+  x8_from_args();
   test_go = 1;
   @(cycle_done);
   if (!test_claimed) begin

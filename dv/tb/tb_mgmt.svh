@@ -27,6 +27,7 @@ typedef struct {
   int        device;
   bit        ue;
   bit        patrol;
+  bit        x8;
 } log_rec_t;
 
 // ----------------------------------------------------------------------------
@@ -62,6 +63,7 @@ int        n_log_events = 0;
 int        n_both_events = 0;
 int        n_lost_records = 0;
 int        n_write_with_event = 0;
+int        n_other_mode_events = 0;
 longint    last_event_cycle = -1;
 
 // Walk state
@@ -157,8 +159,8 @@ function automatic bit [31:0] rm_read(bit [11:0] addr, output bit mapped);
     REG_LOG_DATA0:      return (rm_log.size() > 0) ? rm_log[0].line[31:0] : 32'd0;
     REG_LOG_DATA1: begin
       if (rm_log.size() == 0) return 32'd0;
-      return {1'b1, 13'd0, rm_log[0].patrol, rm_log[0].ue, 4'd0, 4'(rm_log[0].device), 6'd0,
-              rm_log[0].line[33:32]};
+      return {1'b1, 12'd0, rm_log[0].x8, rm_log[0].patrol, rm_log[0].ue, 4'd0,
+              4'(rm_log[0].device), 6'd0, rm_log[0].line[33:32]};
     end
     REG_UE_COUNT0:      return 32'(rm_ue[0]);
     REG_UE_COUNT1:      return 32'(rm_ue[1]);
@@ -187,7 +189,14 @@ function automatic void rm_write(bit [11:0] addr, bit [31:0] data, bit [3:0] str
     return;
   end
   case (addr)
-    REG_MODE:           rm_mode = merge_bytes(rm_mode, data, strb, 32'h7);
+    REG_MODE: begin
+      rm_mode = merge_bytes(rm_mode, data, strb, 32'hf);
+      if (rm_mode[3] != ecc_x8) begin
+        ecc_x8_alt        = ecc_x8;
+        ecc_x8            = rm_mode[3];
+        ecc_x8_changed_at = cycle;
+      end
+    end
     REG_WB_DELAY:       rm_wb_delay = merge_bytes(rm_wb_delay, data, strb, 32'hffff);
     REG_PATROL_CTRL:    rm_enable = merge_bytes(32'(rm_enable), data, strb, 32'h1);
     REG_PATROL_IVL:     rm_ivl = 24'(merge_bytes(32'(rm_ivl), data, strb, 32'hff_ffff));
@@ -218,8 +227,9 @@ function automatic void rm_write(bit [11:0] addr, bit [31:0] data, bit [3:0] str
   endcase
 endfunction
 
-// Events of one cycle, subchannel 0 first, with the threshold held in it
-function automatic void rm_events(bit [15:0] threshold);
+// Events of one cycle, subchannel 0 first, with the threshold and ECC mode
+// held in it. A corrected event of the other mode is logged, not counted.
+function automatic void rm_events(bit [15:0] threshold, bit mode_x8);
   for (int s = 0; s < 2; s++) begin
     log_rec_t r;
     if (err_valid[s] !== 1'b1) continue;
@@ -228,10 +238,13 @@ function automatic void rm_events(bit [15:0] threshold);
     r.ue     = (err_status[s] == 2'(DEC_UE));
     r.device = r.ue ? 0 : int'(err_device[s]);
     r.patrol = err_patrol[s];
+    r.x8     = err_x8[s];
     if (r.ue) begin
       rm_ue[s] = sat16(rm_ue[s]);
       rm_irq_status[1] = 1;
-    end else if (r.device <= 9) begin
+    end else if (r.x8 != mode_x8) begin
+      n_other_mode_events++;
+    end else if (r.device <= (r.x8 ? 4 : 9)) begin
       rm_ce[s][r.device] = sat16(rm_ce[s][r.device]);
       if (rm_ce[s][r.device] >= threshold) rm_irq_status[0] = 1;
     end
@@ -328,6 +341,7 @@ endfunction
 
 function automatic void mgmt_sample();
   bit [15:0] threshold;
+  bit        mode_x8;
   bit        mapped;
 
   // irq is the enabled status of this cycle
@@ -350,6 +364,7 @@ function automatic void mgmt_sample();
 
   // Access phase: check, then the write's action ahead of the cycle's events
   threshold = rm_threshold;
+  mode_x8   = rm_mode[3];
   if (apb_psel && apb_penable && apb_pready) begin
     mapped = rm_mapped(apb_paddr);
     if (apb_pslverr !== !mapped)
@@ -368,7 +383,7 @@ function automatic void mgmt_sample();
     mon_read_pending = 0;
   end
 
-  rm_events(threshold);
+  rm_events(threshold, mode_x8);
   retain_rm_events();
 endfunction
 

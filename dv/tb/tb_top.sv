@@ -234,6 +234,11 @@ module tb_top;
   bit           check_reset_outputs = 1;
   bit           monitor_acc = 1;
 
+  // x8 mode and x8 device faults from plusargs
+  bit           x8_args = 0;
+  int           x8_flip_cycles = 0;
+  int           n_x8_flips = 0;
+
   // Cycle log of the run
   longint       reset_entered = -1;
   int           resets_done = 0;
@@ -361,6 +366,7 @@ module tb_top;
     while (resets_done == done_before || !rst_n) @(cycle_done);
     @(cycle_done);
     if (retain_args) retain_setup(1, retain_args_min_ops);
+    if (x8_args) set_ecc_x8(1);
   endtask
 
   function automatic void enter_reset();
@@ -373,6 +379,11 @@ module tb_top;
     mode_ue_error     = 0;
     mode_demand_scrub = 1;
     wb_delay_now      = 64;
+    if (ecc_x8) begin
+      ecc_x8_alt        = 1;
+      ecc_x8            = 0;
+      ecc_x8_changed_at = cycle;
+    end
     foreach (mark_valid[s]) begin
       mark_alt_valid[s]  = mark_valid[s];
       mark_alt_dev[s]    = mark_dev[s];
@@ -541,6 +552,52 @@ module tb_top;
   // as they were
   `include "tb_vec_cov.svh"
 
+  // ==========================================================================
+  // x8 mode settings
+  // ==========================================================================
+
+  // Mode and faults as the plusargs ask for them, before the test starts
+  task automatic x8_from_args();
+    int on = 0;
+    int sub = -1;
+    int device = 0;
+    int dqs = 'hff;
+    int kind = X8_STUCK0;
+    if ($value$plusargs("ECC_X8=%d", on)) x8_args = (on != 0);
+    void'($value$plusargs("X8_FLIP=%d", x8_flip_cycles));
+    foreach (sched[s]) begin
+      void'($value$plusargs("ERR_X8=%d", sched[s].pm_x8));
+      void'($value$plusargs("X8_PERSIST=%d", sched[s].pm_x8_persist));
+      void'($value$plusargs("X8_DEVICE=%d", sched[s].x8_device_only));
+      sched[s].x8_agree = (x8_flip_cycles > 0);
+    end
+
+    // One device fault on every line of a subchannel
+    if ($value$plusargs("X8_SUB=%d", sub)) begin
+      void'($value$plusargs("X8_SUB_DEVICE=%d", device));
+      void'($value$plusargs("X8_SUB_DQS=%h", dqs));
+      void'($value$plusargs("X8_SUB_KIND=%d", kind));
+      sched[sub].x8_fault_all(device, 8'(dqs), kind);
+    end
+
+    if (x8_args) set_ecc_x8(1);
+    if (x8_flip_cycles > 0)
+      fork
+        x8_flip_loop();
+      join_none
+  endtask
+
+  // Mode writes in mid-traffic, each after a random gap around the given mean
+  task automatic x8_flip_loop();
+    wait (test_go);
+    while (!test_done) begin
+      wait_cycles($urandom_range(x8_flip_cycles / 2, x8_flip_cycles * 3 / 2));
+      if (test_done) break;
+      set_ecc_x8(!ecc_x8);
+      n_x8_flips++;
+    end
+  endtask
+
   function automatic void summary();
     $display("summary: %0d cycles", cycle);
     $display("summary: acc read %0d pwrite %0d fwrite %0d amo %0d scrub %0d", model.n_acc[0],
@@ -553,6 +610,14 @@ module tb_top;
                s, sched[s].n_rd, sched[s].n_wr, sched[s].n_injected[ERR_BIT],
                sched[s].n_injected[ERR_DEVICE], sched[s].n_injected[ERR_TWO_DEVICES],
                sched[s].n_injected[ERR_UNIFORM], sched[s].n_ue_injected, sched[s].n_skipped);
+    for (int s = 0; s < 2; s++)
+      $display("summary: sub %0d x8 faults injected %0d, reads through them %0d (clean %0d corrected %0d UE %0d poison %0d), miscorrections drawn again %0d, skipped %0d, skipped for the mode %0d",
+               s, sched[s].n_injected[ERR_X8], sched[s].n_x8_reads, sched[s].n_x8_outcome[DEC_CLEAN],
+               sched[s].n_x8_outcome[DEC_CORRECTED], sched[s].n_x8_outcome[DEC_UE],
+               sched[s].n_x8_outcome[DEC_POISON], sched[s].n_x8_miscorrected,
+               sched[s].n_x8_skipped, sched[s].n_x8_mode_skipped);
+    $display("summary: ECC mode x8 %0d at the end, %0d mode writes in traffic, %0d events of the other mode",
+             ecc_x8, n_x8_flips, n_other_mode_events);
     $display("summary: readies checked after %0d of %0d resets", readies_checked, resets_done);
     $display("summary: most writes outstanding at the scheduler %0d and %0d, port stalls AW %0d W %0d AR %0d",
              sched[0].wr_out_most, sched[1].wr_out_most, n_aw_stall, n_w_stall, n_ar_stall);
