@@ -10,11 +10,14 @@ module snd_error_log (
     err0_status,
     err0_device,
     err0_patrol,
+    err0_x8,
     err1_valid,
     err1_line,
     err1_status,
     err1_device,
     err1_patrol,
+    err1_x8,
+    cfg_ecc_x8,
     cfg_ce_threshold,
     cfg_irq_enable,
     cmd_irq_clear,
@@ -32,6 +35,7 @@ module snd_error_log (
     log_head_device,
     log_head_ue,
     log_head_patrol,
+    log_head_x8,
     irq
 );
 
@@ -48,6 +52,7 @@ module snd_error_log (
   input wire [DEC_W-1:0] err0_status;
   input wire [DEV_W-1:0] err0_device;
   input wire err0_patrol;
+  input wire err0_x8;
 
   // Error events, subchannel 1
   input wire err1_valid;
@@ -55,8 +60,10 @@ module snd_error_log (
   input wire [DEC_W-1:0] err1_status;
   input wire [DEV_W-1:0] err1_device;
   input wire err1_patrol;
+  input wire err1_x8;
 
   // Settings and register actions
+  input wire cfg_ecc_x8;
   input wire [CE_COUNT_W-1:0] cfg_ce_threshold;
   input wire [IRQ_W-1:0] cfg_irq_enable;
   input wire [IRQ_W-1:0] cmd_irq_clear;
@@ -76,6 +83,7 @@ module snd_error_log (
   output wire [DEV_W-1:0] log_head_device;
   output wire log_head_ue;
   output wire log_head_patrol;
+  output wire log_head_x8;
 
   output wire irq;
 
@@ -92,12 +100,13 @@ module snd_error_log (
   localparam [ARRIVE_W-1:0] ARRIVE_NONE = 0;
   localparam [ARRIVE_W-1:0] ARRIVE_BOTH = 2;
 
-  // Record: {patrol, uncorrectable, device, channel line index}
+  // Record: {x8, patrol, uncorrectable, device, channel line index}
   localparam REC_LINE_LSB = 0;
   localparam REC_DEVICE_LSB = REC_LINE_LSB + CH_LINE_W;
   localparam REC_UE = REC_DEVICE_LSB + DEV_W;
   localparam REC_PATROL = REC_UE + 1;
-  localparam REC_W = REC_PATROL + 1;
+  localparam REC_X8 = REC_PATROL + 1;
+  localparam REC_W = REC_X8 + 1;
 
   // ==========================================================================
   // Events
@@ -106,20 +115,26 @@ module snd_error_log (
   wire [SUBCHANNELS-1:0] ev_valid;
   wire [SUBCHANNELS-1:0] ev_ce;
   wire [SUBCHANNELS-1:0] ev_ue;
+  wire [SUBCHANNELS-1:0] ev_mode_match;
   wire [DEV_W-1:0] ev_device[0:SUBCHANNELS-1];
   wire [REC_W-1:0] ev_record[0:SUBCHANNELS-1];
 
-  assign ev_ce[0]     = err0_valid && (err0_status == DEC_CORRECTED);
-  assign ev_ue[0]     = err0_valid && (err0_status == DEC_UE);
-  assign ev_ce[1]     = err1_valid && (err1_status == DEC_CORRECTED);
-  assign ev_ue[1]     = err1_valid && (err1_status == DEC_UE);
-  assign ev_valid     = ev_ce | ev_ue;
+  assign ev_ce[0]         = err0_valid && (err0_status == DEC_CORRECTED);
+  assign ev_ue[0]         = err0_valid && (err0_status == DEC_UE);
+  assign ev_ce[1]         = err1_valid && (err1_status == DEC_CORRECTED);
+  assign ev_ue[1]         = err1_valid && (err1_status == DEC_UE);
+  assign ev_valid         = ev_ce | ev_ue;
+
+  // A corrected event decoded under the other mode names a device of the
+  // other geometry. It is recorded but reaches no counter and no threshold.
+  assign ev_mode_match[0] = (err0_x8 == cfg_ecc_x8);
+  assign ev_mode_match[1] = (err1_x8 == cfg_ecc_x8);
 
   // The device of an uncorrectable event is not defined, so it is logged as 0
-  assign ev_device[0] = ev_ue[0] ? {DEV_W{1'b0}} : err0_device;
-  assign ev_device[1] = ev_ue[1] ? {DEV_W{1'b0}} : err1_device;
-  assign ev_record[0] = {err0_patrol, ev_ue[0], ev_device[0], err0_line, 1'b0};
-  assign ev_record[1] = {err1_patrol, ev_ue[1], ev_device[1], err1_line, 1'b1};
+  assign ev_device[0]     = ev_ue[0] ? {DEV_W{1'b0}} : err0_device;
+  assign ev_device[1]     = ev_ue[1] ? {DEV_W{1'b0}} : err1_device;
+  assign ev_record[0]     = {err0_x8, err0_patrol, ev_ue[0], ev_device[0], err0_line, 1'b0};
+  assign ev_record[1]     = {err1_x8, err1_patrol, ev_ue[1], ev_device[1], err1_line, 1'b1};
 
   // ==========================================================================
   // Corrected-error counters
@@ -157,7 +172,7 @@ module snd_error_log (
         end
       end
 
-      assign ce_count_ev[g] = ev_ce[g] && (ev_device[g] <= LAST_DEVICE);
+      assign ce_count_ev[g] = ev_ce[g] && ev_mode_match[g] && (ev_device[g] <= LAST_DEVICE);
       assign ce_new[g]      = ce_old_clear[g] ? COUNT_ONE : (ce_old[g] == COUNT_MAX) ? COUNT_MAX : ce_old[g] + 1'b1;
       assign ce_reach[g]    = ce_count_ev[g] && (ce_new[g] >= cfg_ce_threshold);
 
@@ -290,5 +305,6 @@ module snd_error_log (
   assign log_head_device = log_head[REC_DEVICE_LSB+:DEV_W];
   assign log_head_ue     = log_head[REC_UE];
   assign log_head_patrol = log_head[REC_PATROL];
+  assign log_head_x8     = log_head[REC_X8];
 
 endmodule

@@ -17,6 +17,7 @@ module snd_regs (
     cfg_strict,
     cfg_ue_error,
     cfg_demand_scrub,
+    cfg_ecc_x8,
     cfg_wb_delay,
     cfg_mark0_valid,
     cfg_mark0_device,
@@ -50,7 +51,8 @@ module snd_regs (
     log_head_line,
     log_head_device,
     log_head_ue,
-    log_head_patrol
+    log_head_patrol,
+    log_head_x8
 );
 
   `include "snd_params.vh"
@@ -75,6 +77,7 @@ module snd_regs (
   output wire cfg_strict;
   output wire cfg_ue_error;
   output wire cfg_demand_scrub;
+  output wire cfg_ecc_x8;
   output wire [WB_DELAY_W-1:0] cfg_wb_delay;
 
   // Device marks
@@ -119,8 +122,9 @@ module snd_regs (
   input wire [DEV_W-1:0] log_head_device;
   input wire log_head_ue;
   input wire log_head_patrol;
+  input wire log_head_x8;
 
-  localparam MODE_W = 3;
+  localparam MODE_W = 4;
   localparam MARK_DEVICE_W = DEV_W;
   localparam [MARK_DEVICE_W-1:0] MARK_DEVICE_LAST = DEVICES - 1;
   localparam REG_BYTES = 4;
@@ -493,6 +497,7 @@ module snd_regs (
       regs_rdata[LOG_DATA1_DEVICE_LSB+:DEV_W]        = log_head_device;
       regs_rdata[LOG_DATA1_UE]                       = log_head_ue;
       regs_rdata[LOG_DATA1_PATROL]                   = log_head_patrol;
+      regs_rdata[LOG_DATA1_X8]                       = log_head_x8;
       regs_rdata[LOG_DATA1_VALID]                    = log_head_valid;
     end
 
@@ -557,6 +562,7 @@ module snd_regs (
   assign cfg_strict          = regs_mode_q[MODE_STRICT];
   assign cfg_ue_error        = regs_mode_q[MODE_UE_ERROR];
   assign cfg_demand_scrub    = regs_mode_q[MODE_DEMAND_SCRUB];
+  assign cfg_ecc_x8          = regs_mode_q[MODE_ECC_X8];
   assign cfg_wb_delay        = regs_wb_delay_q;
 
   // A device number past the last device leaves the subchannel unmarked

@@ -45,6 +45,7 @@ module snd_hazard_tracker (
     dec_status,
     dec_device,
     dec_marked,
+    dec_x8,
     check_valid,
     check_line,
     held_valid,
@@ -64,6 +65,7 @@ module snd_hazard_tracker (
     err_status,
     err_device,
     err_patrol,
+    err_x8,
     lb_vmask,
     lb_poison,
     lb_dirty,
@@ -193,6 +195,7 @@ module snd_hazard_tracker (
   input wire [DEC_W-1:0] dec_status;
   input wire [DEV_W-1:0] dec_device;
   input wire dec_marked;
+  input wire dec_x8;
 
   // Repair of a patrol fill from the retained line cache: the check one
   // cycle before the fill leaves the decoder, the cache's answer as it
@@ -218,6 +221,7 @@ module snd_hazard_tracker (
   output wire [DEC_W-1:0] err_status;
   output wire [DEV_W-1:0] err_device;
   output wire err_patrol;
+  output wire err_x8;
 
   // Line buffer
   input wire [STRB_W-1:0] lb_vmask;
@@ -648,6 +652,7 @@ module snd_hazard_tracker (
   reg [     DEC_W-1:0] tk_error_status_q;
   reg [     DEV_W-1:0] tk_error_device_q;
   reg                  tk_error_patrol_q;
+  reg                  tk_error_x8_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -662,6 +667,7 @@ module snd_hazard_tracker (
     tk_error_status_q <= dec_status;
     tk_error_device_q <= dec_device;
     tk_error_patrol_q <= tk_fill_patrol_s3;
+    tk_error_x8_q     <= dec_x8;
   end
 
   assign err_valid  = tk_error_valid_q;
@@ -669,6 +675,7 @@ module snd_hazard_tracker (
   assign err_status = tk_error_status_q;
   assign err_device = tk_error_device_q;
   assign err_patrol = tk_error_patrol_q;
+  assign err_x8     = tk_error_x8_q;
 
   // ==========================================================================
   // Line buffer commands

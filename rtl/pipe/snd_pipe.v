@@ -13,6 +13,7 @@ module snd_pipe #(
     cfg_strict,
     cfg_ue_error,
     cfg_demand_scrub,
+    cfg_ecc_x8,
     cfg_wb_delay,
     cfg_mark_valid,
     cfg_mark_device,
@@ -57,6 +58,7 @@ module snd_pipe #(
     err_status,
     err_device,
     err_patrol,
+    err_x8,
     acc_valid,
     acc_kind,
     acc_line,
@@ -103,6 +105,7 @@ module snd_pipe #(
   input wire cfg_strict;
   input wire cfg_ue_error;
   input wire cfg_demand_scrub;
+  input wire cfg_ecc_x8;
   input wire [WB_DELAY_W-1:0] cfg_wb_delay;
   input wire cfg_mark_valid;
   input wire [DEV_W-1:0] cfg_mark_device;
@@ -161,6 +164,7 @@ module snd_pipe #(
   output wire [DEC_W-1:0] err_status;
   output wire [DEV_W-1:0] err_device;
   output wire err_patrol;
+  output wire err_x8;
 
   // Tracker accept interface, the engine arrival order
   output wire acc_valid;
@@ -528,6 +532,7 @@ module snd_pipe #(
   wire [DEC_W-1:0] dec_status;
   wire [DEV_W-1:0] dec_device;
   wire dec_marked;
+  wire dec_x8;
   wire [ENTRY_W-1:0] dec_meta;
   wire trk_check_valid;
   wire [SUB_LINE_W-1:0] trk_check_line;
@@ -730,6 +735,7 @@ module snd_pipe #(
       .dec_status       (dec_status),
       .dec_device       (dec_device),
       .dec_marked       (dec_marked),
+      .dec_x8           (dec_x8),
       .check_valid      (trk_check_valid),
       .check_line       (trk_check_line),
       .held_valid       (retain_held_valid),
@@ -749,6 +755,7 @@ module snd_pipe #(
       .err_status       (err_status),
       .err_device       (err_device),
       .err_patrol       (err_patrol),
+      .err_x8           (err_x8),
       .lb_vmask         (lb_vmask),
       .lb_poison        (lb_poison),
       .lb_dirty         (lb_dirty),
@@ -908,11 +915,13 @@ module snd_pipe #(
       .in_meta    (dec_in_entry),
       .mark_valid (dec_mark_valid),
       .mark_device(cfg_mark_device),
+      .mode_x8    (cfg_ecc_x8),
       .out_valid  (dec_valid),
       .out_line   (dec_line),
       .out_status (dec_status),
       .out_device (dec_device),
       .out_marked (dec_marked),
+      .out_x8     (dec_x8),
       .out_meta   (dec_meta)
   );
 

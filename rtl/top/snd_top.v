@@ -227,6 +227,7 @@ module snd_top (
   wire                              cfg_strict;
   wire                              cfg_ue_error;
   wire                              cfg_demand_scrub;
+  wire                              cfg_ecc_x8;
   wire [            WB_DELAY_W-1:0] cfg_wb_delay;
   wire                              cfg_mark0_valid;
   wire [                 DEV_W-1:0] cfg_mark0_device;
@@ -263,6 +264,7 @@ module snd_top (
   wire [                 DEV_W-1:0] log_head_device;
   wire                              log_head_ue;
   wire                              log_head_patrol;
+  wire                              log_head_x8;
 
   snd_regs u_regs (
       .clk                (clk),
@@ -279,6 +281,7 @@ module snd_top (
       .cfg_strict         (cfg_strict),
       .cfg_ue_error       (cfg_ue_error),
       .cfg_demand_scrub   (cfg_demand_scrub),
+      .cfg_ecc_x8         (cfg_ecc_x8),
       .cfg_wb_delay       (cfg_wb_delay),
       .cfg_mark0_valid    (cfg_mark0_valid),
       .cfg_mark0_device   (cfg_mark0_device),
@@ -312,7 +315,8 @@ module snd_top (
       .log_head_line      (log_head_line),
       .log_head_device    (log_head_device),
       .log_head_ue        (log_head_ue),
-      .log_head_patrol    (log_head_patrol)
+      .log_head_patrol    (log_head_patrol),
+      .log_head_x8        (log_head_x8)
   );
 
   // Pipeline 0 links
@@ -355,6 +359,7 @@ module snd_top (
   wire [     DEC_W-1:0] err0_status;
   wire [     DEV_W-1:0] err0_device;
   wire                  err0_patrol;
+  wire                  err0_x8;
 
   // Pipeline 1 links
   wire                  amo1_valid;
@@ -396,6 +401,7 @@ module snd_top (
   wire [     DEC_W-1:0] err1_status;
   wire [     DEV_W-1:0] err1_device;
   wire                  err1_patrol;
+  wire                  err1_x8;
 
   wire                  decerr_valid;
   wire                  decerr_ready;
@@ -528,6 +534,7 @@ module snd_top (
       .cfg_strict        (cfg_strict),
       .cfg_ue_error      (cfg_ue_error),
       .cfg_demand_scrub  (cfg_demand_scrub),
+      .cfg_ecc_x8        (cfg_ecc_x8),
       .cfg_wb_delay      (cfg_wb_delay),
       .cfg_mark_valid    (cfg_mark0_valid),
       .cfg_mark_device   (cfg_mark0_device),
@@ -572,6 +579,7 @@ module snd_top (
       .err_status        (err0_status),
       .err_device        (err0_device),
       .err_patrol        (err0_patrol),
+      .err_x8            (err0_x8),
       .acc_valid         (),
       .acc_kind          (),
       .acc_line          (),
@@ -614,6 +622,7 @@ module snd_top (
       .cfg_strict        (cfg_strict),
       .cfg_ue_error      (cfg_ue_error),
       .cfg_demand_scrub  (cfg_demand_scrub),
+      .cfg_ecc_x8        (cfg_ecc_x8),
       .cfg_wb_delay      (cfg_wb_delay),
       .cfg_mark_valid    (cfg_mark1_valid),
       .cfg_mark_device   (cfg_mark1_device),
@@ -658,6 +667,7 @@ module snd_top (
       .err_status        (err1_status),
       .err_device        (err1_device),
       .err_patrol        (err1_patrol),
+      .err_x8            (err1_x8),
       .acc_valid         (),
       .acc_kind          (),
       .acc_line          (),
@@ -727,11 +737,14 @@ module snd_top (
       .err0_status       (err0_status),
       .err0_device       (err0_device),
       .err0_patrol       (err0_patrol),
+      .err0_x8           (err0_x8),
       .err1_valid        (err1_valid),
       .err1_line         (err1_line),
       .err1_status       (err1_status),
       .err1_device       (err1_device),
       .err1_patrol       (err1_patrol),
+      .err1_x8           (err1_x8),
+      .cfg_ecc_x8        (cfg_ecc_x8),
       .cfg_ce_threshold  (cfg_ce_threshold),
       .cfg_irq_enable    (cfg_irq_enable),
       .cmd_irq_clear     (cmd_irq_clear),
@@ -749,6 +762,7 @@ module snd_top (
       .log_head_device   (log_head_device),
       .log_head_ue       (log_head_ue),
       .log_head_patrol   (log_head_patrol),
+      .log_head_x8       (log_head_x8),
       .irq               (irq)
   );
 
