@@ -8,9 +8,13 @@ bind snd_error_log snd_error_log_chk u_snd_error_log_chk (
     .err0_valid        (err0_valid),
     .err0_status       (err0_status),
     .err0_device       (err0_device),
+    .err0_x8           (err0_x8),
     .err1_valid        (err1_valid),
     .err1_status       (err1_status),
     .err1_device       (err1_device),
+    .err1_x8           (err1_x8),
+    .cfg_ecc_x8        (cfg_ecc_x8),
+    .cfg_ce_threshold  (cfg_ce_threshold),
     .cfg_irq_enable    (cfg_irq_enable),
     .cmd_irq_clear     (cmd_irq_clear),
     .cmd_ce_clear      (cmd_ce_clear),
@@ -23,5 +27,9 @@ bind snd_error_log snd_error_log_chk u_snd_error_log_chk (
     .log_count         (log_count),
     .log_overflow      (log_overflow),
     .log_head_valid    (log_head_valid),
+    .log_head_x8       (log_head_x8),
+    .log_rd_q          (log_rd_q),
+    .log_wr_q          (log_wr_q),
+    .log_level_q       (log_level_q),
     .irq               (irq)
 );

@@ -6,16 +6,21 @@ module snd_error_log_chk #(
     parameter int COUNTERS = 20,
     parameter int COUNT_W  = 16,
     parameter int DEPTH    = 16,
-    parameter int LEVEL_W  = 5
+    parameter int LEVEL_W  = 5,
+    parameter int PTR_W    = 4
 ) (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        err0_valid,
     input logic [                 1:0] err0_status,
     input logic [                 3:0] err0_device,
+    input logic                        err0_x8,
     input logic                        err1_valid,
     input logic [                 1:0] err1_status,
     input logic [                 3:0] err1_device,
+    input logic                        err1_x8,
+    input logic                        cfg_ecc_x8,
+    input logic [         COUNT_W-1:0] cfg_ce_threshold,
     input logic [                 1:0] cfg_irq_enable,
     input logic [                 1:0] cmd_irq_clear,
     input logic [        COUNTERS-1:0] cmd_ce_clear,
@@ -28,6 +33,10 @@ module snd_error_log_chk #(
     input logic [         LEVEL_W-1:0] log_count,
     input logic [         COUNT_W-1:0] log_overflow,
     input logic                        log_head_valid,
+    input logic                        log_head_x8,
+    input logic [           PTR_W-1:0] log_rd_q,
+    input logic [           PTR_W-1:0] log_wr_q,
+    input logic [         LEVEL_W-1:0] log_level_q,
     input logic                        irq
 );
 
@@ -39,6 +48,7 @@ module snd_error_log_chk #(
   wire [1:0] valid = {err1_valid, err0_valid};
   wire [1:0] status[2];
   wire [3:0] device[2];
+  wire [1:0] x8 = {err1_x8, err0_x8};
   assign status[0] = err0_status;
   assign status[1] = err1_status;
   assign device[0] = err0_device;
@@ -48,6 +58,11 @@ module snd_error_log_chk #(
   wire [1:0] ev_ce = {valid[1] && status[1] == CORRECTED, valid[0] && status[0] == CORRECTED};
   wire [1:0] events = 2'(ev_ue[0] || ev_ce[0]) + 2'(ev_ue[1] || ev_ce[1]);
   wire pop = cmd_log_pop && log_count != '0;
+
+  // Corrected events decoded under the mode held in their cycle are counted,
+  // the others only recorded
+  wire [1:0] ev_counted = ev_ce & ~(x8 ^ {2{cfg_ecc_x8}});
+  wire [1:0] ev_other = ev_ce & (x8 ^ {2{cfg_ecc_x8}});
 
   // Predictions made in one cycle are checked in the next
   logic check_q;
@@ -70,7 +85,7 @@ module snd_error_log_chk #(
   logic [1:0] status_min_q;
 
   always @(posedge clk) begin
-    status_max_q <= (log_irq_status & ~cmd_irq_clear) | {|ev_ue, |ev_ce};
+    status_max_q <= (log_irq_status & ~cmd_irq_clear) | {|ev_ue, |ev_counted};
     status_min_q <= (log_irq_status & ~cmd_irq_clear) | {|ev_ue, 1'b0};
   end
 
@@ -80,6 +95,31 @@ module snd_error_log_chk #(
 
   a_quiet_in_reset : assert property (@(posedge clk) !rst_n |-> !irq)
   else $error("snd_error_log_chk %m: irq high in reset");
+
+  // CE_THRESHOLD is set by a counted event whose counter, after the event,
+  // is at or above the threshold held in the event's cycle
+  logic [1:0] cause_expect_q;
+
+  always @(posedge clk) begin
+    logic reach;
+    reach = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      for (int d = 0; d < DEVICES; d++) begin
+        if (ev_counted[s] && device[s] == 4'(d)) begin
+          reach |= next_count(log_ce_count[(s*DEVICES+d)*COUNT_W+:COUNT_W], 1'b1,
+                              cmd_ce_clear[s*DEVICES+d]) >= cfg_ce_threshold;
+        end
+      end
+    end
+    cause_expect_q <= (log_irq_status & ~cmd_irq_clear) | {|ev_ue, reach};
+  end
+
+  a_irq_step : assert property (@(posedge clk) disable iff (!rst_n) check_q |-> log_irq_status == cause_expect_q)
+  else $error("snd_error_log_chk %m: status %b, expected %b", log_irq_status, cause_expect_q);
+
+  a_mode_no_cause : assert property (@(posedge clk) disable iff (!rst_n)
+      |ev_other && !(|ev_counted) && (!log_irq_status[0] || cmd_irq_clear[0]) |=> !log_irq_status[0])
+  else $error("snd_error_log_chk %m: an event of the other mode set CE_THRESHOLD");
 
   // --------------------------------------------------------------------------
   // Counters never wrap
@@ -94,13 +134,17 @@ module snd_error_log_chk #(
 
   for (genvar c = 0; c < COUNTERS; c++) begin : g_ce
     wire [COUNT_W-1:0] count = log_ce_count[c*COUNT_W+:COUNT_W];
-    wire               hit = ev_ce[c/DEVICES] && device[c/DEVICES] == 4'(c % DEVICES);
+    wire               hit = ev_counted[c/DEVICES] && device[c/DEVICES] == 4'(c % DEVICES);
     logic [COUNT_W-1:0] expect_q;
 
     always @(posedge clk) expect_q <= next_count(count, hit, cmd_ce_clear[c]);
 
     a_ce_step : assert property (@(posedge clk) disable iff (!rst_n) check_q |-> count == expect_q)
     else $error("snd_error_log_chk %m: CE counter %0d is %0d, expected %0d", c, count, expect_q);
+
+    a_mode_hold : assert property (@(posedge clk) disable iff (!rst_n)
+        ev_other[c/DEVICES] && !cmd_ce_clear[c] |=> count == $past(count))
+    else $error("snd_error_log_chk %m: CE counter %0d moved on an event of the other mode", c);
   end
 
   for (genvar s = 0; s < 2; s++) begin : g_ue
@@ -144,8 +188,50 @@ module snd_error_log_chk #(
       check_q |-> int'(log_overflow) == ((overflow_expect_q > int'(COUNT_MAX)) ? int'(COUNT_MAX) : overflow_expect_q))
   else $error("snd_error_log_chk %m: overflow %0d, expected %0d", log_overflow, overflow_expect_q);
 
+  // --------------------------------------------------------------------------
+  // Record mode
+  // --------------------------------------------------------------------------
+
+  // The mode bits of the held records, kept in a shadow FIFO by the rules of
+  // a_level_step, so the head's X8 is checked for every record
+  logic [DEPTH-1:0] mode_q;
+  int               mode_rd_q;
+  int               mode_level_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_rd_q    <= 0;
+      mode_level_q <= 0;
+    end else begin
+      int rd;
+      int level;
+      rd    = mode_rd_q;
+      level = mode_level_q;
+      if (cmd_log_pop && level != 0) begin
+        rd    = (rd + 1) % DEPTH;
+        level = level - 1;
+      end
+      for (int s = 0; s < 2; s++) begin
+        if ((ev_ue[s] || ev_ce[s]) && level < DEPTH) begin
+          mode_q[(rd+level)%DEPTH] <= x8[s];
+          level = level + 1;
+        end
+      end
+      mode_rd_q    <= rd;
+      mode_level_q <= level;
+    end
+  end
+
+  a_record_mode : assert property (@(posedge clk) disable iff (!rst_n)
+      log_head_x8 == (mode_level_q != 0 && mode_q[mode_rd_q]))
+  else $error("snd_error_log_chk %m: head X8 %b, expected %b", log_head_x8, mode_level_q != 0 && mode_q[mode_rd_q]);
+
+  a_ptr_gap : assert property (@(posedge clk) disable iff (!rst_n) PTR_W'(log_wr_q - log_rd_q) == PTR_W'(log_level_q))
+  else $error("snd_error_log_chk %m: pointers %0d and %0d with %0d records", log_wr_q, log_rd_q, log_level_q);
+
   a_known : assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({irq, log_irq_status, log_count, log_overflow, log_head_valid, log_ce_count, log_ue_count}))
+      !$isunknown({irq, log_irq_status, log_count, log_overflow, log_head_valid, log_head_x8, log_ce_count,
+                   log_ue_count}))
   else $error("snd_error_log_chk %m: unknown status, level or counter");
 
 endmodule

@@ -13,5 +13,6 @@ bind snd_regs snd_regs_chk u_snd_regs_chk (
     .apb_pstrb  (apb_pstrb),
     .apb_pready (apb_pready),
     .apb_prdata (apb_prdata),
-    .apb_pslverr(apb_pslverr)
+    .apb_pslverr(apb_pslverr),
+    .cfg_ecc_x8 (cfg_ecc_x8)
 );

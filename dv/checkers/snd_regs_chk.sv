@@ -3,8 +3,10 @@
 // ============================================================================
 
 module snd_regs_chk #(
-    parameter int ADDR_W = 12,
-    parameter int DATA_W = 32
+    parameter int                ADDR_W    = 12,
+    parameter int                DATA_W    = 32,
+    parameter logic [ADDR_W-1:0] MODE_ADDR = 12'h004,
+    parameter int                MODE_X8   = 3
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -16,7 +18,8 @@ module snd_regs_chk #(
     input logic [       3:0] apb_pstrb,
     input logic              apb_pready,
     input logic [DATA_W-1:0] apb_prdata,
-    input logic              apb_pslverr
+    input logic              apb_pslverr,
+    input logic              cfg_ecc_x8
 );
 
   wire access = apb_psel && apb_penable;
@@ -69,5 +72,23 @@ module snd_regs_chk #(
 
   a_ready_after_reset : assert property (@(posedge clk) rst_n && $past(rst_n) |-> apb_pready)
   else $error("snd_regs_chk %m: PREADY low after the first cycle after reset");
+
+  // --------------------------------------------------------------------------
+  // ECC mode
+  // --------------------------------------------------------------------------
+
+  // MODE.ECC_X8 reaches the pipelines and the error log from the cycle after
+  // the access phase of its write, and changes at no other time
+  wire mode_write = access && apb_pwrite && apb_paddr == MODE_ADDR && apb_pstrb[0];
+
+  a_ecc_x8_write : assert property (@(posedge clk) disable iff (!rst_n)
+      mode_write |=> cfg_ecc_x8 == $past(apb_pwdata[MODE_X8]))
+  else $error("snd_regs_chk %m: ECC_X8 output %b after a write of %b", cfg_ecc_x8, $past(apb_pwdata[MODE_X8]));
+
+  a_ecc_x8_hold : assert property (@(posedge clk) disable iff (!rst_n) !mode_write |=> $stable(cfg_ecc_x8))
+  else $error("snd_regs_chk %m: ECC_X8 output changed without a MODE write");
+
+  a_ecc_x8_reset : assert property (@(posedge clk) !rst_n |-> !cfg_ecc_x8)
+  else $error("snd_regs_chk %m: ECC_X8 output set in reset");
 
 endmodule

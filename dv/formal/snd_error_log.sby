@@ -1,5 +1,5 @@
 # ============================================================================
-# snd_error_log.sby : saturating counters and record level of the error log
+# snd_error_log.sby : counters, mode rule and records of the error log
 # ============================================================================
 
 [tasks]

@@ -23,6 +23,8 @@ module snd_error_log_tb;
   logic   [  1:0] err_status                [SUBS];
   logic   [  3:0] err_device                [SUBS];
   logic           err_patrol                [SUBS];
+  logic           err_x8                    [SUBS];
+  logic           cfg_ecc_x8;
   logic   [ 15:0] cfg_ce_threshold;
   logic   [  1:0] cfg_irq_enable;
   logic   [  1:0] cmd_irq_clear;
@@ -40,6 +42,7 @@ module snd_error_log_tb;
   logic   [  3:0] log_head_device;
   logic           log_head_ue;
   logic           log_head_patrol;
+  logic           log_head_x8;
   logic           irq;
 
   snd_error_log u_dut (
@@ -50,11 +53,14 @@ module snd_error_log_tb;
       .err0_status       (err_status[0]),
       .err0_device       (err_device[0]),
       .err0_patrol       (err_patrol[0]),
+      .err0_x8           (err_x8[0]),
       .err1_valid        (err_valid[1]),
       .err1_line         (err_line[1]),
       .err1_status       (err_status[1]),
       .err1_device       (err_device[1]),
       .err1_patrol       (err_patrol[1]),
+      .err1_x8           (err_x8[1]),
+      .cfg_ecc_x8        (cfg_ecc_x8),
       .cfg_ce_threshold  (cfg_ce_threshold),
       .cfg_irq_enable    (cfg_irq_enable),
       .cmd_irq_clear     (cmd_irq_clear),
@@ -72,6 +78,7 @@ module snd_error_log_tb;
       .log_head_device   (log_head_device),
       .log_head_ue       (log_head_ue),
       .log_head_patrol   (log_head_patrol),
+      .log_head_x8       (log_head_x8),
       .irq               (irq)
   );
 
@@ -99,6 +106,7 @@ module snd_error_log_tb;
     logic [3:0]  device;
     logic        ue;
     logic        patrol;
+    logic        x8;
   } record_t;
 
   int      m_ce        [COUNTERS];
@@ -120,6 +128,11 @@ module snd_error_log_tb;
   int      irq_cycles = 0;
   int      empty_pops = 0;
   int      resets = 0;
+  int      x8_events = 0;
+  int      other_mode_events = 0;
+  int      other_mode_ue = 0;
+  int      mixed_pairs = 0;
+  int      mode_flips = 0;
 
   function automatic void model_reset();
     foreach (m_ce[i]) m_ce[i] = 0;
@@ -157,18 +170,23 @@ module snd_error_log_tb;
     if (log_overflow !== 16'(m_overflow)) fail($sformatf("overflow %0d, model %0d", log_overflow, m_overflow));
     head = (m_log.size() != 0) ? m_log[0] : '0;
     if (log_head_valid !== (m_log.size() != 0) ||
-        {log_head_line, log_head_device, log_head_ue, log_head_patrol} !== head) begin
-      fail($sformatf("head %b %h/%0d/%b/%b, model %h/%0d/%b/%b", log_head_valid, log_head_line, log_head_device,
-                     log_head_ue, log_head_patrol, head.line, head.device, head.ue, head.patrol));
+        {log_head_line, log_head_device, log_head_ue, log_head_patrol, log_head_x8} !== head) begin
+      fail($sformatf("head %b %h/%0d/%b/%b/%b, model %h/%0d/%b/%b/%b", log_head_valid, log_head_line,
+                     log_head_device, log_head_ue, log_head_patrol, log_head_x8, head.line, head.device, head.ue,
+                     head.patrol, head.x8));
     end
   endtask
 
   // Clears and the pop apply first, then the events of the cycle in
   // subchannel order
+  // A corrected event of the other mode is recorded but not counted
+  logic mode_last = 1'b0;
+
   always @(posedge clk) begin
     record_t record;
     bit      set      [2];
     int      arriving;
+    int      counter;
     if (!rst_n) begin
       model_reset();
     end else begin
@@ -178,13 +196,17 @@ module snd_error_log_tb;
       arriving = 0;
       for (int s = 0; s < SUBS; s++) arriving += err_valid[s];
       if (arriving == 2) both_events++;
+      if (arriving == 2 && err_x8[0] != err_x8[1]) mixed_pairs++;
+      if (cfg_ecc_x8 !== mode_last) mode_flips++;
+      mode_last = cfg_ecc_x8;
       if (arriving == 2 && m_log.size() - (cmd_log_pop && m_log.size() != 0) == DEPTH - 1) one_room_two_events++;
       if (arriving != 0 && cmd_log_pop && m_log.size() == DEPTH) pop_full_events++;
       if (cmd_log_pop && m_log.size() == 0) empty_pops++;
 
       for (int c = 0; c < COUNTERS; c++) begin
         if (cmd_ce_clear[c]) begin
-          if (err_valid[c/DEVICES] && err_status[c/DEVICES] == CORRECTED && err_device[c/DEVICES] == c % DEVICES) begin
+          if (err_valid[c/DEVICES] && err_status[c/DEVICES] == CORRECTED && err_device[c/DEVICES] == c % DEVICES &&
+              err_x8[c/DEVICES] == cfg_ecc_x8) begin
             clear_with_event++;
           end
           m_ce[c] = 0;
@@ -198,18 +220,23 @@ module snd_error_log_tb;
       for (int s = 0; s < SUBS; s++) begin
         if (!err_valid[s]) continue;
         events++;
+        if (err_x8[s]) x8_events++;
+        if (err_x8[s] != cfg_ecc_x8) other_mode_events++;
         record.line   = {err_line[s], 1'(s)};
         record.ue     = (err_status[s] == UNCORRECTABLE);
         record.device = record.ue ? 4'd0 : err_device[s];
         record.patrol = err_patrol[s];
+        record.x8     = err_x8[s];
+        counter       = s * DEVICES + int'(err_device[s]);
         if (record.ue) begin
+          if (err_x8[s] != cfg_ecc_x8) other_mode_ue++;
           m_ue[s] = bump(m_ue[s]);
           if (m_ue[s] == COUNT_MAX) ue_saturated++;
           set[1] = 1;
-        end else begin
-          m_ce[s*DEVICES+err_device[s]] = bump(m_ce[s*DEVICES+err_device[s]]);
-          if (m_ce[s*DEVICES+err_device[s]] == COUNT_MAX) ce_saturated++;
-          if (m_ce[s*DEVICES+err_device[s]] >= cfg_ce_threshold) begin
+        end else if (err_x8[s] == cfg_ecc_x8) begin
+          m_ce[counter] = bump(m_ce[counter]);
+          if (m_ce[counter] == COUNT_MAX) ce_saturated++;
+          if (m_ce[counter] >= cfg_ce_threshold) begin
             set[0] = 1;
             threshold_hits++;
           end
@@ -234,6 +261,8 @@ module snd_error_log_tb;
   int pop_pct = 20;
   int clear_pct = 1;
   int hot_device = -1;
+  int other_pct = 0;
+  int flip_pct = 0;
 
   task automatic idle_inputs();
     for (int s = 0; s < SUBS; s++) begin
@@ -242,7 +271,9 @@ module snd_error_log_tb;
       err_status[s] = '0;
       err_device[s] = '0;
       err_patrol[s] = 1'b0;
+      err_x8[s]     = 1'b0;
     end
+    cfg_ecc_x8         = 1'b0;
     cfg_ce_threshold   = 16'hffff;
     cfg_irq_enable     = 2'b00;
     cmd_irq_clear      = 2'b00;
@@ -256,14 +287,19 @@ module snd_error_log_tb;
 
   // Inputs of one cycle, set at the falling edge. The device of an
   // uncorrectable event is left random, as the pipeline leaves it undefined.
+  // A corrected x8 event names one of the five x8 devices.
   task automatic next_cycle();
+    int devices;
     @(negedge clk);
+    if (($urandom % 100) < flip_pct) cfg_ecc_x8 = !cfg_ecc_x8;
     for (int s = 0; s < SUBS; s++) begin
       err_valid[s]  = ($urandom % 100) < event_pct;
       err_line[s]   = {1'($urandom), 32'($urandom)};
       err_status[s] = (($urandom % 100) < ue_pct) ? UNCORRECTABLE : CORRECTED;
-      err_device[s] = (hot_device >= 0 && err_status[s] == CORRECTED) ? 4'(hot_device) :
-          (err_status[s] == CORRECTED) ? 4'($urandom % DEVICES) : 4'($urandom);
+      err_x8[s]     = (($urandom % 100) < other_pct) ? !cfg_ecc_x8 : cfg_ecc_x8;
+      devices       = err_x8[s] ? DEVICES / 2 : DEVICES;
+      err_device[s] = (hot_device >= 0 && err_status[s] == CORRECTED) ? 4'(hot_device % devices) :
+          (err_status[s] == CORRECTED) ? 4'($urandom % devices) : 4'($urandom);
       err_patrol[s] = 1'($urandom);
       if (!err_valid[s]) err_status[s] = 2'($urandom);
     end
@@ -306,6 +342,113 @@ module snd_error_log_tb;
   endtask
 
   // ==========================================================================
+  // Mode change around events
+  // ==========================================================================
+
+  // The mode input changes in cycle M, which follows the register write of
+  // cycle M - 1. An event in cycle M + offset, offset -3 to 3, is counted
+  // exactly when its mode equals the mode held in its own cycle. The result
+  // is checked here directly, as well as by the model.
+  localparam logic [3:0] SWEEP_DEVICE = 4'd2;
+
+  int sweep_cases = 0;
+  int sweep_counted = 0;
+
+  task automatic sweep_case(input bit old_mode, input int offset, input bit mode0, input bit mode1,
+                            input bit [1:0] valid, input bit ue);
+    bit      mode_at_event;
+    bit      counted       [SUBS];
+    bit      modes         [SUBS];
+    int      counter;
+    record_t head;
+
+    // Counters, status and records emptied first
+    @(negedge clk);
+    for (int s = 0; s < SUBS; s++) err_valid[s] = 1'b0;
+    cfg_ecc_x8         = old_mode;
+    cfg_ce_threshold   = 16'd1;
+    cmd_ce_clear       = '1;
+    cmd_ue_clear       = '1;
+    cmd_irq_clear      = 2'b11;
+    cmd_overflow_clear = 1'b1;
+    cmd_log_pop        = 1'b1;
+    repeat (DEPTH + 1) @(negedge clk);
+    cmd_ce_clear       = '0;
+    cmd_ue_clear       = '0;
+    cmd_irq_clear      = 2'b00;
+    cmd_overflow_clear = 1'b0;
+    cmd_log_pop        = 1'b0;
+
+    modes = '{mode0, mode1};
+    for (int i = -3; i <= 3; i++) begin
+      cfg_ecc_x8 = (i >= 0) ? !old_mode : old_mode;
+      for (int s = 0; s < SUBS; s++) begin
+        err_valid[s]  = valid[s] && (i == offset);
+        err_status[s] = ue ? UNCORRECTABLE : CORRECTED;
+        err_device[s] = SWEEP_DEVICE;
+        err_line[s]   = {1'($urandom), 32'($urandom)};
+        err_patrol[s] = 1'b0;
+        err_x8[s]     = modes[s];
+      end
+      @(negedge clk);
+    end
+    for (int s = 0; s < SUBS; s++) err_valid[s] = 1'b0;
+
+    mode_at_event = (offset >= 0) ? !old_mode : old_mode;
+    for (int s = 0; s < SUBS; s++) begin
+      counted[s] = valid[s] && !ue && (modes[s] == mode_at_event);
+      if (counted[s]) sweep_counted++;
+    end
+    sweep_cases++;
+    for (int c = 0; c < COUNTERS; c++) begin
+      counter = (c % DEVICES == int'(SWEEP_DEVICE)) ? int'(counted[c/DEVICES]) : 0;
+      if (log_ce_count[16*c+:16] !== 16'(counter)) begin
+        fail($sformatf("mode %b to %b, event at offset %0d, modes %b%b: CE counter %0d is %0d, expected %0d",
+                       old_mode, !old_mode, offset, mode1, mode0, c, log_ce_count[16*c+:16], counter));
+      end
+    end
+    for (int s = 0; s < SUBS; s++) begin
+      if (log_ue_count[16*s+:16] !== 16'(valid[s] && ue)) begin
+        fail($sformatf("mode %b to %b, UE at offset %0d: UE counter %0d is %0d", old_mode, !old_mode, offset, s,
+                       log_ue_count[16*s+:16]));
+      end
+    end
+    if (log_irq_status !== {ue, counted[0] || counted[1]}) begin
+      fail($sformatf("mode %b to %b, event at offset %0d, modes %b%b: status %b", old_mode, !old_mode, offset, mode1,
+                     mode0, log_irq_status));
+    end
+    if (log_count !== 5'(valid[0] + valid[1])) fail($sformatf("sweep: %0d records", log_count));
+    if (!log_head_valid || log_head_x8 !== (valid[0] ? mode0 : mode1) ||
+        log_head_device !== (ue ? 4'd0 : SWEEP_DEVICE)) begin
+      fail($sformatf("mode %b to %b, event at offset %0d: head X8 %b device %0d", old_mode, !old_mode, offset,
+                     log_head_x8, log_head_device));
+    end
+
+    // The second record of a pair
+    if (valid == 2'b11) begin
+      cmd_log_pop = 1'b1;
+      @(negedge clk);
+      cmd_log_pop = 1'b0;
+      if (log_head_x8 !== mode1) fail($sformatf("sweep: second record X8 %b, expected %b", log_head_x8, mode1));
+    end
+  endtask
+
+  task automatic mode_sweep();
+    event_pct = 0;
+    for (int old_mode = 0; old_mode < 2; old_mode++) begin
+      for (int offset = -3; offset <= 3; offset++) begin
+        for (int modes = 0; modes < 4; modes++) begin
+          sweep_case(1'(old_mode), offset, modes[0], modes[1], 2'b11, 1'b0);
+          sweep_case(1'(old_mode), offset, modes[0], modes[1], 2'b01, 1'b0);
+          sweep_case(1'(old_mode), offset, modes[0], modes[1], 2'b10, 1'b0);
+        end
+        sweep_case(1'(old_mode), offset, !old_mode, !old_mode, 2'b01, 1'b1);
+        sweep_case(1'(old_mode), offset, old_mode, old_mode, 2'b10, 1'b1);
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -328,12 +471,21 @@ module snd_error_log_tb;
       hot_device       = ($urandom % 3 == 0) ? int'($urandom % DEVICES) : -1;
       cfg_ce_threshold = ($urandom % 4 == 0) ? 16'hffff : 16'($urandom % 40);
       cfg_irq_enable   = 2'($urandom);
+      cfg_ecc_x8       = 1'($urandom);
+      other_pct        = (r % 4 == 0) ? 0 : (r % 4 == 1) ? 5 : 30;
+      flip_pct         = (r % 3 == 2) ? 1 : 0;
       run(cycles_per_round);
       if (r % 2 == 1) begin
         reset_pulse(1 + $urandom % 3);
         run(5);
       end
     end
+
+    // Events of both modes at each cycle offset around a mode change
+    other_pct = 0;
+    flip_pct  = 0;
+    mode_sweep();
+    idle_inputs();
 
     // Pops of an empty log, with no events
     event_pct = 0;
@@ -363,14 +515,17 @@ module snd_error_log_tb;
 
     if (errors == 0 && both_events > 1000 && one_room_two_events > 10 && pop_full_events > 10 && lost > 1000 &&
         clear_with_event > 0 && ce_saturated > 0 && ue_saturated > 0 && threshold_hits > 100 && irq_cycles > 100 &&
-        empty_pops > 10) begin
-      $display("TEST PASSED: %0d events, %0d pairs, %0d lost, %0d threshold hits, %0d resets", events, both_events,
-               lost, threshold_hits, resets);
+        empty_pops > 10 && x8_events > 1000 && other_mode_events > 1000 && other_mode_ue > 10 && mixed_pairs > 100 &&
+        mode_flips > 10 && sweep_cases == 196 && sweep_counted > 0) begin
+      $display(
+          "TEST PASSED: %0d events, %0d pairs, %0d lost, %0d threshold hits, %0d resets, %0d x8 events, %0d of the other mode, %0d mode changes, %0d sweep cases",
+          events, both_events, lost, threshold_hits, resets, x8_events, other_mode_events, mode_flips, sweep_cases);
     end else begin
       $display(
-          "TEST FAILED: %0d errors; pairs %0d, one room %0d, pop when full %0d, lost %0d, clear with event %0d, CE saturated %0d, UE saturated %0d, threshold %0d, irq %0d, empty pops %0d",
+          "TEST FAILED: %0d errors; pairs %0d, one room %0d, pop when full %0d, lost %0d, clear with event %0d, CE saturated %0d, UE saturated %0d, threshold %0d, irq %0d, empty pops %0d, x8 %0d, other mode %0d, other mode UE %0d, mixed pairs %0d, mode changes %0d, sweep cases %0d, sweep counted %0d",
           errors, both_events, one_room_two_events, pop_full_events, lost, clear_with_event, ce_saturated,
-          ue_saturated, threshold_hits, irq_cycles, empty_pops);
+          ue_saturated, threshold_hits, irq_cycles, empty_pops, x8_events, other_mode_events, other_mode_ue,
+          mixed_pairs, mode_flips, sweep_cases, sweep_counted);
     end
     $finish;
   end

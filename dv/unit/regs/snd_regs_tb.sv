@@ -15,6 +15,8 @@ module snd_regs_tb;
   int          errors = 0;
   int          transfers = 0;
   int          error_responses = 0;
+  int          x8_record_reads = 0;
+  int          x8_mode_changes = 0;
 
   logic        apb_psel;
   logic        apb_penable;
@@ -28,6 +30,7 @@ module snd_regs_tb;
   logic        cfg_strict;
   logic        cfg_ue_error;
   logic        cfg_demand_scrub;
+  logic        cfg_ecc_x8;
   logic [15:0] cfg_wb_delay;
   logic        cfg_mark0_valid;
   logic [ 3:0] cfg_mark0_device;
@@ -63,6 +66,7 @@ module snd_regs_tb;
   logic [  3:0] log_head_device;
   logic         log_head_ue;
   logic         log_head_patrol;
+  logic         log_head_x8;
 
   snd_regs u_dut (
       .clk             (clk),
@@ -79,6 +83,7 @@ module snd_regs_tb;
       .cfg_strict      (cfg_strict),
       .cfg_ue_error    (cfg_ue_error),
       .cfg_demand_scrub(cfg_demand_scrub),
+      .cfg_ecc_x8      (cfg_ecc_x8),
       .cfg_wb_delay    (cfg_wb_delay),
       .cfg_mark0_valid (cfg_mark0_valid),
       .cfg_mark0_device(cfg_mark0_device),
@@ -112,7 +117,8 @@ module snd_regs_tb;
       .log_head_line      (log_head_line),
       .log_head_device    (log_head_device),
       .log_head_ue        (log_head_ue),
-      .log_head_patrol    (log_head_patrol)
+      .log_head_patrol    (log_head_patrol),
+      .log_head_x8        (log_head_x8)
   );
 
   always #5 clk = ~clk;
@@ -208,7 +214,17 @@ module snd_regs_tb;
       REG_LOG_STATUS:     return {log_overflow, 11'h0, log_count};
       REG_LOG_DATA0:      return log_head_line[31:0];
       REG_LOG_DATA1: begin
-        return {log_head_valid, 13'h0, log_head_patrol, log_head_ue, 4'h0, log_head_device, 6'h0, log_head_line[33:32]};
+        return {
+          log_head_valid,
+          12'h0,
+          log_head_x8,
+          log_head_patrol,
+          log_head_ue,
+          4'h0,
+          log_head_device,
+          6'h0,
+          log_head_line[33:32]
+        };
       end
       REG_UE_COUNT0:      return {16'h0, log_ue_count[15:0]};
       REG_UE_COUNT1:      return {16'h0, log_ue_count[31:16]};
@@ -229,7 +245,7 @@ module snd_regs_tb;
 
   function automatic void model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
     case (addr)
-      REG_MODE:           model_mode = merge(model_mode, data, strb, 32'h0000_0007);
+      REG_MODE:           model_mode = merge(model_mode, data, strb, 32'h0000_000f);
       REG_WB_DELAY:       model_wb_delay = merge(model_wb_delay, data, strb, 32'h0000_ffff);
       REG_MARK0:          model_mark[0] = merge(model_mark[0], data, strb, 32'h0000_010f);
       REG_MARK1:          model_mark[1] = merge(model_mark[1], data, strb, 32'h0000_010f);
@@ -286,8 +302,10 @@ module snd_regs_tb;
   task automatic check_outputs();
     bit mark_valid[2];
     for (int s = 0; s < 2; s++) mark_valid[s] = model_mark[s][8] && (model_mark[s][3:0] < DEVICES);
-    if (cfg_strict !== model_mode[0] || cfg_ue_error !== model_mode[1] || cfg_demand_scrub !== model_mode[2]) begin
-      fail($sformatf("mode outputs %b%b%b, model %h", cfg_demand_scrub, cfg_ue_error, cfg_strict, model_mode));
+    if (cfg_strict !== model_mode[0] || cfg_ue_error !== model_mode[1] || cfg_demand_scrub !== model_mode[2] ||
+        cfg_ecc_x8 !== model_mode[3]) begin
+      fail($sformatf("mode outputs %b%b%b%b, model %h", cfg_ecc_x8, cfg_demand_scrub, cfg_ue_error, cfg_strict,
+                     model_mode));
     end
     if (cfg_wb_delay !== model_wb_delay[15:0]) fail($sformatf("wb_delay output %0d", cfg_wb_delay));
     if (cfg_mark0_valid !== mark_valid[0] || (mark_valid[0] && cfg_mark0_device !== model_mark[0][3:0])) begin
@@ -372,6 +390,7 @@ module snd_regs_tb;
     log_head_device = 4'($urandom);
     log_head_ue     = 1'($urandom);
     log_head_patrol = 1'($urandom);
+    log_head_x8     = 1'($urandom);
   endtask
 
   // ==========================================================================
@@ -406,6 +425,7 @@ module snd_regs_tb;
     expect_error = !model_mapped(addr);
     expect_data  = (write || expect_error) ? 32'h0 : model_read(addr);
     if (!write && addr == REG_PATROL_POS_LO) model_pos_hi = scr_pos[33:32];
+    if (!write && addr == REG_LOG_DATA1 && expect_data[LOG_DATA1_X8]) x8_record_reads++;
     @(negedge clk);
     apb_penable = 1'b1;
     if (write && !expect_error) expect_actions = model_actions(addr, data, strb);
@@ -420,6 +440,7 @@ module snd_regs_tb;
       fail($sformatf("read 0x%03h: %h, expected %h", addr, apb_prdata, expect_data));
     end
     if (apb_pslverr === 1'b1) error_responses++;
+    if (write && addr == REG_MODE && strb[0] && data[MODE_ECC_X8] != model_mode[MODE_ECC_X8]) x8_mode_changes++;
     if (write && !expect_error) model_write(addr, data, strb);
     @(negedge clk);
     expect_actions = '0;
@@ -530,6 +551,17 @@ module snd_regs_tb;
     end
     foreach (mapped_list[i]) transfer(1'b1, mapped_list[i], $urandom, 4'h0, 1'b0);
 
+    // Every MODE value, then ECC_X8 against writes on the other byte lanes
+    for (int m = 0; m < 16; m++) begin
+      write_full(REG_MODE, 32'(m));
+      read_check(REG_MODE);
+    end
+    for (int b = 1; b < 4; b++) begin
+      transfer(1'b1, REG_MODE, 32'h0, 4'h1 << b, 1'b0);
+      read_check(REG_MODE);
+    end
+    write_full(REG_MODE, 32'h0000_0004);
+
     // Marks on every device number, with and without valid
     for (int d = 0; d < 16; d++) begin
       write_full(REG_MARK0, 32'h100 | d);
@@ -564,11 +596,14 @@ module snd_regs_tb;
     end
 
     if (!retain_saturated) fail("no retain counter reached saturation");
-    if (errors == 0 && error_responses > 1000 && action_pulses > 500) begin
-      $display("TEST PASSED: %0d transfers, %0d error responses, %0d action pulses, %0d counter pulses", transfers,
-               error_responses, action_pulses, retain_pulses);
+    if (errors == 0 && error_responses > 1000 && action_pulses > 500 && x8_record_reads > 10 &&
+        x8_mode_changes > 4) begin
+      $display(
+          "TEST PASSED: %0d transfers, %0d error responses, %0d action pulses, %0d counter pulses, %0d x8 record reads, %0d ECC_X8 changes",
+          transfers, error_responses, action_pulses, retain_pulses, x8_record_reads, x8_mode_changes);
     end else begin
-      $display("TEST FAILED: %0d errors in %0d transfers", errors, transfers);
+      $display("TEST FAILED: %0d errors in %0d transfers, %0d x8 record reads, %0d ECC_X8 changes", errors, transfers,
+               x8_record_reads, x8_mode_changes);
     end
     $finish;
   end
