@@ -119,6 +119,7 @@ COUNTEREXAMPLES := $(addprefix msg_lines-no-,$(MSG_RULES)) \
                    $(addprefix cycle_cache-no-,$(CYCLE_CACHE_RULES)) \
                    $(addprefix msg_repair-no-,$(REPAIR_RULES)) \
                    $(addprefix cycle_repair-no-,$(REPAIR_RULES)) \
+                   $(addprefix msg_vector-no-,$(VECTOR_RULES)) \
                    $(addprefix cycle_vector_progress-no-,$(VECTOR_RULES))
 
 .PHONY: all check counterexamples clean FORCE
@@ -151,7 +152,7 @@ $$(OUT)/$(1)-no-%.m: FORCE | $$(OUT)
 endef
 
 $(foreach run,msg_lines cycle msg_cache cycle_cache msg_repair cycle_repair \
-              cycle_vector_progress,$(eval $(call no_rule,$(run))))
+              msg_vector cycle_vector_progress,$(eval $(call no_rule,$(run))))
 
 $(OUT)/%.c: $(OUT)/%.m
 	@command -v $(RUMUR) > /dev/null || { echo "model: no $(RUMUR), install the Debian package rumur"; exit 1; }

@@ -63,7 +63,7 @@ const
   RULE_PATROL_REPAIR   : true;   -- a patrol UE under a retained line writes it back
 
   -- Rule of the vector adds. False shows the fault the rule avoids.
-  RULE_VEC_LEFT_OUT    : true;   -- a vector add held at the limit is not presented
+  RULE_VEC_LEFT_OUT    : true;   -- the atomic source waits behind a stalled vector add
 
 type
   line_t   : 0..LINES-1;
@@ -249,6 +249,7 @@ var
   rq_n       : lines_t;
   free_store : stores_t;
   vec_held   : vec_t;                     -- store entries held by vector adds
+  vec_wait   : boolean;                   -- atomic source out of arbitration
   intake     : array[0..INTAKE-1] of atomic_t;
   intake_n   : intake_t;
 
@@ -790,6 +791,7 @@ begin
   rq_n := 0;
   free_store := STORE;
   vec_held := 0;
+  vec_wait := false;
   undefine intake;
   intake_n := 0;
 end;
@@ -1049,14 +1051,22 @@ begin
   return nl;
 end;
 
--- A vector add held at the limit at the head of the intake, presented to the
--- tracker in a cycle in which no other request is accepted
+-- A vector add at the head of the intake that can take no store entry, at
+-- the limit or with the store full
+function head_stalled(): boolean;
+begin
+  return VECTOR & intake_n > 0 & intake[0].kind = K_VADD
+         & (vec_held = VEC_MAX | free_store = 0);
+end;
+
+-- The stalled head is presented to the tracker in a cycle with no other
+-- accept. With the rule it is presented in the first such cycle only, as the
+-- arbiter learns of the stall from that presentation, and the atomic source
+-- then waits. Without it, it is presented in every such cycle.
 function vector_presented(nc: choice_t; var l: line_t): boolean;
 begin
-  if !VECTOR | RULE_VEC_LEFT_OUT | nc != N_NONE | intake_n = 0 then
-    return false;
-  end;
-  if intake[0].kind != K_VADD | vec_held < VEC_MAX then return false; end;
+  if nc != N_NONE | !head_stalled() then return false; end;
+  if RULE_VEC_LEFT_OUT & vec_wait then return false; end;
   l := intake[0].line;
   return true;
 end;
@@ -1232,7 +1242,7 @@ begin
   port_pick(pk, pc, pl);
   granted := pk != D_NONE & !(RULE_DR2_REFUSE & acc & al = pl)
              & !(RULE_DR2_REFUSE & vp & vpl = pl);
-  cover "a grant refused beside a held vector add" pk != D_NONE & vp & vpl = pl; -- vector, left out
+  cover "a grant refused beside a stalled vector add" pk != D_NONE & vp & vpl = pl; -- vector
   cover "a release or write-back refused beside an accept" pk != D_NONE & acc & al = pl;
 
   out_any := decoding_line(ol);
@@ -1472,6 +1482,8 @@ begin
   -- re-reads take buffers ahead of the accept, and wait while a request for
   -- their line is presented
   for l: line_t do
+    cover "a re-read held beside a stalled vector add" -- vector
+      E[l].state = E_REREAD & free_bufs > 0 & vp & vpl = l; -- vector
     if E[l].state = E_REREAD & free_bufs > 0 & !(acc & al = l) & !(vp & vpl = l) then
       free_bufs := free_bufs - 1;
       new_buf(l);
@@ -1972,6 +1984,12 @@ begin
   free_store := free_store + store_back;
   vec_held := vec_held - vec_back;
 
+  -- the atomic source waits from the cycle after the presentation until an
+  -- entry is free for its head at the start of a cycle
+  if RULE_VEC_LEFT_OUT then
+    vec_wait := (vec_wait | vp) & head_stalled();
+  end;
+
   -- progress is a request applied or answered
   if !STALL_CHECK | unapplied() + intake_n = 0 | from_intake
      | unapplied() < waiting0 + (acc ? 1 : 0) then
@@ -2173,10 +2191,19 @@ begin
   return intake_n > 0 & intake[0].kind = K_VADD & vec_held = VEC_MAX;
 end;
 
+invariant "the atomic source waits only behind a stalled vector add"
+  vec_wait -> head_stalled();
+
 cover "a vector add held at the limit" head_at_limit(); -- vector
 cover "a full intake behind a vector add at the limit" head_at_limit() & intake_n = INTAKE; -- vector
 cover "a vector add held at the limit while its line re-reads" -- vector
   head_at_limit() & entry[intake[0].line].state = E_REREAD; -- vector
+cover "a vector add held with the store full below the limit" -- vector
+  head_stalled() & vec_held < VEC_MAX; -- vector
+cover "the atomic source waits while the line of its head re-reads" -- vector
+  vec_wait & entry[intake[0].line].state = E_REREAD; -- vector
+cover "the atomic source waits while the line of its head is in a context" -- vector
+  vec_wait & entry[intake[0].line].state = E_RUN; -- vector
 cover "the store full with a vector add queued" free_store = 0 & vec_held > 0; -- vector
 cover "a vector add queued behind a fill" exists r: req_t do req[r].busy -- vector
   & req[r].kind = K_VADD & !req[r].applied & entry[req[r].line].state = E_FILL end; -- vector

@@ -36,6 +36,9 @@ const
   RULE_RC5_QUEUE_EMPTY : true;   -- no retain write with ops queued
   RULE_PATROL_REPAIR   : true;   -- a patrol UE under a retained line writes it back
 
+  -- Rule of the vector adds. False shows the fault the rule avoids.
+  RULE_VEC_LEFT_OUT    : true;   -- the atomic source waits behind a stalled vector add
+
 type
   line_t   : 0..LINES-1;
   req_t    : 0..REQS-1;
@@ -737,6 +740,21 @@ begin
   return !(needs_buf & free_bufs = 0) & !(needs_slot & free_slots = 0);
 end;
 
+-- A vector add at the head of the intake that can take no store entry, at
+-- the limit or with the store full
+function head_stalled(): boolean;
+begin
+  return VECTOR & intake_n > 0 & intake[0].kind = K_VADD
+         & (free_store = 0 | vec_held + other_vec >= VEC_MAX);
+end;
+
+-- Without the rule the stalled head stays presented to the tracker, which
+-- grants no release, write-back, save or re-read of its line meanwhile
+function held_back(l: line_t): boolean;
+begin
+  return !RULE_VEC_LEFT_OUT & head_stalled() & intake[0].line = l;
+end;
+
 procedure accept_req(l: line_t; k: kind_t; w: word_t);
 var r: req_t; merge_now: boolean;
 begin
@@ -861,8 +879,8 @@ begin
 end;
 
 -- With VECTOR every atomic passes the atomic intake, and only its head can
--- be accepted, so a vector add held at the limit holds the scalar adds
--- behind it
+-- be accepted, so a vector add that can take no store entry holds the
+-- scalar adds behind it
 ruleset l: line_t; k: kind_t; w: word_t do
 rule "accept"
   (w = 0 | k = K_PWRITE) & k != K_VADD & !(VECTOR & k = K_ADD) & can_accept(l, k)
@@ -1199,7 +1217,7 @@ end;
 -- Re-read after a write-back or release, for the ops still queued
 ruleset l: line_t do
 rule "re-read"
-  entry[l].state = E_REREAD & free_bufs > 0
+  entry[l].state = E_REREAD & free_bufs > 0 & !held_back(l)
 ==>
 begin
   cover "a line read again for its queued ops" true;
@@ -1234,7 +1252,7 @@ end;
 -- WP_IDLE free write-pending slots and takes the highest.
 ruleset l: line_t do
 rule "idle write-back"
-  entry[l].state = E_IDLE & free_wp() >= WP_IDLE
+  entry[l].state = E_IDLE & free_wp() >= WP_IDLE & !held_back(l)
 ==>
 var d: data_t; p: boolean;
 begin
@@ -1288,7 +1306,7 @@ end;
 ruleset c: ctx_t; save: boolean; hot: boolean do
 rule "end request"
   ctx[c].state = C_ENDING & (!save | may_save(c)) & (!ctx[c].dirty | free_wp() > 0)
-  & (!hot | ctx[c].hot_ok)
+  & (!hot | ctx[c].hot_ok) & !held_back(ctx[c].line)
 ==>
 var l: line_t;
 begin
@@ -1676,6 +1694,13 @@ cover "a full intake behind a vector add at the limit" head_at_limit() & intake_
 cover "a vector add of line A at the limit behind a queued op of A" -- vector
   head_at_limit() & intake[0].line = 0 & vec_held > 0; -- vector
 cover "the store full with a vector add queued" free_store = 0 & vec_held > 0; -- vector
+cover "a vector add held with the store full below the limit" -- vector
+  head_stalled() & vec_held + other_vec < VEC_MAX; -- vector
+cover "a vector add of line A held while A re-reads" -- vector
+  head_stalled() & intake[0].line = 0 & entry[0].state = E_REREAD; -- vector
+cover "a vector add of line A held while A leaves its context" -- vector
+  head_stalled() & intake[0].line = 0 & exists c: ctx_t do ctx[c].state = C_ENDING -- vector
+  & ctx[c].line = 0 end; -- vector
 cover "a vector add queued behind a fill" exists r: req_t do req[r].busy -- vector
   & req[r].kind = K_VADD & !req[r].applied & entry[0].state = E_FILL end; -- vector
 
