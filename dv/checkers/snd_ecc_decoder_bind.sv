@@ -10,6 +10,7 @@ bind snd_ecc_decoder snd_ecc_decoder_chk #(
     .in_valid   (in_valid),
     .in_codeword(in_codeword),
     .in_meta    (in_meta),
+    .mode_x8    (mode_x8),
     .mark_valid (mark_valid),
     .mark_device(mark_device),
     .out_valid  (out_valid),
@@ -17,5 +18,6 @@ bind snd_ecc_decoder snd_ecc_decoder_chk #(
     .out_status (out_status),
     .out_device (out_device),
     .out_marked (out_marked),
+    .out_x8     (out_x8),
     .out_meta   (out_meta)
 );

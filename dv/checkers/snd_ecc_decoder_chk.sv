@@ -10,6 +10,7 @@ module snd_ecc_decoder_chk #(
     input wire              in_valid,
     input wire [     639:0] in_codeword,
     input wire [META_W-1:0] in_meta,
+    input wire              mode_x8,
     input wire              mark_valid,
     input wire [       3:0] mark_device,
     input wire              out_valid,
@@ -17,17 +18,20 @@ module snd_ecc_decoder_chk #(
     input wire [       1:0] out_status,
     input wire [       3:0] out_device,
     input wire              out_marked,
+    input wire              out_x8,
     input wire [META_W-1:0] out_meta
 );
 
+  // Sizes and the poison pattern of the RTL's generated table
+  `include "snd_params.vh"
+  `include "snd_poison.vh"
+
   localparam LATENCY = 3;
-  localparam DEVICES = 10;
-  localparam BEATS = 16;
-  localparam BEAT_W = 40;
+  localparam X8_DEVICES = 5;
+  localparam CODEWORDS = 8;
   localparam BEAT_DATA_W = 32;
   localparam logic [1:0] DEC_CORRECTED = 2'd1;
   localparam logic [1:0] DEC_POISON = 2'd3;
-  localparam logic [63:0] POISON_DEV0 = 64'h6108ea5b01191406;
 
   // ==========================================================================
   // Input history
@@ -38,6 +42,7 @@ module snd_ecc_decoder_chk #(
   logic [      511:0] chk_raw_q     [LATENCY];
   logic               chk_marked_q  [LATENCY];
   logic [        3:0] chk_device_q  [LATENCY];
+  logic               chk_x8_q      [LATENCY];
 
   // Raw data bits of the codeword
   logic [      511:0] chk_raw;
@@ -59,21 +64,52 @@ module snd_ecc_decoder_chk #(
       chk_raw_q[i]    <= chk_raw_q[i-1];
       chk_marked_q[i] <= chk_marked_q[i-1];
       chk_device_q[i] <= chk_device_q[i-1];
+      chk_x8_q[i]     <= chk_x8_q[i-1];
     end
     chk_meta_q[0]   <= in_meta;
     chk_raw_q[0]    <= chk_raw;
     chk_marked_q[0] <= mark_valid && (mark_device < DEVICES);
     chk_device_q[0] <= mark_device;
+    chk_x8_q[0]     <= mode_x8;
   end
 
-  // Nibbles of the reported device within the line
+  // Nibbles of the reported device within the line, both nibbles of an
+  // x8 device
   logic [511:0] chk_device_mask;
   always_comb begin
     chk_device_mask = '0;
     for (int b = 0; b < BEATS; b++) begin
-      if (out_device < 8) chk_device_mask[BEAT_DATA_W*b+4*out_device+:4] = 4'hf;
+      if (out_x8 && out_device < X8_DEVICES - 1) chk_device_mask[BEAT_DATA_W*b+8*out_device+:8] = 8'hff;
+      if (!out_x8 && out_device < 8) chk_device_mask[BEAT_DATA_W*b+4*out_device+:4] = 4'hf;
     end
   end
+
+  // Corrected symbol of each codeword, zero where the line is unchanged
+  logic [CODEWORDS-1:0] chk_fixed_codewords;
+  logic [          7:0] chk_fixed_symbol;
+  always_comb begin
+    logic [511:0] change;
+    change = out_line ^ chk_raw_q[LATENCY-1];
+    chk_fixed_codewords = '0;
+    chk_fixed_symbol = 8'h00;
+    for (int j = 0; j < CODEWORDS; j++) begin
+      logic [7:0] symbol;
+      symbol = 8'h00;
+      for (int nibble = 0; nibble < 8; nibble++) begin
+        symbol |= {change[BEAT_DATA_W*(2*j+1)+4*nibble+:4], change[BEAT_DATA_W*(2*j)+4*nibble+:4]};
+      end
+      chk_fixed_codewords[j] = symbol != 8'h00;
+      chk_fixed_symbol |= symbol;
+    end
+  end
+
+  // Bits q and q+4 of one DQ q
+  function automatic logic single_dq(input logic [7:0] value);
+    logic found;
+    found = 1'b0;
+    for (int dq = 0; dq < 4; dq++) found |= value != 8'h00 && (value & ~(8'h11 << dq)) == 8'h00;
+    return found;
+  endfunction
 
   // ==========================================================================
   // Latency and meta
@@ -91,9 +127,13 @@ module snd_ecc_decoder_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_meta == chk_meta_q[LATENCY-1])
   else $error("decoder meta not carried with its codeword");
 
+  a_mode_carried :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_x8 == chk_x8_q[LATENCY-1])
+  else $error("decoder out_x8 not the mode sampled with its codeword");
+
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> !$isunknown({out_line, out_status, out_device, out_marked, out_meta}))
+      out_valid |-> !$isunknown({out_line, out_status, out_device, out_marked, out_x8, out_meta}))
   else $error("decoder output unknown while valid");
 
   // ==========================================================================
@@ -101,8 +141,8 @@ module snd_ecc_decoder_chk #(
   // ==========================================================================
 
   a_device_range :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_device < DEVICES)
-  else $error("decoder device %0d out of range", out_device);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_device < (out_x8 ? X8_DEVICES : DEVICES))
+  else $error("decoder device %0d out of range, x8 %0d", out_device, out_x8);
 
   a_fields_uncorrected :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -111,7 +151,8 @@ module snd_ecc_decoder_chk #(
 
   a_marked_device :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && out_marked |-> chk_marked_q[LATENCY-1] && out_device == chk_device_q[LATENCY-1])
+      out_valid && out_marked |-> chk_marked_q[LATENCY-1] &&
+      out_device == (out_x8 ? chk_device_q[LATENCY-1] >> 1 : chk_device_q[LATENCY-1]))
   else $error("decoder marked correction not on the marked device");
 
   a_marked_only :
@@ -123,12 +164,8 @@ module snd_ecc_decoder_chk #(
   // Line
   // ==========================================================================
 
-  // Device 0 nibbles of a poisoned line without the poison share
-  logic [511:0] chk_stored;
-  always_comb begin
-    chk_stored = chk_raw_q[LATENCY-1];
-    for (int b = 0; b < BEATS; b++) chk_stored[BEAT_DATA_W*b+:4] ^= POISON_DEV0[4*b+:4];
-  end
+  // Poisoned line without its data shares
+  wire [511:0] chk_stored = chk_raw_q[LATENCY-1] ^ POISON_LINE;
 
   a_raw_line :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,11 +175,20 @@ module snd_ecc_decoder_chk #(
   a_poison_line :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out_status == DEC_POISON |-> out_line == chk_stored)
-  else $error("decoder did not strip the poison share from device 0");
+  else $error("decoder did not strip the poison shares of the data devices");
 
   a_fix_on_device :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out_status == DEC_CORRECTED |-> ((out_line ^ chk_raw_q[LATENCY-1]) & ~chk_device_mask) == '0)
   else $error("decoder changed nibbles outside device %0d", out_device);
+
+  // In x8 mode an unmarked correction of a single codeword must lie on one DQ.
+  // A correction of a check device leaves the line unchanged, so only data
+  // devices are seen here.
+  a_x8_lone_single_dq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_x8 && out_status == DEC_CORRECTED && !out_marked && $onehot(chk_fixed_codewords)
+      |-> single_dq(chk_fixed_symbol))
+  else $error("decoder corrected one codeword in x8 mode with an error value %02x off one DQ", chk_fixed_symbol);
 
 endmodule

@@ -16,13 +16,12 @@ module snd_ecc_encoder_chk #(
     input wire [META_W-1:0] out_meta
 );
 
-  localparam DEVICES = 10;
+  // Sizes and the poison pattern of the RTL's generated table
+  `include "snd_params.vh"
+  `include "snd_poison.vh"
+
   localparam CODEWORDS = 8;
-  localparam BEATS = 16;
-  localparam BEAT_W = 40;
   localparam BEAT_DATA_W = 32;
-  localparam logic [63:0] POISON_S0 = 64'h9dc06030180c0603;
-  localparam logic [63:0] POISON_DEV0 = 64'h6108ea5b01191406;
 
   // Field arithmetic of the code, written apart from the RTL helpers
   function automatic logic [7:0] times_alpha(input logic [7:0] value, input int power);
@@ -37,6 +36,7 @@ module snd_ecc_encoder_chk #(
   endfunction
 
   // Every codeword clean, or every codeword with the poison signature
+  // S0 = alpha^j + alpha^(j+1) and S1 = 0
   function automatic logic [1:0] classify(input logic [639:0] codeword);
     logic clean;
     logic poison;
@@ -52,7 +52,7 @@ module snd_ecc_encoder_chk #(
         s1 = s1 ^ times_alpha(symbol(codeword, j, k), DEVICES - 1 - k);
       end
       clean  = clean && s0 == 8'h00 && s1 == 8'h00;
-      poison = poison && s0 == POISON_S0[8*j+:8] && s1 == 8'h00;
+      poison = poison && s0 == (times_alpha(8'h01, j) ^ times_alpha(8'h01, j + 1)) && s1 == 8'h00;
     end
     return {poison, clean};
   endfunction
@@ -85,10 +85,7 @@ module snd_ecc_encoder_chk #(
   logic [511:0] chk_placed;
   always_comb begin
     for (int b = 0; b < BEATS; b++) chk_data[BEAT_DATA_W*b+:BEAT_DATA_W] = out_codeword[BEAT_W*b+:BEAT_DATA_W];
-    chk_placed = chk_line_q;
-    if (chk_poison_q) begin
-      for (int b = 0; b < BEATS; b++) chk_placed[BEAT_DATA_W*b+:4] ^= POISON_DEV0[4*b+:4];
-    end
+    chk_placed = chk_poison_q ? chk_line_q ^ POISON_LINE : chk_line_q;
   end
 
   wire [1:0] chk_class = classify(out_codeword);
@@ -115,7 +112,7 @@ module snd_ecc_encoder_chk #(
 
   a_data_in_place :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> chk_data == chk_placed)
-  else $error("encoder data devices do not carry the line and its poison share");
+  else $error("encoder data devices do not carry the line and its poison shares");
 
   // Written codewords decode clean, or are written poisoned
   a_clean_codeword :

@@ -27,6 +27,7 @@ module snd_ecc_decoder #(
   `include "snd_params.vh"
   `include "snd_ecc.vh"
   `include "snd_gf.vh"
+  `include "snd_poison.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -151,6 +152,7 @@ module snd_ecc_decoder #(
   wire [     CODEWORDS-1:0] dec_zero_s1;
   wire [     CODEWORDS-1:0] dec_poison_s1;
   wire [     CODEWORDS-1:0] dec_marked_poison_s1;
+  wire [     CODEWORDS-1:0] dec_single_dq_s1;
 
   generate
     for (j = 0; j < CODEWORDS; j = j + 1) begin : g_locate
@@ -186,6 +188,17 @@ module snd_ecc_decoder #(
         end
       end
 
+      // Error value confined to one DQ
+      reg single_dq;
+      integer dq;
+      always @* begin
+        single_dq = 1'b0;
+        for (dq = 0; dq < DQS_PER_NIBBLE; dq = dq + 1) begin
+          single_dq = single_dq | ((syndrome0 & ~(DQ_BITS << dq)) == {SYM_W{1'b0}});
+        end
+      end
+
+      assign dec_single_dq_s1[j]     = single_dq && (syndrome0 != {SYM_W{1'b0}});
       assign dec_zero_s1[j]          = (syndrome0 == {SYM_W{1'b0}}) && (syndrome1 == {SYM_W{1'b0}});
       assign dec_poison_s1[j]        = (syndrome0 == POISON_S0[SYM_W*j+:SYM_W]) && (syndrome1 == {SYM_W{1'b0}});
       assign dec_marked_poison_s1[j] = ((syndrome1 ^ marked_scaled) == marked_signature);
@@ -207,6 +220,15 @@ module snd_ecc_decoder #(
     end
   end
 
+  // Exactly one codeword is not clean, and its error lies on one DQ
+  wire [CODEWORDS-1:0] dec_dirty_s1;
+  wire dec_lone_s1;
+  wire dec_lone_dq_s1;
+
+  assign dec_dirty_s1 = ~dec_zero_s1;
+  assign dec_lone_s1 = (dec_dirty_s1 != {CODEWORDS{1'b0}}) && ((dec_dirty_s1 & (dec_dirty_s1 - 1'b1)) == {CODEWORDS{1'b0}});
+  assign dec_lone_dq_s1 = |(dec_dirty_s1 & dec_single_dq_s1);
+
   reg              dec_valid_s2;
   reg [META_W-1:0] dec_meta_s2;
   reg [LINE_W-1:0] dec_line_s2;
@@ -217,6 +239,8 @@ module snd_ecc_decoder #(
   reg              dec_poison_s2;
   reg              dec_marked_poison_s2;
   reg              dec_x8_s2;
+  reg              dec_lone_s2;
+  reg              dec_lone_dq_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,6 +261,8 @@ module snd_ecc_decoder #(
       dec_poison_s2        <= &dec_poison_s1;
       dec_marked_poison_s2 <= &dec_marked_poison_s1;
       dec_x8_s2            <= dec_x8_s1;
+      dec_lone_s2          <= dec_lone_s1;
+      dec_lone_dq_s2       <= dec_lone_dq_s1;
     end
   end
 
@@ -246,6 +272,9 @@ module snd_ecc_decoder #(
 
   wire dec_marked_s2 = |dec_mark_onehot_s2;
   wire dec_mark_pass_s2 = |(dec_agree_s2 & dec_mark_onehot_s2);
+
+  // In x8 mode a lone bad codeword is corrected only for a single-DQ error
+  wire dec_lone_refused_s2 = dec_x8_s2 && dec_lone_s2 && !dec_lone_dq_s2;
 
   reg [DEC_W-1:0] dec_status_s2;
   always @* begin
@@ -261,7 +290,7 @@ module snd_ecc_decoder #(
       end
     end else if (dec_poison_s2) begin
       dec_status_s2 = DEC_POISON;
-    end else if (|dec_agree_s2) begin
+    end else if (|dec_agree_s2 && !dec_lone_refused_s2) begin
       dec_status_s2 = DEC_CORRECTED;
     end else begin
       dec_status_s2 = DEC_UE;
@@ -272,16 +301,19 @@ module snd_ecc_decoder #(
   wire                dec_correct_s2 = (dec_status_s2 == DEC_CORRECTED);
   wire    [ SYMS-1:0] dec_fix_s2 = {SYMS{dec_correct_s2}} & (dec_marked_s2 ? dec_mark_onehot_s2 : dec_agree_s2);
 
-  reg     [DEV_W-1:0] dec_device_s2;
+  reg     [DEV_W-1:0] dec_nibble_s2;
   integer             index;
   always @* begin
-    dec_device_s2 = {DEV_W{1'b0}};
+    dec_nibble_s2 = {DEV_W{1'b0}};
     for (index = 0; index < SYMS; index = index + 1) begin
-      dec_device_s2 = dec_device_s2 | ({DEV_W{dec_fix_s2[index]}} & index[DEV_W-1:0]);
+      dec_nibble_s2 = dec_nibble_s2 | ({DEV_W{dec_fix_s2[index]}} & index[DEV_W-1:0]);
     end
   end
 
-  // A poisoned line leaves without the device 0 share, as it was stored
+  // x8 device of a nibble
+  wire [DEV_W-1:0] dec_device_s2 = dec_x8_s2 ? (dec_nibble_s2 >> 1) : dec_nibble_s2;
+
+  // A poisoned line leaves without its data shares, as it was stored
   wire dec_strip_s2 = (dec_status_s2 == DEC_POISON);
 
   // Error value S0 of codeword j into the nibbles of the fixed data device
@@ -289,7 +321,9 @@ module snd_ecc_decoder #(
   generate
     for (j = 0; j < CODEWORDS; j = j + 1) begin : g_correct
       for (k = 0; k < DATA_DEVICES; k = k + 1) begin : g_device
-        localparam [SYM_W-1:0] SHARE = (k == 0) ? POISON_DEV0[SYM_W*j+:SYM_W] : {SYM_W{1'b0}};
+        localparam [SYM_W-1:0] SHARE = {
+          POISON_LINE[BEAT_DATA_W*(2*j+1)+DEV_W*k+:DEV_W], POISON_LINE[BEAT_DATA_W*(2*j)+DEV_W*k+:DEV_W]
+        };
 
         wire [SYM_W-1:0] error = ({SYM_W{dec_fix_s2[k]}} & dec_error_s2[SYM_W*j+:SYM_W]) |
                                  ({SYM_W{dec_strip_s2}} & SHARE);

@@ -21,6 +21,7 @@ module snd_ecc_encoder #(
   `include "snd_params.vh"
   `include "snd_ecc.vh"
   `include "snd_gf.vh"
+  `include "snd_poison.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -47,16 +48,13 @@ module snd_ecc_encoder #(
   // (A + B) / (1 + alpha) and device 9 (x^0) is A plus device 8.
   localparam [SYM_W-1:0] INV_ONE_PLUS_ALPHA = gf_inverse(8'h03);
 
+  wire [CW_W-1:0] enc_clean_s0;
   wire [CW_W-1:0] enc_codeword_s0;
 
   genvar j;
   genvar k;
   generate
     for (j = 0; j < CODEWORDS; j = j + 1) begin : g_codeword
-      // Poison share of data device 0, the low nibble of each beat
-      localparam [BEAT_DATA_W-1:0] LOW_SHARE = {{(BEAT_DATA_W - DEV_W) {1'b0}}, POISON_DEV0[SYM_W*j+:DEV_W]};
-      localparam [BEAT_DATA_W-1:0] HIGH_SHARE = {{(BEAT_DATA_W - DEV_W) {1'b0}}, POISON_DEV0[SYM_W*j+DEV_W+:DEV_W]};
-
       wire [SYM_W*DATA_DEVICES-1:0] dev8_terms;
       wire [SYM_W*DATA_DEVICES-1:0] dev9_terms;
       reg  [             SYM_W-1:0] dev8_symbol;
@@ -86,32 +84,29 @@ module snd_ecc_encoder #(
         );
       end
 
-      // Check symbols, with the check shares of a poisoned line
+      // Check symbols
       integer term;
       always @* begin
-        dev8_symbol = in_poison ? POISON_DEV8[SYM_W*j+:SYM_W] : {SYM_W{1'b0}};
-        dev9_symbol = in_poison ? POISON_DEV9[SYM_W*j+:SYM_W] : {SYM_W{1'b0}};
+        dev8_symbol = {SYM_W{1'b0}};
+        dev9_symbol = {SYM_W{1'b0}};
         for (term = 0; term < DATA_DEVICES; term = term + 1) begin
           dev8_symbol = dev8_symbol ^ dev8_terms[SYM_W*term+:SYM_W];
           dev9_symbol = dev9_symbol ^ dev9_terms[SYM_W*term+:SYM_W];
         end
       end
 
-      // Data beats. The check symbols above are taken without the share.
-      wire [BEAT_DATA_W-1:0] low_beat =
-          in_line[BEAT_DATA_W*(2*j)+:BEAT_DATA_W] ^ ({BEAT_DATA_W{in_poison}} & LOW_SHARE);
-      wire [BEAT_DATA_W-1:0] high_beat =
-          in_line[BEAT_DATA_W*(2*j+1)+:BEAT_DATA_W] ^ ({BEAT_DATA_W{in_poison}} & HIGH_SHARE);
-
       // Beats 2j and 2j+1
-      assign enc_codeword_s0[BEAT_W*(2*j)+:BEAT_DATA_W]        = low_beat;
-      assign enc_codeword_s0[BEAT_W*(2*j)+CHECK8_LSB+:DEV_W]   = dev8_symbol[DEV_W-1:0];
-      assign enc_codeword_s0[BEAT_W*(2*j)+CHECK9_LSB+:DEV_W]   = dev9_symbol[DEV_W-1:0];
-      assign enc_codeword_s0[BEAT_W*(2*j+1)+:BEAT_DATA_W]      = high_beat;
-      assign enc_codeword_s0[BEAT_W*(2*j+1)+CHECK8_LSB+:DEV_W] = dev8_symbol[SYM_W-1:DEV_W];
-      assign enc_codeword_s0[BEAT_W*(2*j+1)+CHECK9_LSB+:DEV_W] = dev9_symbol[SYM_W-1:DEV_W];
+      assign enc_clean_s0[BEAT_W*(2*j)+:BEAT_DATA_W]        = in_line[BEAT_DATA_W*(2*j)+:BEAT_DATA_W];
+      assign enc_clean_s0[BEAT_W*(2*j)+CHECK8_LSB+:DEV_W]   = dev8_symbol[DEV_W-1:0];
+      assign enc_clean_s0[BEAT_W*(2*j)+CHECK9_LSB+:DEV_W]   = dev9_symbol[DEV_W-1:0];
+      assign enc_clean_s0[BEAT_W*(2*j+1)+:BEAT_DATA_W]      = in_line[BEAT_DATA_W*(2*j+1)+:BEAT_DATA_W];
+      assign enc_clean_s0[BEAT_W*(2*j+1)+CHECK8_LSB+:DEV_W] = dev8_symbol[SYM_W-1:DEV_W];
+      assign enc_clean_s0[BEAT_W*(2*j+1)+CHECK9_LSB+:DEV_W] = dev9_symbol[SYM_W-1:DEV_W];
     end
   endgenerate
+
+  // Poison shares on top of the clean codeword
+  assign enc_codeword_s0 = enc_clean_s0 ^ ({CW_W{in_poison}} & POISON_CODEWORD);
 
   // Output register
   reg              enc_valid_q;

@@ -12,6 +12,7 @@ module snd_ecc_extract (
   /* verilator lint_off UNUSEDPARAM */
   `include "snd_params.vh"
   `include "snd_ecc.vh"
+  `include "snd_poison.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire [CW_W-1:0] in_codeword;
@@ -22,19 +23,17 @@ module snd_ecc_extract (
   localparam BEAT_DATA_W = DATA_DEVICES * DEV_W;
 
   // The codeword is taken as the encoder wrote it, with no error to find.
-  // Its check devices are not read, and a poisoned codeword gives up the
-  // device 0 share, as the decoder delivers a POISON line.
-  genvar j;
-  generate
-    for (j = 0; j < CODEWORDS; j = j + 1) begin : g_codeword
-      localparam [BEAT_DATA_W-1:0] LOW_SHARE = {{(BEAT_DATA_W - DEV_W) {1'b0}}, POISON_DEV0[SYM_W*j+:DEV_W]};
-      localparam [BEAT_DATA_W-1:0] HIGH_SHARE = {{(BEAT_DATA_W - DEV_W) {1'b0}}, POISON_DEV0[SYM_W*j+DEV_W+:DEV_W]};
+  // Its check devices are not read, and a poisoned codeword gives up its
+  // data shares, as the decoder delivers a POISON line.
+  wire [LINE_W-1:0] raw_line;
 
-      assign out_line[BEAT_DATA_W*(2*j)+:BEAT_DATA_W] =
-          in_codeword[BEAT_W*(2*j)+:BEAT_DATA_W] ^ ({BEAT_DATA_W{in_poison}} & LOW_SHARE);
-      assign out_line[BEAT_DATA_W*(2*j+1)+:BEAT_DATA_W] =
-          in_codeword[BEAT_W*(2*j+1)+:BEAT_DATA_W] ^ ({BEAT_DATA_W{in_poison}} & HIGH_SHARE);
+  genvar beat;
+  generate
+    for (beat = 0; beat < BEATS; beat = beat + 1) begin : g_beat
+      assign raw_line[BEAT_DATA_W*beat+:BEAT_DATA_W] = in_codeword[BEAT_W*beat+:BEAT_DATA_W];
     end
   endgenerate
+
+  assign out_line = raw_line ^ ({LINE_W{in_poison}} & POISON_LINE);
 
 endmodule

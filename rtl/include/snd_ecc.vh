@@ -21,13 +21,6 @@ localparam [1:0] DEC_CORRECTED = 2'd1;
 localparam [1:0] DEC_UE        = 2'd2;
 localparam [1:0] DEC_POISON    = 2'd3;
 
-// Poison pattern. Byte j of each share goes to codeword j on data device 0
-// and check devices 8 and 9, so S1 = 0 and S0 = K_j = alpha^j + alpha^(j+1).
-// Distinct K_j keep a value repeated across codewords from looking
-// correctable. A third device carries a share because a two-device pattern
-// with one device stuck at its unpoisoned symbol is a single-device error.
-// The decoder strips the device 0 share from the data of a poisoned line.
-localparam [63:0] POISON_DEV0 = 64'h6108ea5b01191406;
-localparam [63:0] POISON_DEV8 = 64'h5103cdccea232b77;
-localparam [63:0] POISON_DEV9 = 64'hadcb47a7f3363972;
-localparam [63:0] POISON_S0   = 64'h9dc06030180c0603;   // K_j
+// x8 geometry: DQ q of a nibble holds symbol bits q and q+4
+localparam               DQS_PER_NIBBLE = 4;
+localparam [SYM_W-1:0]   DQ_BITS        = 8'h11;
