@@ -9,6 +9,8 @@ dv/checkers/snd_amo_port_chk.sv
 dv/checkers/snd_amo_port_bind.sv
 dv/checkers/snd_ecc_decoder_chk.sv
 dv/checkers/snd_ecc_decoder_bind.sv
+dv/checkers/snd_ecc_decoder_cov.sv
+dv/checkers/snd_ecc_decoder_cov_bind.sv
 dv/checkers/snd_ecc_encoder_chk.sv
 dv/checkers/snd_ecc_encoder_bind.sv
 dv/checkers/snd_error_log_chk.sv

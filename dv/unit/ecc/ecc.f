@@ -7,4 +7,6 @@ dv/checkers/snd_ecc_encoder_chk.sv
 dv/checkers/snd_ecc_encoder_bind.sv
 dv/checkers/snd_ecc_decoder_chk.sv
 dv/checkers/snd_ecc_decoder_bind.sv
+dv/checkers/snd_ecc_decoder_cov.sv
+dv/checkers/snd_ecc_decoder_cov_bind.sv
 dv/unit/ecc/tb_ecc.sv
