@@ -123,6 +123,14 @@ is found from the exact sum of the lane's operands, taken as integers in
 units of the least subnormal, so a tie or an overflow is known without the
 adder's result.
 
+The x8 decode points (``c_dec_x8_*``) are in ``snd_ecc_decoder_cov``, bound
+into every ``snd_ecc_decoder``, and sample the decoder's status stage for
+codewords that entered in x8 mode. A point with ``marked`` in its name counts
+lines decoded under a valid mark. ``c_dec_x8_lone_accepted`` and
+``c_dec_x8_lone_rejected`` count unmarked lines with exactly one codeword that
+is not clean and points at a position, CORRECTED because its error value lies
+on one DQ, or UE because it does not.
+
 The points of the retained line cache (``c_ret_*``) are taken in
 ``snd_top_cov`` from the scheduler ports, the APB writes of RETAIN_CTRL, the
 accept interfaces and the cache observation points, without signals inside
@@ -281,6 +289,19 @@ point. Random tests hit most points as well.
      - 8.7
      - ``err_marked``
      - ``c_pipe_fill_marked``
+   * - x8 mode decoder outcomes CLEAN, CORRECTED, UE and POISON, without a
+       mark and under a nibble mark
+     - 16.2, 16.3
+     - ``ecc_vectors_b2b``
+     - ``c_dec_x8_clean``, ``c_dec_x8_corrected``, ``c_dec_x8_ue``,
+       ``c_dec_x8_poison``, ``c_dec_x8_marked_clean``,
+       ``c_dec_x8_marked_corrected``, ``c_dec_x8_marked_ue``,
+       ``c_dec_x8_marked_poison``
+   * - x8 mode line with one codeword that is not clean and points at a
+       position, corrected for a single-DQ error value and UE for any other
+     - 16.2
+     - ``ecc_vectors_b2b``
+     - ``c_dec_x8_lone_accepted``, ``c_dec_x8_lone_rejected``
    * - Read of a poisoned line, POISON and ERROR mode
      - 9.2
      - ``err_ue_poison``, ``err_ue_error``
