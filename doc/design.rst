@@ -352,6 +352,8 @@ Signal           Width  Dir  Meaning
 subchannel N to pipeline N (``cfg_markN_valid`` and ``cfg_markN_device`` at
 ``snd_regs``, ``cfg_mark_valid`` and ``cfg_mark_device`` at ``snd_pipe``).
 The register file clears the valid bit of a mark whose device is above 9.
+``cfg_ecc_x8`` goes to the decoder's ``mode_x8`` in each pipeline and also to
+the error log (section 3.7). The signals are listed below.
 
 ======================  =====  ===  ==========================================
 Signal                  Width  Dir  Meaning
@@ -359,6 +361,7 @@ Signal                  Width  Dir  Meaning
 ``cfg_strict``          1      in   MODE.STRICT
 ``cfg_ue_error``        1      in   MODE.UE_ERROR
 ``cfg_demand_scrub``    1      in   MODE.DEMAND_SCRUB
+``cfg_ecc_x8``          1      in   MODE.ECC_X8
 ``cfg_wb_delay``        16     in   WB_DELAY
 ``cfg_mark_valid``      1      in   MARKn.VALID and DEVICE at most 9
 ``cfg_mark_device``     4      in   MARKn.DEVICE
@@ -387,9 +390,15 @@ Signal             Width  Dir  Meaning
 
 Each pipeline drives the error event outputs ``err_*`` of the Interface
 Specification, section 9.5, into ``snd_error_log`` (prefix ``err0_`` and
-``err1_`` there). The tracker accept interface ``acc_*`` of ``snd_pipe``
-(Interface Specification, section 6.2) is left unconnected in ``snd_top``
-and is reached by tests inside the pipeline instances.
+``err1_`` there). The tracker registers the event from the decoder output,
+so ``err_valid`` follows the decoder output by one cycle. The decoder's
+``out_x8`` enters the tracker as ``dec_x8`` and is registered beside the
+device into ``err_x8``, in the same cycle as ``err_valid``. In an x8 event
+``err_device`` holds the x8 device (0 to 4) that the decoder reports.
+
+The tracker accept interface ``acc_*`` of ``snd_pipe`` (Interface
+Specification, section 6.2) is left unconnected in ``snd_top`` and is
+reached by tests inside the pipeline instances.
 
 2.10 Scheduler interface unit
 -----------------------------
@@ -579,6 +588,7 @@ phase of the register write.
 ========================  =====  ===  ========================================
 Signal                    Width  Dir  Meaning
 ========================  =====  ===  ========================================
+``cfg_ecc_x8``            1      in   MODE.ECC_X8
 ``cfg_ce_threshold``      16     in   CE_THRESHOLD
 ``cfg_irq_enable``        2      in   IRQ_ENABLE
 ``cmd_irq_clear``         2      in   IRQ_STATUS bits written as 1
@@ -597,6 +607,7 @@ Signal                    Width  Dir  Meaning
 ``log_head_device``       4      out  Device of the head record
 ``log_head_ue``           1      out  The head record is uncorrectable
 ``log_head_patrol``       1      out  The head record came from the patrol
+``log_head_x8``           1      out  The head record was decoded in x8 mode
 ========================  =====  ===  ========================================
 
 The counters RETAIN_LOOKUPn and RETAIN_HITn are held in the register file.
@@ -900,11 +911,31 @@ whose read the scrub request caused is logged with the patrol source.
 Each pipeline sends at most one error event per cycle, so the error log
 updates at most one corrected-error counter of each subchannel per cycle,
 with a clear in the same cycle applied first. The record FIFO holds 16
-records of 40 bits in flops. In each cycle a pop frees its entry first, then
+records of 41 bits in flops. In each cycle a pop frees its entry first, then
 the events of subchannel 0 and subchannel 1 are written, and a record with
 no room left is counted in the overflow count. ``irq`` is the AND of the
 status and enable bits. The rules are those of the Interface Specification,
 sections 9.7 and 9.8.
+
+The fields of a record are listed below, from bit 0 up.
+
+==========  =====  ==========================================================
+Field       Width  Contents
+==========  =====  ==========================================================
+Line        34     Channel line index, {``err_line``, subchannel}
+Device      4      ``err_device`` of a corrected event, 0 for a UE event
+UE          1      The event is uncorrectable
+Patrol      1      ``err_patrol``
+X8          1      ``err_x8``, the mode the fill was decoded under
+==========  =====  ==========================================================
+
+A corrected event is counted only when its ``err_x8`` equals ``cfg_ecc_x8``
+in the event's cycle. The comparison gates the counter enable of its
+subchannel and, through it, the CE_THRESHOLD cause, so an event of the
+other mode is recorded with its X8 bit and changes neither. The counter
+index is the device as the event gives it, so in x8 mode only counters 0 to
+4 of a subchannel can count. UE events are counted and set the UE cause in
+both modes. The rule is that of the Interface Specification, section 16.4.
 
 3.8 Retained line cache
 -----------------------
