@@ -393,7 +393,8 @@ counterparts.
    * - ``snd_error_log``
      - ``f_log_ce_step``, ``f_log_ue_step``, ``f_log_overflow_step``
      - Each counter adds its events, is cleared first by a write, and
-       saturates without wrapping
+       saturates without wrapping. A CE counter adds only corrected events
+       whose mode equals MODE.ECC_X8 in their cycle
      - ``a_ce_step``, ``a_ue_step``, ``a_overflow_step``
    * -
      - ``f_log_level_step``, ``f_log_level_bound``
@@ -403,6 +404,28 @@ counterparts.
      - ``f_log_irq_level``
      - ``irq`` is the OR of the enabled status bits
      - ``a_irq_level``
+   * -
+     - ``f_log_irq_step``
+     - Each status bit keeps its value unless cleared, CE_THRESHOLD is set
+       by a counted event that leaves its counter at or above the
+       threshold, and UE by every UE event of either mode
+     - ``a_irq_step``
+   * -
+     - ``f_log_mode_hold``
+     - A corrected event of the other mode changes no CE counter of its
+       subchannel, except by a clear of the same cycle
+     - ``a_mode_hold``
+   * -
+     - ``f_log_mode_no_cause``
+     - A cycle whose only corrected events are of the other mode leaves
+       CE_THRESHOLD clear when it was clear or cleared
+     - ``a_mode_no_cause``
+   * -
+     - ``f_log_record_mode``, ``f_log_ptr_gap``
+     - A record that arrives at a FIFO emptied by the pop of its cycle is
+       the head in the next cycle with the mode of its event. The write
+       pointer leads the read pointer by the record count
+     - ``a_record_mode``, ``a_ptr_gap``
 
 The bounds of the progress properties follow from the sizes. A request held
 at the round-robin arbiter or the wide pick is granted within N advancing
@@ -488,18 +511,24 @@ the task.
    * - ``snd_error_log pdr``
      - ``abc pdr``
      - unbounded
-     - 6
+     - 11
      - proved
    * - ``snd_error_log kind``
      - ``smtbmc yices``
      - k-induction, k = 2
-     - 6
+     - 11
      - proved
 
 All 85 property instances in 17 tasks passed, 84 proved for every
 reachable state and one to its bound, in ``make formal`` of the CI script on
 a clean clone of the revision that adds the patrol repair and the vector
 reduce ops.
+
+The two ``snd_error_log`` tasks were run again alone on the revision that
+adds the ECC mode rule, with ``make formal
+FORMAL_SBY=dv/formal/snd_error_log.sby``, and proved all 22 of their
+property instances (41 s with ``abc pdr``, 10 s with ``smtbmc yices``). The
+other groups were not run again on that revision.
 
 4 Planted Faults
 ================
@@ -585,6 +614,17 @@ found a counterexample, so the stated bound is the least one.
        ``f_log_overflow_step`` (UNKNOWN, not proved). The ``abc pdr`` engine
        did not finish in 10 minutes, because the wrap needs 65,535 events
        from reset.
+   * - ``snd_error_log``
+     - A corrected event is counted whatever its mode
+     - FAIL of ``f_log_ce_step`` and ``f_log_mode_hold`` in both tasks, and
+       of ``f_log_irq_step`` and ``f_log_mode_no_cause`` with ``abc pdr``
+   * - ``snd_error_log``
+     - The record of subchannel 1 takes the mode of subchannel 0
+     - FAIL of ``f_log_record_mode`` in both tasks
+   * - ``snd_error_log``
+     - CE_THRESHOLD is set by a corrected event of either mode, while the
+       counters keep the mode rule
+     - FAIL of ``f_log_irq_step`` and ``f_log_mode_no_cause`` in both tasks
 
 Simulation found one assumption of the entry table group too narrow. It
 required a write-back taken at a context end to leave the entry in WB_WAIT,
@@ -632,6 +672,13 @@ The following is not proved, or proved only in part:
   line and entry at full size in ``dv/lists/retain.list``. That a store read
   comes only with a hit is the obligation of the scheduler interface, which
   does not drive the unit in this revision.
+* The mode of a record is proved only for a record that arrives at a FIFO
+  emptied by the pop of its cycle, and the proof reads the FIFO's pointers
+  inside the error log. Yosys does not take a hierarchical reference to the
+  record memory, so no inductive property follows a record from the middle
+  of the FIFO to the head. ``a_record_mode`` keeps the mode of every held
+  record in a shadow FIFO and checks the head in every cycle of every test
+  that binds ``snd_error_log_chk``.
 * The vector store count is proved for the counter and its room flag, with
   the store's free list and the neighbours replaced by the assumptions of
   section 2.3. That the tracker takes a vector op's entry only with room,
