@@ -50,6 +50,7 @@ module snd_pipe_tb;
   logic         cfg_strict = 1'b0;
   logic         cfg_ue_error = 1'b0;
   logic         cfg_demand_scrub = 1'b1;
+  logic         cfg_ecc_x8 = 1'b0;
   logic [ 15:0] cfg_wb_delay = 16'd64;
   logic         cfg_mark_valid = 1'b0;
   logic [  3:0] cfg_mark_device = 4'd0;
@@ -95,6 +96,7 @@ module snd_pipe_tb;
   logic [  1:0] err_status;
   logic [  3:0] err_device;
   logic         err_patrol;
+  logic         err_x8;
   logic         acc_valid;
   logic [  2:0] acc_kind;
   logic [ 32:0] acc_line;
@@ -136,6 +138,7 @@ module snd_pipe_tb;
       .cfg_strict       (cfg_strict),
       .cfg_ue_error     (cfg_ue_error),
       .cfg_demand_scrub (cfg_demand_scrub),
+      .cfg_ecc_x8       (cfg_ecc_x8),
       .cfg_wb_delay     (cfg_wb_delay),
       .cfg_mark_valid   (cfg_mark_valid),
       .cfg_mark_device  (cfg_mark_device),
@@ -180,6 +183,7 @@ module snd_pipe_tb;
       .err_status       (err_status),
       .err_device       (err_device),
       .err_patrol       (err_patrol),
+      .err_x8           (err_x8),
       .acc_valid        (acc_valid),
       .acc_kind         (acc_kind),
       .acc_line         (acc_line),
@@ -627,7 +631,7 @@ module snd_pipe_tb;
         end else begin
           event_t ev;
           ev = u_dram.events.pop_front();
-          if (err_line != ev.line || err_status != ev.status[1:0] ||
+          if (err_line != ev.line || err_status != ev.status[1:0] || err_x8 !== cfg_ecc_x8 ||
               (ev.status == DEC_CORRECTED && err_device != ev.device[3:0])) begin
             fail($sformatf("error event %h/%0d/%0d, expected %h/%0d/%0d", err_line, err_status, err_device, ev.line,
                            ev.status, ev.device));
