@@ -461,9 +461,12 @@ read by its line belongs. The patrol flag goes no further than that cycle.
 ------------
 
 ``snd_ecc_decoder`` takes one codeword per cycle and delivers its result
-exactly 3 cycles later, whatever the outcome. The rules are those of the
-Interface Specification, sections 8.6 to 8.8. ``in_meta`` carries the
-caller's context (tracker entry and flags) alongside the data.
+exactly 3 cycles later, whatever the outcome and in both ECC modes. The rules
+are those of the Interface Specification, sections 8.6 to 8.8 and 16.2 to
+16.3. ``in_meta`` carries the caller's context (tracker entry and flags)
+alongside the data. The mark and ``mode_x8`` are sampled with ``in_valid``
+and travel with the codeword, so a mode change never alters a line already
+in the decoder. The signals are listed below.
 
 =================  ======  ===  ==============================================
 Signal             Width   Dir  Meaning
@@ -471,14 +474,18 @@ Signal             Width   Dir  Meaning
 ``in_valid``       1       in   Codeword valid
 ``in_codeword``    640     in   Codeword
 ``in_meta``        META_W  in   Caller data, returned with the result
+``mode_x8``        1       in   Decode in x8 mode, sampled with in_valid
 ``mark_valid``     1       in   A device is marked, sampled with in_valid
-``mark_device``    4       in   Marked device
+``mark_device``    4       in   Marked nibble, x4 numbering in both modes
 ``out_valid``      1       out  in_valid delayed by 3 cycles
 ``out_line``       512     out  Corrected line, raw data, or for POISON the
-                                raw data without the device 0 share
+                                raw data without the shares of the two data
+                                devices
 ``out_status``     2       out  DEC_CLEAN, DEC_CORRECTED, DEC_UE, DEC_POISON
-``out_device``     4       out  Device corrected
+``out_device``     4       out  Device corrected, 0 to 9, or the x8 device
+                                0 to 4 when out_x8 is set
 ``out_marked``     1       out  The correction was on the marked device
+``out_x8``         1       out  The mode the line was decoded under
 ``out_meta``       META_W  out  in_meta delayed by 3 cycles
 =================  ======  ===  ==============================================
 
@@ -486,7 +493,9 @@ Signal             Width   Dir  Meaning
 ------------
 
 ``snd_ecc_encoder`` encodes one line per cycle with a fixed latency of one
-cycle, adding the poison pattern when ``in_poison`` is set.
+cycle, adding the poison pattern when ``in_poison`` is set. It has no mode
+input, because the codeword is the same in both ECC modes. The signals are
+listed below.
 
 =================  ======  ===  ==============================================
 Signal             Width   Dir  Meaning
@@ -1213,25 +1222,57 @@ dirty end also needs a free write-pending slot, and waits for one.
 
 The encoder computes the two check symbols of each of the eight codewords
 as linear maps of the data symbols and registers the codeword, one line per
-cycle. For a poisoned line it adds the poison shares to devices 0, 8 and 9
-of every codeword (Interface Specification, section 8.5). The shares are the
-constants ``POISON_DEV0``, ``POISON_DEV8`` and ``POISON_DEV9`` of
-``snd_ecc.vh``, and ``POISON_S0`` holds the eight values K_j.
+cycle. For a poisoned line it adds the poison shares of devices 0, 2 and 8
+(Interface Specification, section 8.5) by one XOR of the whole codeword with
+``POISON_CODEWORD``. The three devices lie in three different x8 devices, so
+one pattern serves both modes and the encoder needs no mode.
+
+The pattern is a generated constant table, ``snd_poison.vh``, written by
+``scripts/gen_poison.py`` and included by the encoder, the decoder and
+``snd_ecc_extract``. It holds the share devices, the three shares, K_j
+(``POISON_S0``), the shares in codeword layout (``POISON_CODEWORD``) and the
+shares of the two data devices in line layout (``POISON_LINE``). The script
+searches the shares in a fixed order and writes the table only when the
+pattern meets every condition of section 8.5 of the Interface Specification.
+It checks each stuck DQ subset of every x4 and every x8 device on
+repeated-data poisoned lines under both modes' rules, without a mark and
+under a mark on each nibble.
 
 The decoder has three stages:
 
-* Stage 0 computes both syndromes of every codeword.
+* Stage 0 computes both syndromes of every codeword and samples the mark
+  and the mode.
 * Stage 1 finds, per codeword, the positions it points at, the check under
   the mark, and the poison signature with and without the mark, and
-  cross-checks the position across the eight codewords.
+  cross-checks the position across the eight codewords. For x8 mode it also
+  flags whether exactly one codeword is not clean and whether that
+  codeword's S0 lies on one DQ (no bits outside q and q+4 for some q).
 * Stage 2 sets the line status and corrects the symbols of the agreed
-  device. For POISON it removes the device 0 share from the data, so the
-  line enters the engine as it was encoded.
+  device. In x8 mode an unmarked line with a lone codeword that is not clean
+  becomes UE unless its S0 lies on one DQ, and the reported device is the
+  corrected nibble divided by 2. For POISON it removes ``POISON_LINE`` from
+  the data, so the line enters the engine as it was encoded.
+
+The x8 flags are computed beside the existing location logic, so both modes
+keep the same 3 stages. ``make synth-unit UNIT=snd_ecc_decoder`` gives the
+results below at the 320 MHz clock (3,125 ps).
+
+==========================  ==========
+Result                      Value
+==========================  ==========
+Cells                       8,650
+Registers                   1,800
+Area                        1,284 um2
+Slack, layout estimate      1,213 ps
+==========================  ==========
 
 A line that is poisoned in the engine is written back with the pattern
 whenever it is dirty. The pattern was moved from two devices to three when
 a check device stuck at its unpoisoned symbol was found to strip a
-two-device pattern (Soundings-AMO Design Review, DR-13).
+two-device pattern (Soundings-AMO Design Review, DR-13). It was moved again,
+from devices 0, 8 and 9 to devices 0, 2 and 8, because devices 8 and 9 form
+one x8 device, which left a single share when that x8 device returned its
+unpoisoned symbols.
 
 7 Memories
 ==========
