@@ -1,5 +1,4 @@
 +incdir+rtl/include
-dv/model/snd_ecc_model_pkg.sv
 rtl/ecc/snd_gf_mul_const.v
 rtl/ecc/snd_ecc_encoder.v
 rtl/ecc/snd_ecc_decoder.v
