@@ -114,22 +114,18 @@ package snd_ecc_model_pkg;
   // Encode
   // --------------------------------------------------------------------------
 
-  // Poison shares, x4 device and byte j for codeword j. Together they give
-  // S0 = poison_k(j) and S1 = 0.
+  // Poison shares from the generated constant table that the encoder and
+  // decoder share. Each is checked against the code at the start of a run
+  // (poison_pattern_fault).
+  localparam int CW_W = 640;
+  localparam int LINE_W = 512;
+`include "snd_poison.vh"
+
   localparam int POISON_SHARES = 3;
-  localparam int POISON_DEVICE[POISON_SHARES] = '{0, 8, 9};
+  localparam int POISON_DEVICE[POISON_SHARES] = '{
+      int'(POISON_DEVICE_A), int'(POISON_DEVICE_B), int'(POISON_DEVICE_C)};
   localparam bit [63:0] POISON_SHARE[POISON_SHARES] = '{
-      64'h6108ea5b01191406, 64'h5103cdccea232b77, 64'hadcb47a7f3363972};
-
-  function automatic bit [63:0] share_of(int k);
-    for (int i = 0; i < POISON_SHARES; i++) if (POISON_DEVICE[i] == k) return POISON_SHARE[i];
-    return '0;
-  endfunction
-
-  // Shares by device for the unit tests, zero on a device without one
-  localparam bit [63:0] POISON_DEV0 = share_of(0);
-  localparam bit [63:0] POISON_DEV8 = share_of(8);
-  localparam bit [63:0] POISON_DEV9 = share_of(9);
+      POISON_SHARE_A, POISON_SHARE_B, POISON_SHARE_C};
 
   function automatic cw_t add_poison(cw_t cw);
     for (int i = 0; i < POISON_SHARES; i++)
@@ -316,9 +312,13 @@ package snd_ecc_model_pkg;
     sym_t s1[8];
     int   data_shares = 0;
     syndromes(cw, s0, s1);
-    for (int j = 0; j < CODEWORDS; j++)
+    for (int j = 0; j < CODEWORDS; j++) begin
       if (s0[j] != poison_k(j) || s1[j] != 0)
         return $sformatf("codeword %0d gives S0 %h S1 %h", j, s0[j], s1[j]);
+      if (POISON_S0[8*j+:8] != poison_k(j))
+        return $sformatf("the table gives K_%0d = %h, the code %h", j, POISON_S0[8*j+:8],
+                         poison_k(j));
+    end
     for (int i = 0; i < POISON_SHARES; i++) begin
       if (POISON_DEVICE[i] < DATA_DEVICES) data_shares++;
       for (int k = 0; k < i; k++)
