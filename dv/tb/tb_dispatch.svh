@@ -174,5 +174,14 @@ endtask
 `SND_TEST("meas_vec_contexts",   t_meas_vec_contexts())
 `SND_TEST("meas_vec_rmw",        t_meas_vec_rmw())
 `SND_TEST("meas_vec_pwrite_beside", t_meas_vec_pwrite_beside())
+`SND_TEST("x8_poison_fault",     t_x8_poison_fault())
+`SND_TEST("x8_mode_marked",      t_x8_mode_marked())
+`SND_TEST("x8_retain_marked",    t_x8_retain_marked())
+`SND_TEST("x8_two_nibble",       t_x8_two_nibble())
+`SND_TEST("x8_mode_offsets",     t_x8_mode_offsets())
+`SND_TEST("x8_poison_cross",     t_x8_poison_cross())
+`SND_TEST("x8_log_devices",      t_x8_log_devices())
+`SND_TEST("x8_reset_first",      t_x8_reset_first())
+`SND_TEST("meas_decoder_x8",     t_x8_meas_decoder())
 
 `undef SND_TEST
