@@ -546,6 +546,7 @@ module tb_top;
   `include "tb_tests_retain.svh"
   `include "tb_tests_stamps.svh"
   `include "tb_tests_vec.svh"
+  `include "tb_tests_vec_limit.svh"
   `include "tb_tests_x8.svh"
   `include "tb_dispatch.svh"
 
