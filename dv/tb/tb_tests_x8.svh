@@ -566,6 +566,7 @@ task automatic t_x8_mode_offsets();
   int    n_counted = 0;
   int    n_uncounted = 0;
   int    lag_seen[int];
+  int    missed = 0;
   set_fixed_latency(60, 40);
   apb_write(REG_IRQ_ENABLE, 32'h3);
   apb_write(REG_CE_THRESHOLD, 32'd1);
@@ -649,8 +650,10 @@ task automatic t_x8_mode_offsets();
         dec_x8 = (d > access) ? new_mode : old_mode;
         what = $sformatf("%s fill at offset %0d from %s to %s mode", kinds[kind], int'(access - d),
                          old_mode ? "x8" : "x4", new_mode ? "x8" : "x4");
-        if (access - d != offset)
-          $display("note: %s aimed at offset %0d", what, offset);
+        if (access - d != offset) begin
+          $display("%s, aimed at offset %0d", what, offset);
+          missed++;
+        end
 
         // Record, counters and status
         case (kind)
@@ -701,6 +704,7 @@ task automatic t_x8_mode_offsets();
   $display("mode writes around fills: %0d fills, corrected events counted %0d, logged and not counted %0d",
            n, n_counted, n_uncounted);
   if (n_uncounted == 0) fail("no corrected event fell between its decode and a mode change");
+  if (missed > 0) fail($sformatf("%0d mode writes missed the offset they were aimed at", missed));
   finish_test();
 endtask
 
@@ -911,6 +915,7 @@ task automatic t_x8_reset_first();
     int        device;
     line_t     data;
     axi_burst  r;
+    longint    released = -1;
     if (status_in_mode(l, model.dram.read(l[39:6]) ^ pattern, 0, device, data) != DEC_CORRECTED ||
         device != k || status_in_mode(l, model.dram.read(l[39:6]) ^ pattern, 1, device, data) != DEC_UE)
       fail($sformatf("error on x4 device %0d is not corrected in x4 mode and UE in x8 mode", k));
@@ -925,13 +930,23 @@ task automatic t_x8_reset_first();
     apb_first_addr  = REG_MODE;
     apb_first_done  = 0;
     apb_first_armed = 1;
-    apply_reset(round + 1);
+    fork
+      apply_reset(round + 1);
+      begin
+        while (rst_n) @(cycle_done);
+        while (!rst_n) @(cycle_done);
+        released = cycle;
+      end
+    join
     while (!apb_first_done) @(cycle_done);
     if (apb_first_rdata != 32'h4)
       fail($sformatf("MODE reads %h in the first access after reset", apb_first_rdata));
     if (ecc_x8) fail("the testbench still holds ECC_X8 set after reset");
     wait_burst(r);
     wait_cycles(8);
+    if (r.t_addr != released + 1)
+      fail($sformatf("read of line %h taken in cycle %0d after reset, expected cycle 1", l,
+                     r.t_addr - released));
     if (r.exp_poison[0]) fail($sformatf("line %h after reset predicted poisoned", l));
     expect_reg(REG_LOG_STATUS, 32'd1, "fill after reset");
     expect_record(l[39:6], 0, 0, k, "fill after reset");
@@ -940,6 +955,7 @@ task automatic t_x8_reset_first();
     expect_reg(sub ? REG_UE_COUNT1 : REG_UE_COUNT0, 32'd0, "fill after reset");
     wait_idle();
   end
+  $display("fills in x4 mode after a reset with x8 mode set: 4, resets %0d", resets_done);
   finish_test();
   if (resets_done < 5) fail($sformatf("only %0d resets were applied", resets_done));
 endtask
