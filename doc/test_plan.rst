@@ -302,6 +302,34 @@ point. Random tests hit most points as well.
      - 16.2
      - ``ecc_vectors_b2b``
      - ``c_dec_x8_lone_accepted``, ``c_dec_x8_lone_rejected``
+   * - x8 mode: MODE.ECC_X8 written at each cycle offset from 6 before to
+       6 after the read data return of a corrected, UE or poisoned fill. The
+       record's X8 and DEVICE fields, CE_COUNT, UE_COUNT and IRQ_STATUS are
+       read after every fill
+     - 16.4
+     - ``x8_mode_offsets``
+     - None
+   * - x8 mode: a line poisoned and written back in one mode, read in the
+       other, in both directions
+     - 16.1
+     - ``x8_poison_cross``
+     - None
+   * - x8 mode: a corrected error on every nibble of both subchannels, its
+       record and counter on the x8 device, the threshold interrupt, counters
+       5 to 9 left at 0, and the events of errors under a nibble mark
+     - 16.2 to 16.4
+     - ``x8_log_devices``
+     - None
+   * - Reset with MODE.ECC_X8 set and a read presented in the first cycle
+       after it, whose fill is decoded in x4 mode
+     - 16.4
+     - ``x8_reset_first``
+     - None
+   * - Lone-read latency from the read data return to RVALID for CLEAN,
+       CORRECTED, UE and POISON fills in both modes
+     - 16.5
+     - ``meas_decoder_x8``
+     - None
    * - Read of a poisoned line, POISON and ERROR mode
      - 9.2
      - ``err_ue_poison``, ``err_ue_error``
@@ -552,7 +580,9 @@ Interface Specification are listed below with their tests and cover points.
 ===============
 
 Each finding of the Soundings-AMO Design Review has a cover point for the
-case it describes, listed below with a test that reaches it.
+case it describes, listed below with a test that reaches it. The findings
+X8-1 to X8-5 of the x8 ECC mode have no cover point of their own, and the
+directed test named builds each case.
 
 .. list-table:: Design review findings, tests and cover points
    :header-rows: 1
@@ -649,6 +679,46 @@ case it describes, listed below with a test that reaches it.
      - Failing CAS ops queued on hot lines in strict mode with MIN_OPS 1
      - ``retain_rc5``
      - ``c_ret_retain_write``, ``c_pipe_strict_end``
+   * - X8-1
+     - Lines of a failed x8 device, stuck at 0, stuck at 1, a DQ subset of
+       both nibbles stuck, or flipping, made poisoned by a partial write
+       merged into their UE fill and written back. Each is then read through
+       the fault with no mark and with a mark on either nibble of the device,
+       in both UE modes, and must decode POISON or UE
+     - ``x8_poison_fault``
+     - None
+   * - X8-2
+     - MODE.ECC_X8 toggled with a nibble mark valid, from 4 cycles before to
+       4 after a group of fills, with errors on the marked nibble, on the
+       other nibble of its x8 device, and on the two nibbles that an x8
+       reading of the mark would name
+     - ``x8_mode_marked``
+     - None
+   * - X8-3
+     - Retained line cache on in x8 mode under a nibble mark. A transient
+       error on another nibble of a hot line's fill leaves it poisoned and
+       not retained, an error on the marked nibble is corrected and the line
+       retained, and later reads are served from the cache
+     - ``x8_retain_marked``
+     - None
+   * - X8-4
+     - Every pair of nonzero values on the two nibbles of each x8 device in
+       one beat, read by lone reads with demand scrub on. A fill may be
+       CORRECTED only by rule 4 of section 16.2 of the Interface
+       Specification, where the codeword's S0 is a single-DQ value that
+       points at a position. That position is always in another device, and
+       the corrected line is written back as decoded. ``make test
+       TESTS=x8_two_nibble`` counted 92 such fills of 2,250, and the other
+       2,158 were UE.
+     - ``x8_two_nibble``
+     - None
+   * - X8-5
+     - MODE.ECC_X8 written at each cycle offset around corrected fills, with
+       the record, CE_COUNT, UE_COUNT and IRQ_STATUS read after each. An
+       event decoded before a change and raised after it is logged and not
+       counted
+     - ``x8_mode_offsets``
+     - None
 
 6 Results
 =========
