@@ -183,5 +183,7 @@ endtask
 `SND_TEST("x8_log_devices",      t_x8_log_devices())
 `SND_TEST("x8_reset_first",      t_x8_reset_first())
 `SND_TEST("meas_decoder_x8",     t_x8_meas_decoder())
+`SND_TEST("vec_limit",           t_vec_limit(0))
+`SND_TEST("vec_limit_strict",    t_vec_limit(1))
 
 `undef SND_TEST
