@@ -201,10 +201,10 @@ returned codeword, and a fault strikes only while the cache holds the line
 and the line has no tracker entry and no read (section 3.5).
 
 The vector runs are the smallest at which a vector add meets the limit with
-an op of its own line holding the store entry, and a queued write finds the
-store full. The cycle runs hold one line because two did not end in time.
-With two lines (the second with partial writes and adds) and the first
-without reads, scrubs and corrected fills, the progress run ended after
+an op of its own line holding the store entry, a queued write finds the
+store full, and a vector add finds the store full below the limit. The
+cycle runs hold one line because two did not end in time. With two lines
+(the second with partial writes and adds) and the first without reads, scrubs and corrected fills, the progress run ended after
 449 s with 119,597 states under a load average near 150 on 8 cores, and the
 run with values was stopped after seven minutes without a verdict. The
 first line keeps every kind that takes a store entry or closes a cancel run.
@@ -430,13 +430,19 @@ Write data store       ``STORE`` entries. A queued partial or full write
                        when it is skipped as cancelled. A vector add takes
                        one at acceptance and frees it as it retires.
 Vector limit           A counter of the entries held by vector adds. A vector
-                       add whose acceptance would pass ``VEC_MAX`` stalls.
+                       add stalls while the counter is at ``VEC_MAX`` or no
+                       store entry is free.
 Atomic intake          A FIFO of ``INTAKE`` atomics (adds and vector adds)
                        filled by the atomic port at any step while it has
-                       room. Only its head can be accepted, so a vector add
-                       held at the limit holds every atomic behind it, and
-                       a full intake holds the port. AXI reads, writes and
-                       scrubs are accepted in any order beside it.
+                       room. Only its head can be accepted, so a stalled
+                       vector add holds every atomic behind it, and a full
+                       intake holds the port. AXI reads, writes and scrubs
+                       are accepted in any order beside it.
+Stall rule             With ``RULE_VEC_LEFT_OUT`` set (VL-1) a stalled vector
+                       add holds back nothing outside the intake. With the
+                       rule false it stays presented to the tracker while it
+                       stalls, and no release, write-back, save or re-read
+                       of its line is granted meanwhile.
 =====================  =======================================================
 
 The liveness property needs the intake empty as well as every request
@@ -445,8 +451,8 @@ answered (section 4). The message model leaves out, besides section 2.3:
 * the other lines, which with the store and the limit did not end within the
   time limit (section 1.1), so the store entries and the limit are held only
   by the ops of line A,
-* the presentation of a held request to the tracker, which the cycle model
-  holds (section 3.6),
+* the cycle in which the RTL presents a stalled vector add before its source
+  waits, which the cycle model holds (section 3.6, M34),
 * the lanes of a vector add and its adder latency (the add lands at issue),
 * a second pipeline and the atomic response channel.
 
@@ -687,15 +693,23 @@ Retirement              The result cycle. The store entry and the counter
                         are free from the next cycle.
 Queued write issue      The store entry is free from the next cycle, also
                         for a skipped cancelled write.
+Stalled vector add      Presented in the first cycle with no other accept.
+                        The atomic source waits from the next cycle.
+End of the wait         The first cycle that starts with an entry free for
+                        the head, freed by a retirement or a queued write
 ======================  ======================================================
 
-A vector add at the head of the intake that finds the counter at
-``VEC_MAX`` stalls. With ``RULE_VEC_LEFT_OUT`` set (VL-1) it is left out of
-arbitration, as the write source is while the store is full, and the tracker
-does not see it. With the rule false it is presented in every cycle with no
-other accept, and the tracker then refuses a release, write-back or save of
-its line (DR-2) and holds its re-read, as for any request presented for the
-line (section 3.2).
+A vector add at the head of the intake stalls while the counter is at
+``VEC_MAX`` or no store entry is free. With ``RULE_VEC_LEFT_OUT`` set (VL-1)
+the model takes the rule of the source arbiter in the Line pipeline document
+(section 2.1). The stalled head is presented once, and in that cycle the
+tracker refuses a release, write-back or save of its line (DR-2) and holds
+its re-read, as for any request presented for the line (section 3.2). The
+atomic source then waits (``vec_wait``) and is not presented until its wait
+ends. A head that still cannot take an entry then, because a write accepted
+in that cycle took it, is presented once more and waits again. With the
+rule false the stalled head is presented in every cycle with no other
+accept.
 
 The vector runs leave out, besides section 3.3, a second line (so buffers,
 the context and the write-pending slot are never taken by another line),
@@ -812,6 +826,15 @@ in every state, and a cover must be hit at least once.
        is in flight or waits in the intake, and an accept from the intake is
        progress.
      - ``msg_vector``, ``cycle_vector_progress``
+   * - Wait of the atomic source
+     - Cycle model: invariant that the atomic source waits only while the
+       head of the intake is a vector add that can take no entry. Covers in
+       both models of a stall with the store full below the limit and of a
+       stalled head whose line re-reads. Cycle model: covers of a grant and
+       a re-read held in the presentation cycle, and of the wait while the
+       line of the head re-reads or runs in a context. Message model: cover
+       of a stalled head whose line leaves its context.
+     - vector runs
 
 The liveness property of the message model says that the engine can always
 finish its requests. It does not say that it will under every schedule. The
@@ -822,8 +845,12 @@ cycles (``cycle_wp_full`` and ``cycle_cache_progress``) in a row pass with a
 request in flight and none applied or answered. The same runs with bounds of
 11, 13 and 14 fail, so the bounds are tight at these sizes and latencies. The first two are one cycle
 above their bounds before the write-pending table, when the models had a
-write latency of 1 cycle. Rumur's liveness check was tried on the cycle model and did not
-end within five minutes.
+write latency of 1 cycle. ``cycle_vector_progress`` runs with a bound of
+20 cycles. Copies of it with lower bounds, run once outside ``make model``,
+pass at 12 and fail at 11, where the model without the presentation cycle of
+a stalled vector add (section 3.6) passed at 11 and failed at 10. Rumur's
+liveness check was tried on the cycle model and did not end within five
+minutes.
 
 5 Results
 =========
@@ -1021,32 +1048,41 @@ points below, which the specification and the RTL must decide as well.
 5.4 Found with the vector adds
 ------------------------------
 
-``msg_vector``, ``cycle_vector`` and ``cycle_vector_progress`` found no
-deadlock and no lost, duplicated or reordered request with the vector limit
-held as the write source is held while the store is full, that is with a
-vector add at the limit left out of arbitration (VL-1). Every entry that the
-limit waits for belongs to an op that is already accepted, and such an op
-needs no later accept to retire: its line fills, re-reads or waits for a
-context and a write-pending slot, none of which takes a store entry.
+The Interface Specification (section 15.5) and the Line pipeline document
+(section 2.1) state the stall rule. A vector add that can take no store
+entry, at the limit or with the store full, waits at the head of the atomic
+source, and the atomics behind it wait too. Both models hold the rule
+(VL-1), and ``msg_vector``, ``cycle_vector`` and ``cycle_vector_progress``
+found no deadlock and no lost, duplicated or reordered request with it.
+Every entry that a stalled head waits for belongs to an op that is already
+accepted, and such an op needs no later accept to retire: its line fills,
+re-reads or waits for a context and a write-pending slot, none of which
+takes a store entry. The covers reach both causes of the stall, and a
+stalled head whose line re-reads, runs in a context or leaves it.
 
-With a vector add at the limit presented to the tracker, the cycle model
-deadlocks (``cycle_vector_progress-no-RULE_VEC_LEFT_OUT``, section 6.3).
-The vector add that holds the entry is queued on a line in REREAD (after a
-write-back, or released clean by a strict end), and the held vector add is
-for the same line. The tracker holds a re-read while a request for the line
-is presented, so the line never reads, the queued vector add never retires
-and the held one is presented for ever. A first run with two lines and
-two write-pending slots ended on a trace with no strict mode (full write of X, its IDLE write-back, a vector add of X queued
-in WB_WAIT, the completion, a second vector add of X held), and the run of
-section 6.3 ends on a strict one (section 6.2). The same hold applies to a
-release, write-back or save (DR-2), so a context that must end to let its
-line read again is stuck the same way. The specification and the Line pipeline document must
-therefore state that a vector add at the limit is never presented, or that
-a request that stalls at acceptance never holds off a grant for its line.
-Section 2.1 of the Line pipeline document lists a pool or store entry among
-the stalls of a presented request, which leaves the point open.
+The cycle model also holds the one cycle in which the RTL presents the
+stalled head before the atomic source waits (M33). That cycle holds off a
+grant or a re-read of the line of the head, which the covers reach, and it
+adds one cycle to the tight progress bound of ``cycle_vector_progress``
+(section 4). It causes no deadlock, because the wait that follows lets the
+line go on, and a second presentation needs an entry to have been freed
+and taken again in between.
 
-The models do not check the bound of the stall at the limit, the isolation
+With the stalled head presented for as long as it stalls (the rule false),
+both models deadlock (section 6.3). The ops that hold the entries are queued
+on a line in REREAD, or on a line whose context must end before it can read
+again, and the stalled vector add is for the same line. The tracker grants
+no re-read, release, write-back or save of a line while a request for it is
+presented, so the line never reads, the queued ops never retire and the
+head is presented for ever. The two runs of section 6.3 on this revision end
+on the store full: two partial writes queued on the line while its
+write-back is in flight fill the store of two entries, the write completes,
+and the vector add at the head holds the re-read. The message model ends on
+Rumur's deadlock check and the cycle model on the progress bound. The
+earlier runs, which presented a vector add at the limit only, ended on a
+vector add queued in REREAD holding the limit (section 6.2).
+
+The models do not check the bound of the wait, the isolation
 of the two pipelines on the atomic port, or the case of an intake full
 behind a vector add while the other pipeline waits, because they hold one
 pipeline. With one pipeline the full intake only stops the atomic port,
@@ -1137,15 +1173,17 @@ it is stated.
        entry stays and the fault stays in DRAM. The models' choices are in
        section 5.3.
    * - VL-1
-     - A vector add that finds the vector counter at ``VEC_MAX`` is left out
-       of arbitration and is never presented to the tracker, so it never
-       holds off a release, write-back, save or re-read of its line.
-     - Not stated (section 5.4).
+     - A vector add that finds the vector counter at ``VEC_MAX`` or no store
+       entry free takes the atomic source out of arbitration until an entry
+       is free for it. It is presented to the tracker for no more than the
+       cycle in which it stalls, so it never holds off a release,
+       write-back, save or re-read of its line for longer.
+     - Interface 15.5. Line pipeline 2.1 with the presentation cycle.
 
 The cache rules are taken out of ``msg_cache`` (RC-1, RC-4, RC-5) and
 ``cycle_cache`` (all five), RP-1 out of both repair runs and VL-1 out of
-``cycle_vector_progress``. R7 and R8 have no counterpart in the message
-model, which has no cycles.
+``msg_vector`` and ``cycle_vector_progress``. R7 and R8 have no counterpart
+in the message model, which has no cycles.
 
 R5 can no longer be taken out of the cycle model. The design now sends a
 corrected lone read through a context (Line pipeline, section 5.5), so a
@@ -1322,17 +1360,24 @@ table but not run with these models.
        codeword replaces X's entry, a read of X at 18 decodes UE at 22).
      - none yet
    * - VL-1
-     - Vector limit reached by vector adds queued on lines whose write-backs
-       are still in flight (long write completions from the scheduler
-       model), then a further vector add of one of those lines at the head
-       of the atomic intake, and no other requests for a while. Repeat in
-       strict mode.
-     - Each line reads again after its write completion, its queued vector
-       adds retire, and the held vector add is accepted as an entry frees.
+     - Vector limit reached by vector adds, or the store filled by partial
+       writes, queued on lines whose write-backs are still in flight (long
+       write completions from the scheduler model), then a further vector
+       add of one of those lines at the head of the atomic intake, and no
+       other requests for a while. Repeat in strict mode.
+     - Each line reads again after its write completion, its queued ops
+       retire, and the held vector add is accepted as an entry frees.
        Every op responds.
      - The held vector add is presented in every cycle with no other
-       accept, the re-read of its line waits for ever, and no op retires
-       (one trace, strict mode, limit 1, store of 2: full write of X at 1,
+       accept, the re-read of its line waits for ever, and no op retires.
+       Store full (message model: full write of X, its IDLE write-back, two
+       partial writes of X queued in WB_WAIT, the completion, a vector add
+       of X at the head. One cycle trace: partial write of X at 1, a full
+       write of X queued at 3, X in a context in strict mode at 5, a
+       partial write queued at 7, the strict end writes X back at 8, X in
+       REREAD from 11, where a third partial write fills the store, a vector
+       add of X presented from 12). Limit (an earlier cycle trace, strict
+       mode, limit 1, store of 2: full write of X at 1,
        vector add V1 of X at 2, a scalar add of X at 5, V1 retires at 6, V2
        of X at 7, the strict end writes X back at 8, the re-read decodes UE
        at 15, the add runs on its own fill, X goes to REREAD at 17 with V2
@@ -1348,7 +1393,7 @@ them take out rules that the Line pipeline document already has: the
 refusal of DR-2, the retire rule of DR-3 and the forwarding of an enqueue to
 a draining context (sections 4.1 and 5). Their runs show that the models
 need them. The next eight take out the rules of the cache, and the last
-three the repair rule RP-1 and the vector rule VL-1.
+four the repair rule RP-1 and the vector rule VL-1.
 
 ================================================  ================================
 Run                                               Error found
@@ -1391,6 +1436,8 @@ Run                                               Error found
 ``cycle_repair-no-RULE_PATROL_REPAIR``            A read decodes a found DRAM
                                                   fault, not the line as last
                                                   written
+``msg_vector-no-RULE_VEC_LEFT_OUT``               Deadlock (no rule leads to
+                                                  another state)
 ``cycle_vector_progress-no-RULE_VEC_LEFT_OUT``    More than the progress bound
                                                   of cycles without progress
                                                   (deadlock)
@@ -1576,6 +1623,28 @@ section 4.
        alone can be accepted. AXI requests and scrubs are accepted beside it
        in any order, and the cycle model accepts the head of the intake in a
        cycle with no other accept whenever nothing stalls it.
+   * - M33
+     - The cycle model presents a stalled vector add in the first cycle with
+       no other accept, and the atomic source waits from the next cycle, as
+       the registered source grant of the Line pipeline document (section
+       2.1) learns of the stall only from that presentation. In that cycle
+       the head holds off the grants and the re-read of its line like any
+       presented request. The Interface Specification (section 15.5) states
+       the wait alone.
+   * - M34
+     - Under VL-1 the message model has no presentation step. A hold of one
+       step is only an order of steps that the model explores anyway, so a
+       stalled head there holds back nothing outside the intake.
+   * - M35
+     - The wait ends in the first cycle that starts with an entry free for
+       the head, which a retiring vector add or an issued write can give, as
+       the Line pipeline document states (section 2.1). The Interface
+       Specification (section 15.5) ends the wait when a vector op retires,
+       which covers a stall at the limit but not one with the store full.
+   * - M36
+     - Without VL-1 both causes of the stall keep the head presented. The
+       models before the rule was stated presented a vector add at the
+       limit only.
 
 7.1 The models and the line pipeline design
 -------------------------------------------
