@@ -202,21 +202,21 @@ and the line has no tracker entry and no read (section 3.5).
 
 The vector runs are the smallest at which a vector add meets the limit with
 an op of its own line holding the store entry, a queued write finds the
-store full, and a vector add finds the store full below the limit. The
-cycle runs hold one line because two did not end in time. With two lines
-(the second with partial writes and adds) and the first without reads, scrubs and corrected fills, the progress run ended after
-449 s with 119,597 states under a load average near 150 on 8 cores, and the
-run with values was stopped after seven minutes without a verdict. The
-first line keeps every kind that takes a store entry or closes a cancel run.
-One line with 3 requests, 3 pool slots, a store of 3 entries, a limit of 2
-and an intake of 2 was stopped after eight minutes without a verdict, both
-with values and with the progress bound. A limit of 1 entry in a store of 2 leaves one entry to the
-writes, which stands for the 96 of 128 entries of the specification. A
-message model run with three requests and an intake of 2 passed 3,250,000
-states in 300 s without a verdict, and the run with the other
-lines holding store entries (``msg_lines`` sizes, one word) passed
-4,000,000 states in 300 s without a verdict, so ``msg_vector`` holds line A
-alone (section 2.6).
+store full, and a vector add finds the store full below the limit. The cycle
+runs hold one line because two did not end in time. With two lines (the
+second with partial writes and adds) and the first without reads, scrubs and
+corrected fills, the progress run ended after 449 s with 119,597 states
+under a load average near 150 on 8 cores, and the run with values was
+stopped after seven minutes without a verdict. The first line keeps every
+kind that takes a store entry or closes a cancel run. One line with 3
+requests, 3 pool slots, a store of 3 entries, a limit of 2 and an intake of
+2 was stopped after eight minutes without a verdict, both with values and
+with the progress bound. A limit of 1 entry in a store of 2 leaves one entry
+to the writes, which stands for the 96 of 128 entries of the specification.
+A message model run with three requests and an intake of 2 passed 3,250,000
+states in 300 s without a verdict, and the run with the other lines holding
+store entries (``msg_lines`` sizes, one word) passed 4,000,000 states in
+300 s without a verdict, so ``msg_vector`` holds line A alone (section 2.6).
 
 2 Message Model
 ===============
