@@ -18,6 +18,9 @@ import numpy
 
 SEED = 20240607
 
+# Line checks tried per device choice before the next choice is taken
+LEAF_LIMIT = 10000
+
 # ----------------------------------------------------------------------------
 # Code and layout
 # ----------------------------------------------------------------------------
@@ -167,7 +170,8 @@ def search():
         # Depth first over codewords, the line check at the leaves
         picks = [0] * CODEWORDS
         depth = 0
-        while depth >= 0:
+        leaves = 0
+        while depth >= 0 and leaves < LEAF_LIMIT:
             if picks[depth] == len(candidates[depth]):
                 picks[depth] = 0
                 depth -= 1
@@ -178,6 +182,7 @@ def search():
                 depth += 1
                 continue
             columns = [candidates[j][picks[j]] for j in range(CODEWORDS)]
+            leaves += 1
             if line_ok(devices, columns):
                 shares = {device: [column[index] for column in columns] for index, device in enumerate(devices)}
                 return devices, shares
