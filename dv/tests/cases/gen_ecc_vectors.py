@@ -146,6 +146,14 @@ POISON_K = [alpha_pow(j) ^ alpha_pow(j + 1) for j in range(CODEWORDS)]
 # Filled from the include file by load_poison()
 POISON_SHARES = {}
 
+# The three-share pattern of the x4-only release, kept to show that the x8
+# condition catches it
+X4_POISON_SHARES = {
+    0: [0x06, 0x14, 0x19, 0x01, 0x5B, 0xEA, 0x08, 0x61],
+    8: [0x77, 0x2B, 0x23, 0xEA, 0xCC, 0xCD, 0x03, 0x51],
+    9: [0x72, 0x39, 0x36, 0xF3, 0xA7, 0x47, 0xCB, 0xAD],
+}
+
 # The two-device pattern of the first release, kept to show that the stuck
 # classes catch it
 OLD_POISON_SHARES = {
@@ -537,8 +545,10 @@ def masked_values(mask):
     return numpy.array([value for value in range(256) if value & ~mask == 0], dtype=numpy.uint8)
 
 
-def share_array(device):
-    return numpy.array(POISON_SHARES.get(device, [0] * CODEWORDS), dtype=numpy.uint8)
+def share_array(device, shares=None):
+    if shares is None:
+        shares = POISON_SHARES
+    return numpy.array(shares.get(device, [0] * CODEWORDS), dtype=numpy.uint8)
 
 
 def stuck_errors(clean, share, mask, level):
@@ -547,6 +557,39 @@ def stuck_errors(clean, share, mask, level):
     if level:
         stored = stored ^ 0xFF
     return stored & mask
+
+
+def x8_stuck_failure(shares):
+    """First stuck x8 DQ subset on a repeated poisoned line that is not POISON or UE.
+
+    The error depends only on the bits of the two clean symbols under the
+    stuck DQs, so those bits are enumerated and nothing else.
+    """
+    decodes = 0
+    for x8_device in range(X8_DEVICES):
+        low, high = nibbles_of(x8_device)
+        for level in (0, 1):
+            low_errors = []
+            high_errors = []
+            for dqs in range(1, 256):
+                low_values = masked_values(nibble_mask(dqs & 0xF))
+                high_values = masked_values(nibble_mask(dqs >> 4))
+                low_clean = numpy.repeat(low_values, high_values.size)[:, None]
+                high_clean = numpy.tile(high_values, low_values.size)[:, None]
+                low_errors.append(stuck_errors(low_clean, share_array(low, shares), nibble_mask(dqs & 0xF), level))
+                high_errors.append(stuck_errors(high_clean, share_array(high, shares), nibble_mask(dqs >> 4),
+                                                level))
+            errors = numpy.zeros((sum(e.shape[0] for e in low_errors), CODEWORDS, DEVICES), dtype=numpy.uint8)
+            errors[:, :, low] = numpy.concatenate(low_errors)
+            errors[:, :, high] = numpy.concatenate(high_errors)
+            s0, s1 = error_syndromes(errors, True)
+            for mark in MARKS:
+                status, _ = classify(s0, s1, mark, True)
+                bad = numpy.flatnonzero(~numpy.isin(status, NOT_CORRECTED))
+                if bad.size:
+                    return ("x8", x8_device, level, mark, errors[int(bad[0])].tolist()), decodes
+                decodes += status.size
+    return None, decodes
 
 
 def check_poison_pattern(data_lines):
@@ -591,30 +634,10 @@ def check_poison_pattern(data_lines):
                     assert bad.size == 0, ("x4", device, dqs, level, mark, int(bad[0]))
                     decodes += status.size
 
-    # x8: every subset of the eight DQs of every x8 device, same lines. The
-    # error depends only on the bits of the two clean symbols under the
-    # stuck DQs, so those bits are enumerated and nothing else.
-    for x8_device in range(X8_DEVICES):
-        low, high = nibbles_of(x8_device)
-        for level in (0, 1):
-            low_errors = []
-            high_errors = []
-            for dqs in range(1, 256):
-                low_values = masked_values(nibble_mask(dqs & 0xF))
-                high_values = masked_values(nibble_mask(dqs >> 4))
-                low_clean = numpy.repeat(low_values, high_values.size)[:, None]
-                high_clean = numpy.tile(high_values, low_values.size)[:, None]
-                low_errors.append(stuck_errors(low_clean, share_array(low), nibble_mask(dqs & 0xF), level))
-                high_errors.append(stuck_errors(high_clean, share_array(high), nibble_mask(dqs >> 4), level))
-            errors = numpy.zeros((sum(e.shape[0] for e in low_errors), CODEWORDS, DEVICES), dtype=numpy.uint8)
-            errors[:, :, low] = numpy.concatenate(low_errors)
-            errors[:, :, high] = numpy.concatenate(high_errors)
-            s0, s1 = error_syndromes(errors, True)
-            for mark in MARKS:
-                status, _ = classify(s0, s1, mark, True)
-                bad = numpy.flatnonzero(~numpy.isin(status, NOT_CORRECTED))
-                assert bad.size == 0, ("x8", x8_device, level, mark, errors[int(bad[0])].tolist())
-                decodes += status.size
+    # x8: every subset of the eight DQs of every x8 device, same lines
+    failure, count = x8_stuck_failure(POISON_SHARES)
+    assert failure is None, failure
+    decodes += count
 
     # The same through whole codewords and the line decoder's syndromes on
     # the lines of the stuck classes, in both modes
@@ -646,6 +669,12 @@ def check_poison_pattern(data_lines):
     old = stuck_dqs(encode_line([0] * 64, True, OLD_POISON_SHARES), 8, 0xF, 0)
     status, device, _, _ = decode_line(old, None)
     assert (status, device) == (DEC_CORRECTED, 9)
+
+    # The x4 pattern of the previous release, with two shares in x8 device 4,
+    # fails the x8 condition: that device stuck leaves the device 0 share
+    # alone, and every codeword points at it
+    failure, _ = x8_stuck_failure(X4_POISON_SHARES)
+    assert failure is not None and failure[1] == 4, failure
     return decodes
 
 
