@@ -14,9 +14,12 @@ import sys
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+LIMITS = ("max_slew", "max_capacitance")
+LIMIT_UNITS = {"max_slew": "ps", "max_capacitance": "fF"}
 DESIGN_KEYS = ("cells", "macros", "core_area_um2", "utilization_percent")
 ROUTING_KEYS = ("nets", "unrouted")
-FINISH_COUNTS = ("setup violation count", "hold violation count")
+FINISH_COUNTS = ("setup violation count", "hold violation count", "max slew violation count",
+                 "max cap violation count")
 
 
 class ReportError(Exception):
@@ -45,7 +48,7 @@ def layout_report(folder):
             raise ReportError(f"{path}:{number}: line before any section: '{line}'")
         else:
             sections[current].append((number, line))
-    for name in ("timing", "design", "routing"):
+    for name in ("timing", "limits", "design", "routing"):
         if name not in sections:
             raise ReportError(f"{path}: no section '{name}'")
     return path, sections
@@ -64,6 +67,28 @@ def timing(path, lines):
             if (corner, check) not in slack:
                 raise ReportError(f"{path}: no {check} path at corner {corner}")
     return slack
+
+
+def limits(path, lines):
+    """Failing pins, worst slack, limit and worst pin of each limit at each
+    corner. A count of zero beside a negative worst slack is refused."""
+    found = {}
+    for number, line in lines:
+        match = re.fullmatch(r"(\w+) (max_slew|max_capacitance) (\d+) (-?\d+\.\d+) (\d+\.\d+) (\S+)", line)
+        if not match:
+            raise ReportError(f"{path}:{number}: cannot read '{line}'")
+        corner, check = match.group(1), match.group(2)
+        count, slack = int(match.group(3)), float(match.group(4))
+        if (corner, check) in found:
+            raise ReportError(f"{path}:{number}: second {check} line for corner {corner}")
+        if (count == 0) != (slack >= 0):
+            raise ReportError(f"{path}:{number}: {count} failing pins with a worst slack of {slack}")
+        found[(corner, check)] = (count, slack, float(match.group(5)), match.group(6))
+    for corner in CORNERS:
+        for check in LIMITS:
+            if (corner, check) not in found:
+                raise ReportError(f"{path}: no {check} check at corner {corner}")
+    return found
 
 
 def figures(path, lines, keys):
@@ -114,6 +139,7 @@ def main():
     try:
         path, sections = layout_report(folder)
         slack = timing(path, sections["timing"])
+        limit = limits(path, sections["limits"])
         design = figures(path, sections["design"], DESIGN_KEYS)
         routing = figures(path, sections["routing"], ROUTING_KEYS)
         violations = route_violations(folder)
@@ -133,6 +159,18 @@ def main():
             print(f"{corner:<7}{check:<7}{value:>11.1f}  {start} -> {end}")
             if value < 0:
                 misses.append(f"{check} at {corner} by {-value:.1f} ps")
+
+    # Slew and capacitance limits by corner
+    print(f"{'corner':<7}{'check':<17}{'failing':>8}{'worst slack':>13}{'limit':>9}  worst pin")
+    for corner in CORNERS:
+        for check in LIMITS:
+            count, worst, bound, pin = limit[(corner, check)]
+            unit = LIMIT_UNITS[check]
+            print(f"{corner:<7}{check:<17}{count:>8}{worst:>10.2f} {unit}{bound:>9.2f}  {pin}")
+            if count:
+                pins = "pin" if count == 1 else "pins"
+                misses.append(f"{count} {pins} above the {check} limit at {corner}, "
+                              f"worst by {-worst:.2f} {unit}, listed in 6_limits_{corner}.rpt")
     for key, count in counts.items():
         if count:
             misses.append(f"{key} {count} at the end of the flow")

@@ -59,8 +59,21 @@ export POST_FLOORPLAN_TCL   = $(dir $(DESIGN_CONFIG))pnr_placed.tcl
 export PRE_CTS_TCL          = $(dir $(DESIGN_CONFIG))pnr_ports.tcl
 
 # ----------------------------------------------------------------------------
+# Slew and load repair
+# ----------------------------------------------------------------------------
+
+# Share of the slew and capacitance limits, in percent, that each repair
+# keeps in hand for the growth from estimated to extracted wires
+export SLEW_MARGIN          = 20
+export CAP_MARGIN           = 20
+
+# Buffers of the timing repair in global route are held to the limits again
+export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))pnr_limits.tcl
+
+# ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------
 
-# Worst slack of each corner and the routing counts, for the report reader
+# Worst slack, slew and load limits of each corner and the routing counts,
+# for the report reader
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_final.tcl

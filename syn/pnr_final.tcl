@@ -1,5 +1,5 @@
 # ============================================================================
-# pnr_final.tcl : corner timing and routing counts after the last step
+# pnr_final.tcl : corner timing, limits and routing counts at the end
 # ============================================================================
 
 set layout_report [open $::env(REPORTS_DIR)/6_layout.rpt w]
@@ -10,7 +10,7 @@ set layout_dbu [$layout_block getDefUnits]
 puts $layout_report "== timing"
 foreach layout_corner $::env(CORNERS) {
   foreach {layout_check layout_delay} {setup max hold min} {
-    set layout_path [lindex [find_timing_paths -corner $layout_corner -path_delay $layout_delay \
+    set layout_path [lindex [find_timing_paths -scenes $layout_corner -path_delay $layout_delay \
         -sort_by_slack -group_path_count 1] 0]
     if {$layout_path eq ""} {
       puts $layout_report "$layout_corner $layout_check none"
@@ -20,6 +20,71 @@ foreach layout_corner $::env(CORNERS) {
         [get_property $layout_path slack] \
         [get_full_name [get_property $layout_path startpoint]] \
         [get_full_name [get_property $layout_path endpoint]]]
+  }
+}
+
+# Pin rows of the limit checks of one corner, from a report that is kept. A
+# line that is not a row, a title or a rule is passed on as unread, so that
+# the report reader fails on it rather than count too few pins.
+proc layout_limit_rows {report_file corner violators} {
+  set options [list -max_slew -max_capacitance -scenes $corner]
+  if {$violators} {
+    lappend options -violators
+  }
+  report_check_types {*}$options > $report_file
+
+  set rows [dict create max_slew {} max_capacitance {}]
+  set unread {}
+  set check ""
+  set handle [open $report_file r]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim $line]
+    if {$line eq "max slew"} {
+      set check max_slew
+    } elseif {$line eq "max capacitance"} {
+      set check max_capacitance
+    } elseif {$check ne "" && [regexp \
+        {^(\S+)\s+(-?[0-9.]+)\s+(-?[0-9.]+)\s+(-?[0-9.]+) \((MET|VIOLATED)\)$} \
+        $line -> pin limit value slack state]} {
+      dict lappend rows $check [list $pin $limit $value $slack $state]
+    } elseif {$line ne "" && ![regexp {^(Pin\s.*Slack|-+)$} $line]} {
+      lappend unread $line
+    }
+  }
+  close $handle
+  return [list $rows $unread]
+}
+
+# Slew and load limits at each corner
+puts $layout_report "== limits"
+foreach layout_corner $::env(CORNERS) {
+  set layout_stem $::env(REPORTS_DIR)/6_limits_${layout_corner}
+  lassign [layout_limit_rows ${layout_stem}_worst.rpt $layout_corner 0] layout_worst layout_unread
+  lassign [layout_limit_rows ${layout_stem}.rpt $layout_corner 1] layout_violators layout_more_unread
+  lappend layout_unread {*}$layout_more_unread
+
+  foreach layout_check {max_slew max_capacitance} {
+    if {[llength $layout_unread] > 0} {
+      puts $layout_report "$layout_corner $layout_check unread: [lindex $layout_unread 0]"
+      continue
+    }
+    if {[llength [dict get $layout_worst $layout_check]] != 1} {
+      puts $layout_report "$layout_corner $layout_check none"
+      continue
+    }
+
+    # Failing pins and the worst pin
+    set layout_count 0
+    foreach layout_row [dict get $layout_violators $layout_check] {
+      if {[lindex $layout_row 4] ne "VIOLATED"} {
+        set layout_count "unread: [join $layout_row]"
+        break
+      }
+      incr layout_count
+    }
+    lassign [lindex [dict get $layout_worst $layout_check] 0] layout_pin layout_limit layout_value layout_slack
+    puts $layout_report [format "%s %s %s %.2f %.2f %s" $layout_corner $layout_check $layout_count \
+        $layout_slack $layout_limit $layout_pin]
   }
 }
 
