@@ -56,6 +56,7 @@ opt -fast
 {include}/snd_pipe.vh
 {include}/snd_ecc.vh
 {include}/snd_gf.vh
+{include}/snd_poison.vh
 {include}/snd_regs.vh
 {root}/rtl/common/snd_fifo.v
 {root}/rtl/common/snd_rr_arbiter.v
