@@ -2,9 +2,9 @@
 // tb_tests_x8.svh : directed tests of the x8 ECC mode
 // ============================================================================
 
-localparam int LOG_DATA1_X8 = 18;
-localparam int LOG_DATA1_UE = 16;
-localparam int LOG_DATA1_VALID = 31;
+localparam int RECORD_X8_BIT = 18;
+localparam int RECORD_UE_BIT = 16;
+localparam int RECORD_VALID_BIT = 31;
 
 // ============================================================================
 // Helpers
@@ -78,9 +78,9 @@ endtask
 
 function automatic bit [31:0] log_data1_of(bit [33:0] line, bit ue, bit x8, int device);
   bit [31:0] v = 32'(line[33:32]);
-  v[LOG_DATA1_VALID] = 1;
-  v[LOG_DATA1_X8]    = x8;
-  v[LOG_DATA1_UE]    = ue;
+  v[RECORD_VALID_BIT] = 1;
+  v[RECORD_X8_BIT]    = x8;
+  v[RECORD_UE_BIT]    = ue;
   v[11:8]            = ue ? 4'd0 : 4'(device);
   return v;
 endfunction
