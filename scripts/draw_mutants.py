@@ -140,7 +140,11 @@ def substitute(text, pattern, replacement):
 def mutate(text, pattern, replacement):
     if CONDITION.match(text):
         return substitute(text, pattern, replacement)
-    head, sep, tail = text.partition("<=") if "<=" in text.split("//")[0] else text.partition("=")
+    # The first "=" is the assignment, so a "<=" compare on its right is no nonblocking assignment
+    code = text.split("//")[0]
+    first = code.find("=")
+    nonblocking = first > 0 and code[first - 1] == "<"
+    head, sep, tail = text.partition("<=") if nonblocking else text.partition("=")
     return head + sep + substitute(tail, pattern, replacement)
 
 
