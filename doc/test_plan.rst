@@ -1272,6 +1272,12 @@ write-back is compared with the reference model. The tests are listed below.
      - Random vector and scalar ops with reads and writes on six shared
        lines, 35% vector ops
      -
+   * - ``vec_limit``, ``vec_limit_strict``
+     - Random storms of vector ops on one to four accumulators of one
+       pipeline, with scalar atomics on them and AXI reads, partial and
+       full writes on 16 shared lines, between spells of mixed random
+       traffic. The test fails if a pipeline never holds 96 vector ops
+     - ``c_vec_held_96``
    * - ``vec_rand_shared_pwrite``
      - ``vec_rand_shared`` at seed 102, the seed of 20 whose vector ops
        most often came straight behind a partial write of their line
@@ -1340,8 +1346,124 @@ measurements were not run on other seeds. Seeds 101 to 111 of the third
 row were not run, nor the rows that start from a random state (``_ri``)
 and ``rand_mixed_s2``, which runs as ``rand_mixed`` on a seed given. ``rand_axi`` sends no atomics, and
 ``rand_retain_repair`` sends no vector ops. The most vector ops of one
-pipeline accepted and not yet answered in any of these runs was 72, so no
-random run reached the limit of 96 entries.
+pipeline accepted and not yet answered in any of these runs was 72, so none
+of them reached the limit of 96 entries.
+
+``vec_limit`` and ``vec_limit_strict`` reach the limit in random traffic.
+Each storm sends 150 to 230 vector ops (130 to 180 in strict mode) to one or
+two accumulators of one pipeline (two to four in strict mode), among scalar
+atomics on those lines and AXI reads and writes on the shared lines. The
+storms alternate between the pipelines, and each is followed by 120 mixed
+requests in which 30% of the atomics are vector ops. In folding mode reads
+take 120 to 360 cycles, and three storms in four start after a quiet spell
+in which the accumulators are written back, so that their ops queue on a
+fill. In strict mode every op waits for a read of its own, and reads take 30
+to 120 cycles. Write bursts are at most four beats long, two during a
+storm, because partial writes queued on a fill hold store entries and would
+otherwise keep the vector ops short of the limit. ``amo_rsp_ready`` stays
+high, so that the count of ``c_vec_held_96`` stays within a few ops of the
+entries held.
+
+A cycle in which that count is 96 or more on a pipeline is counted as held,
+and a rise of the count to 96 from below as a reach. The count can only
+exceed the entries held, and it can dip below 96 between a response and
+the acceptance of the next waiting op, so the reaches include such dips. The test also counts the storms during which their pipeline held the
+limit, and the held cycles in which a vector op stood at the head of the
+atomic requests of that pipeline not yet accepted by its tracker. The bound
+checker of the store asserts in every cycle that vector ops hold at most 96
+entries. The wait bound of the Interface Specification, section 15.5, is
+not checked by these tests.
+
+The runs of ``make test TESTS="vec_limit vec_limit_strict"`` on the list
+seeds and with ``SEEDS=101-105`` are listed below, with the figures of
+pipeline 0 and pipeline 1. Every run passed. The count peaked at 98 in
+folding mode and at 97 in strict mode, and a vector op stood waiting in at
+least 95% of the held cycles of every run. A run took 38 to 69 seconds in
+folding mode and 37 to 126 seconds in strict mode, with other jobs on the
+machine.
+
+.. list-table:: Vector store limit in random traffic
+   :header-rows: 1
+   :widths: 24 8 14 20 12 22
+
+   * - Test
+     - Seed
+     - Cycles
+     - Held cycles
+     - Reaches
+     - Storms at the limit
+   * - ``vec_limit``
+     - 441
+     - 28,635
+     - 3,645 and 3,646
+     - 31 and 43
+     - 12 and 11 of 12
+   * - ``vec_limit``
+     - 101
+     - 24,512
+     - 3,252 and 2,460
+     - 41 and 43
+     - 10 and 10 of 12
+   * - ``vec_limit``
+     - 102
+     - 25,470
+     - 2,614 and 3,758
+     - 33 and 38
+     - 11 and 11 of 12
+   * - ``vec_limit``
+     - 103
+     - 28,022
+     - 2,674 and 3,051
+     - 53 and 51
+     - 10 and 11 of 12
+   * - ``vec_limit``
+     - 104
+     - 29,335
+     - 3,751 and 3,550
+     - 56 and 35
+     - 12 and 10 of 12
+   * - ``vec_limit``
+     - 105
+     - 27,720
+     - 3,253 and 3,596
+     - 37 and 53
+     - 10 and 12 of 12
+   * - ``vec_limit_strict``
+     - 442
+     - 114,371
+     - 39,457 and 24,412
+     - 26 and 15
+     - 8 and 8 of 8
+   * - ``vec_limit_strict``
+     - 101
+     - 114,718
+     - 32,324 and 32,400
+     - 35 and 16
+     - 7 and 8 of 8
+   * - ``vec_limit_strict``
+     - 102
+     - 114,502
+     - 39,589 and 35,586
+     - 29 and 36
+     - 8 and 8 of 8
+   * - ``vec_limit_strict``
+     - 103
+     - 125,050
+     - 43,243 and 46,200
+     - 22 and 27
+     - 8 and 8 of 8
+   * - ``vec_limit_strict``
+     - 104
+     - 107,401
+     - 39,440 and 37,126
+     - 32 and 17
+     - 8 and 8 of 8
+   * - ``vec_limit_strict``
+     - 105
+     - 120,901
+     - 39,040 and 34,156
+     - 29 and 20
+     - 8 and 6 of 8
 
 The bound of the scalar atomics in the ``vec_stall`` tests is taken from
 the Interface Specification, sections 12.2 and 15.5. A scalar shown in
