@@ -238,6 +238,9 @@ module tb_top;
   bit           x8_args = 0;
   int           x8_flip_cycles = 0;
   int           n_x8_flips = 0;
+  int           x8_log_cycles = 0;
+  int           x8_threshold = 2;
+  int           n_x8_log_actions = 0;
 
   // Cycle log of the run
   longint       reset_entered = -1;
@@ -567,6 +570,8 @@ module tb_top;
     int kind = X8_STUCK0;
     if ($value$plusargs("ECC_X8=%d", on)) x8_args = (on != 0);
     void'($value$plusargs("X8_FLIP=%d", x8_flip_cycles));
+    void'($value$plusargs("X8_LOG=%d", x8_log_cycles));
+    void'($value$plusargs("X8_THRESHOLD=%d", x8_threshold));
     foreach (sched[s]) begin
       void'($value$plusargs("ERR_X8=%d", sched[s].pm_x8));
       void'($value$plusargs("X8_PERSIST=%d", sched[s].pm_x8_persist));
@@ -587,6 +592,10 @@ module tb_top;
       fork
         x8_flip_loop();
       join_none
+    if (x8_log_cycles > 0)
+      fork
+        x8_log_loop();
+      join_none
   endtask
 
   // Mode writes in mid-traffic, each after a random gap around the given mean
@@ -597,6 +606,28 @@ module tb_top;
       if (test_done) break;
       set_ecc_x8(!ecc_x8);
       n_x8_flips++;
+    end
+  endtask
+
+  // Records, counters and the interrupt read in mid-traffic, each read
+  // checked by the register monitor
+  task automatic x8_log_loop();
+    bit [31:0] d;
+    wait (test_go);
+    apb_write(REG_CE_THRESHOLD, 32'(x8_threshold));
+    apb_write(REG_IRQ_ENABLE, 32'h3);
+    while (!test_done) begin
+      wait_cycles($urandom_range(x8_log_cycles / 2, x8_log_cycles * 3 / 2));
+      if (test_done) break;
+      n_x8_log_actions++;
+      case ($urandom_range(0, 3))
+        0, 1: log_pop_all(4);
+        2: read_counters();
+        default: begin
+          reg_rd(REG_IRQ_STATUS, d);
+          if (d != 0) apb_write(REG_IRQ_STATUS, d);
+        end
+      endcase
     end
   endtask
 
@@ -618,8 +649,8 @@ module tb_top;
                sched[s].n_x8_outcome[DEC_CORRECTED], sched[s].n_x8_outcome[DEC_UE],
                sched[s].n_x8_outcome[DEC_POISON], sched[s].n_x8_miscorrected,
                sched[s].n_x8_skipped, sched[s].n_x8_mode_skipped);
-    $display("summary: ECC mode x8 %0d at the end, %0d mode writes in traffic, %0d events of the other mode",
-             ecc_x8, n_x8_flips, n_other_mode_events);
+    $display("summary: ECC mode x8 %0d at the end, %0d mode writes in traffic, %0d events of the other mode, %0d log and counter actions",
+             ecc_x8, n_x8_flips, n_other_mode_events, n_x8_log_actions);
     $display("summary: readies checked after %0d of %0d resets", readies_checked, resets_done);
     $display("summary: most writes outstanding at the scheduler %0d and %0d, port stalls AW %0d W %0d AR %0d",
              sched[0].wr_out_most, sched[1].wr_out_most, n_aw_stall, n_w_stall, n_ar_stall);
@@ -636,6 +667,7 @@ module tb_top;
     if ($value$plusargs("N=%d", n_ops)) ;
     if ($test$plusargs("VERBOSE")) verbose = 1;
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    if (poison_pattern_fault() != "") fail({"poison pattern: ", poison_pattern_fault()});
     model    = new();
     sched[0] = new(0, model);
     sched[1] = new(1, model);
