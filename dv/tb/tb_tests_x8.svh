@@ -342,6 +342,39 @@ task automatic t_x8_mode_marked();
       n += 8;
     end
   end
+
+  // Random traffic with errors on the marked nibbles only, and a mode write
+  // every 10 to 40 cycles
+  begin
+    line_pool p = mixed_pool(6, 40);
+    bit       done = 0;
+    forget_corrupt();
+    set_marks(1, 2, 1, 7);
+    sched[0].err_device_only = 2;
+    sched[1].err_device_only = 7;
+    foreach (sched[s]) sched[s].x8_agree = 1;
+    set_errors(100, 300, 0);
+    fork
+      begin
+        run_random(n_ops, p, 35, 30);
+        done = 1;
+      end
+      begin
+        while (!done) begin
+          wait_cycles($urandom_range(10, 40));
+          if (done) break;
+          set_ecc_x8(!ecc_x8);
+          changes++;
+        end
+      end
+    join
+    wait_idle();
+    set_errors(0, 0, 0);
+    foreach (sched[s]) begin
+      sched[s].err_device_only = -1;
+      sched[s].x8_agree = 0;
+    end
+  end
   forget_corrupt();
   set_marks(0, 0, 0, 0);
   finish_test();
@@ -351,10 +384,13 @@ task automatic t_x8_mode_marked();
     if (wr_count_of(quiet[i]) != 0)
       fail($sformatf("line %h written back after a lone read under a mark", quiet[i]));
   end
-  $display("mode changes under a mark: %0d changes, %0d fills, %0d of them in the decoder at a change, decoded CLEAN %0d CORRECTED %0d UE %0d",
+  $display("mode changes under a mark: %0d changes, %0d directed fills, %0d of them in the decoder at a change, decoded CLEAN %0d CORRECTED %0d UE %0d",
            changes, n, in_decoder, count[DEC_CLEAN], count[DEC_CORRECTED], count[DEC_UE]);
-  if (in_decoder < changes)
-    fail($sformatf("only %0d fills were in the decoder at %0d mode changes", in_decoder, changes));
+  $display("random traffic under the marks: %0d errors injected on the marked nibbles",
+           sched[0].n_injected[ERR_BIT] + sched[0].n_injected[ERR_DEVICE] + sched[0].n_injected[ERR_UNIFORM] +
+           sched[1].n_injected[ERR_BIT] + sched[1].n_injected[ERR_DEVICE] + sched[1].n_injected[ERR_UNIFORM]);
+  if (in_decoder < 54)
+    fail($sformatf("only %0d directed fills were in the decoder at a mode change", in_decoder));
 endtask
 
 // ============================================================================
