@@ -691,7 +691,8 @@ directed test named builds each case.
      - MODE.ECC_X8 toggled with a nibble mark valid, from 4 cycles before to
        4 after a group of fills, with errors on the marked nibble, on the
        other nibble of its x8 device, and on the two nibbles that an x8
-       reading of the mark would name
+       reading of the mark would name. Then random traffic with errors on
+       the marked nibbles and a mode write every 10 to 40 cycles
      - ``x8_mode_marked``
      - None
    * - X8-3
