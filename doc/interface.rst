@@ -2148,3 +2148,102 @@ reset is decoded in x4 mode.
 Every figure of sections 12, 14 and 15 keeps its value in both modes. The
 decoder adds exactly 3 cycles to every fill, CLEAN, CORRECTED, UE or POISON,
 in both modes.
+
+16.6 Miscorrection limits
+-------------------------
+
+An error on both nibbles of one x8 device gives a codeword two symbol errors,
+which the code cannot tell from one symbol error at a third position. The
+faults of one x8 device are therefore miscorrected in the three cases below
+and in no other. In each case the line is CORRECTED on a nibble that has no
+error, its data is wrong, and demand scrub writes it back.
+
+1. Without a mark, exactly one codeword is not clean, both nibbles of the
+   device are wrong in it, its S0 is a single-DQ value, and it points at a
+   position of another x8 device. The error of one beat lies in one half of
+   each symbol, so S0 is a single-DQ value whenever the two nibble errors
+   differ in one bit. For example, 1 on x4 device 2 and 3 on x4 device 3 in
+   one beat give S0 = 02, and the codeword points at x4 device 4.
+2. Without a mark, two or more codewords are not clean, both nibbles are
+   wrong in each of them, and all of them point at the same position of
+   another x8 device. A device stuck at one value on a line whose eight
+   codewords carry the same data gives the same error in every codeword, and
+   is miscorrected whenever that error points at a position.
+3. Under a mark on a nibble of another x8 device, at position pm, both
+   nibbles are wrong in every codeword that is not clean, and the error of
+   the high nibble (position ph) equals the error of the low nibble
+   (position pl) times (alpha^pl + alpha^pm) / (alpha^ph + alpha^pm). Every
+   codeword then passes the mark check, and the line is CORRECTED on the
+   marked nibble.
+
+Under a mark on a nibble of the faulty x8 device, no fault of that device is
+miscorrected. No fault of one x8 device makes a poisoned line CLEAN or
+CORRECTED, without a mark or under a mark on any nibble, and none makes a
+line that is not poisoned decode as POISON.
+
+The fraction of each fault class that is miscorrected is listed below, as
+measured on lines that are not poisoned by ``python3
+dv/tests/cases/sweep_x8_faults.py``. The script fails when a miscorrection
+falls in none of the three cases. A class of every fault was enumerated in
+full for each x8 device, and the other classes are samples of a fixed seed.
+The fraction under a mark is taken over the eight nibbles of the other x8
+devices. Where the fraction differs by device, it is given for x8 devices 0
+to 4 in that order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 8 20 20
+
+   * - Fault of one x8 device
+     - Faults per device
+     - Case
+     - Without a mark
+     - Mark on another device
+   * - One bit
+     - 128, every fault
+     - None
+     - 0
+     - 0
+   * - One DQ, any pattern over the 16 beats
+     - 524,280, every fault
+     - None
+     - 0
+     - 0
+   * - A DQ subset of one nibble in random beats
+     - 30,000
+     - None
+     - 0
+     - 0
+   * - Both nibbles in one beat
+     - 3,600, every fault
+     - 1, 3
+     - 2.67, 4.89, 5.33, 4.89 and 2.67%
+     - 0.72, 1.28, 1.22, 1.17 and 0.67%
+   * - Both nibbles in the two beats of one codeword
+     - 520,200, every fault
+     - 1, 3
+     - 0.148%
+     - 0.392%
+   * - A DQ subset of both nibbles in beats of two or more codewords
+     - 30,000
+     - 2, 3
+     - 1, 2, 2, 1 and 0 faults
+     - 1, 2, 2, 1 and 0 faults of 240,000
+   * - Random values on both nibbles in one to eight codewords
+     - 30,000
+     - 1, 2, 3
+     - 10, 14, 4, 10 and 3 faults
+     - 124, 120, 96, 120 and 109 faults of 240,000
+   * - Whole device stuck at 0 or 1, the same data in every codeword
+     - 131,072, every stored pair at both levels
+     - 2, 3
+     - 3.11%
+     - 0.389%
+   * - Whole device stuck at 0 or 1, random lines
+     - 60,000
+     - None
+     - 0
+     - 0
+
+The same classes on poisoned lines, without a mark and under a mark on each
+nibble, gave 73,110,400 decodes, every one POISON or UE.
