@@ -302,6 +302,25 @@ point. Random tests hit most points as well.
      - 16.2
      - ``ecc_vectors_b2b``
      - ``c_dec_x8_lone_accepted``, ``c_dec_x8_lone_rejected``
+   * - x8 mode decoder vectors on each x8 device: one bit, one DQ, DQ
+       subsets of one nibble, both nibbles in one beat and in several beats,
+       the whole device stuck at 0 and at 1 and random symbols, each without
+       a mark and under a mark on each nibble, on clean and poisoned lines.
+       A sample of each stated miscorrection case, x4 faults decoded in x8
+       mode and x8 faults in x4 mode where the outcomes differ, and a random
+       mode on every read-back of the encoder
+     - 16.1 to 16.3, 16.6
+     - ``ecc_vectors_b2b``, ``ecc_vectors_shuffled``, ``ecc_vectors_gaps``,
+       ``ecc_vectors_reset``, ``ecc_random_init``
+     - None
+   * - x8 fault classes of each x8 device swept by the reference decoder,
+       every fault where the class is small and a fixed-seed sample where it
+       is large, without a mark and under a mark on each nibble, on clean and
+       poisoned lines. The sweep fails on a miscorrection or lost poison in
+       none of the stated cases. It is a script outside the test lists
+     - 16.6
+     - ``python3 dv/tests/cases/sweep_x8_faults.py``
+     - None
    * - x8 mode: MODE.ECC_X8 written at each cycle offset from 6 before to
        6 after the read data return of a corrected, UE or poisoned fill. The
        record's X8 and DEVICE fields, CE_COUNT, UE_COUNT and IRQ_STATUS are
