@@ -41,6 +41,10 @@ import reedsolo
 
 SEED = 20240607
 
+# Every check here is an assert, which python -O would drop
+if not __debug__:
+    raise SystemExit(f"{__file__}: run without -O, the checks are assertions")
+
 # ----------------------------------------------------------------------------
 # Code and layout constants
 # ----------------------------------------------------------------------------

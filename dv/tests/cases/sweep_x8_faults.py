@@ -19,6 +19,10 @@ import numpy
 import gen_ecc_vectors as ecc
 
 SEED = 20240611
+
+# Every check here is an assert, which python -O would drop
+if not __debug__:
+    raise SystemExit(f"{__file__}: run without -O, the checks are assertions")
 SAMPLES = 30000
 AGREEMENT_ROWS = 24
 
