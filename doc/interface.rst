@@ -2156,7 +2156,8 @@ An error on both nibbles of one x8 device gives a codeword two symbol errors,
 which the code cannot tell from one symbol error at a third position. The
 faults of one x8 device are therefore miscorrected in the three cases below
 and in no other. In each case the line is CORRECTED on a nibble that has no
-error, its data is wrong, and demand scrub writes it back.
+error and its data is wrong. In cases 1 and 2 the nibble is not marked, so
+demand scrub writes the wrong data back.
 
 1. Without a mark, exactly one codeword is not clean, both nibbles of the
    device are wrong in it, its S0 is a single-DQ value, and it points at a
