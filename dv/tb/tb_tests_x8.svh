@@ -507,8 +507,11 @@ endtask
 // half of a symbol, read by a lone read with demand scrub on. Such an error
 // is never on one DQ, and a correction always names another device. The
 // rules make the fill CORRECTED only where the codeword's S0 is a one-DQ
-// value that points at a position, and those fills are counted apart.
+// value that points at a position, and those fills are counted apart. The
+// counts per device are the stated miscorrection fractions of the 450
+// faults of each device.
 task automatic t_x8_two_nibble();
+  int        stated[X8_DEVICES] = '{12, 22, 24, 22, 12};
   int        n = 0;
   int        n_ue = 0;
   int        n_ce = 0;
@@ -584,6 +587,11 @@ task automatic t_x8_two_nibble();
   $display("single-beat errors on both nibbles of an x8 device: %0d fills, UE %0d, corrected on another device %0d (devices 0 to 4: %0d %0d %0d %0d %0d), corrected in x4 mode %0d",
            n, n_ue, n_ce, ce_of_device[0], ce_of_device[1], ce_of_device[2], ce_of_device[3],
            ce_of_device[4], n_x4_ce);
+  foreach (stated[j]) begin
+    if (ce_of_device[j] != stated[j])
+      fail($sformatf("x8 device %0d: %0d of 450 single-beat errors corrected, %0d stated", j,
+                     ce_of_device[j], stated[j]));
+  end
 endtask
 
 // ============================================================================
