@@ -729,7 +729,9 @@ directed test named builds each case.
        points at a position. That position is always in another device, and
        the corrected line is written back as decoded. ``make test
        TESTS=x8_two_nibble`` counted 92 such fills of 2,250, and the other
-       2,158 were UE.
+       2,158 were UE. The test fails when the count of a device differs
+       from the fraction stated in the Interface Specification, section
+       16.6.
      - ``x8_two_nibble``
      - None
    * - X8-5
