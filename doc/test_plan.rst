@@ -54,6 +54,63 @@ applied again on the retained line, so that its write-back must carry that
 line. At the end of a test a line whose DRAM copy is still failed must hold
 the failed codeword.
 
+In x8 mode the reference model decodes every fill by the rules of the
+Interface Specification, section 16, and predicts the status, data and
+device of each line from them. The testbench holds MODE.ECC_X8 as it last
+wrote it. A fill whose read data return lies within 8 cycles of a write that
+changed the mode may be decoded under either mode, as for a mark change, so
+its error event is optional and a missing one is not detected there. The
+register model logs every event with its mode, and counts a CORRECTED event
+only when that mode equals MODE.ECC_X8 held in the event's cycle. The model
+takes the poison shares from the generated constant table, and every run
+first checks that they give the poison signature in each codeword and lie in
+three different x8 devices, two of them data devices.
+
+The scheduler model injects faults of one x8 device: any subset of its eight
+DQs stuck at 0 or at 1, or random flips on them in chosen beats. A fault can
+be drawn at random for a read, persist on one line or on every line of a
+subchannel, or hit the next read of one line only. A read through a fault
+that decodes to the stored line is returned as it is. An uncorrectable
+outcome is kept in the DRAM copy, as for the other fault kinds, only where
+the fill's epoch is known, and the read is otherwise returned without the
+fault and counted as skipped. A miscorrection is drawn again and never
+returned, so the random tests never see one of the cases of section 16.6.
+While the mode is written in mid-traffic, a fault is used only when it
+decodes to the same line in both modes, and a read whose fault was chosen
+under the other mode fails the test if its outcome differs.
+
+The random tests take the x8 settings from the plusargs listed below. Rates
+are per thousand DRAM reads.
+
+.. list-table:: x8 plusargs of the top-level testbench
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Plusarg
+     - Effect
+   * - ``+ECC_X8=1``
+     - MODE.ECC_X8 set before the test starts and after each reset
+   * - ``+X8_FLIP=N``
+     - MODE.ECC_X8 written to its other value every N/2 to 3N/2 cycles while
+       the test runs
+   * - ``+ERR_X8=N``
+     - Rate of random x8 device faults
+   * - ``+X8_DEVICE=J``
+     - Random x8 device faults on x8 device J only
+   * - ``+X8_PERSIST=N``
+     - Rate of reads that leave a random x8 device fault on their line for
+       the rest of the run
+   * - ``+X8_SUB=S``, ``+X8_SUB_DEVICE=J``, ``+X8_SUB_DQS=H``,
+       ``+X8_SUB_KIND=K``
+     - A fault on every line of subchannel S: the DQs of x8 device J in the
+       hexadecimal mask H, stuck at 0 (K = 0), stuck at 1 (K = 1) or
+       flipping (K = 2)
+   * - ``+X8_LOG=N``, ``+X8_THRESHOLD=T``
+     - CE_THRESHOLD set to T (2 when not given) and both interrupt causes
+       enabled, then every N/2 to 3N/2 cycles records popped, counters read
+       or IRQ_STATUS read and cleared, each read checked by the register
+       monitor
+
 2 Coverage Measurement
 ======================
 
