@@ -64,7 +64,9 @@ register model logs every event with its mode, and counts a CORRECTED event
 only when that mode equals MODE.ECC_X8 held in the event's cycle. The model
 takes the poison shares from the generated constant table, and every run
 first checks that they give the poison signature in each codeword and lie in
-three different x8 devices, two of them data devices.
+three different x8 devices, two of them data devices. Because the engine uses
+the same table, a share that is wrong but meets these checks is not seen by
+the top-level tests.
 
 The scheduler model injects faults of one x8 device: any subset of its eight
 DQs stuck at 0 or at 1, or random flips on them in chosen beats. A fault can
@@ -405,6 +407,29 @@ point. Random tests hit most points as well.
        CORRECTED, UE and POISON fills in both modes
      - 16.5
      - ``meas_decoder_x8``
+     - None
+   * - x8 mode in random traffic with random x8 device faults, with the
+       retained line cache on, with persistent faults on lines, under nibble
+       marks, in strict mode, and with records, counters and the interrupt
+       read in mid-traffic
+     - 16.2 to 16.4
+     - ``rand_x8_mixed``, ``rand_x8_retain``, ``rand_x8_amo_hot_retain``,
+       ``rand_x8_marked``, ``rand_x8_strict``
+     - None
+   * - x8 mode with patrol scrub, and the repair of a patrol UE from the
+       retained line cache, beside x8 device faults
+     - 16.4
+     - ``rand_x8_patrol``, ``rand_x8_repair``
+     - None
+   * - x8 mode with one fault on every line of a subchannel: one DQ stuck at
+       1, and a whole x8 device stuck at 0
+     - 16.2
+     - ``rand_x8_dq_stuck``, ``rand_x8_device_dead``
+     - None
+   * - MODE.ECC_X8 written in mid-traffic every 20 to 60 cycles, beside x8
+       device faults, with and without marks, and from a random initial state
+     - 16.4
+     - ``rand_x8_flip``, ``rand_x8_flip_marked``, ``rand_x8_flip_ri``
      - None
    * - Read of a poisoned line, POISON and ERROR mode
      - 9.2
