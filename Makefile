@@ -16,7 +16,7 @@ MACRO_NAMES  := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 MACRO_MODELS := $(patsubst %,dv/models/%.v,$(MACRO_NAMES))
 
 .PHONY: all lint lint-verilator-sim lint-verilator-syn lint-slang-sim lint-slang-syn lint-format \
-        header-check test elab model clean
+        header-check test ecc-sweep elab model clean
 
 all: lint test elab
 
@@ -66,6 +66,14 @@ header-check:
 test: header-check
 	SIM_CMD='$(SIM) $(SIM_FLAGS)' SIM_ARGS='$(SIM_ARGS)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' \
 	    BUILD=$(BUILD)/test TESTS='$(TESTS)' SEEDS='$(SEEDS)' python3 scripts/run_tests.py $(TEST_LIST)
+
+# ----------------------------------------------------------------------------
+# Faults of one x8 device against the stated miscorrection cases
+# ----------------------------------------------------------------------------
+
+# Needs the Python packages galois and reedsolo, which .ci/run installs
+ecc-sweep:
+	python3 dv/tests/cases/sweep_x8_faults.py
 
 # ----------------------------------------------------------------------------
 # Structural read of the synthesis build by synthesis
