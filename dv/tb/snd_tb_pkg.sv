@@ -183,9 +183,8 @@ package snd_tb_pkg;
       return e;
     endfunction
 
-    cw_t          stored_for_x8;
-
-    function cw_t make_error(int kind);
+    // Stuck DQs give an error that depends on the stored codeword
+    function cw_t make_error(int kind, cw_t stored = '0);
       cw_t e = '0;
       case (kind)
         ERR_BIT: begin
@@ -200,7 +199,7 @@ package snd_tb_pkg;
           e = device_error(dev, 0);
         end
         ERR_UNIFORM: e = device_error((err_device_only >= 0) ? err_device_only : $urandom_range(0, 9), 1);
-        ERR_X8: e = x8_error(stored_for_x8, x8_random_fault());
+        ERR_X8: e = x8_error(stored, x8_random_fault());
         ERR_TWO_DEVICES: begin
           int   d1 = $urandom_range(0, 9);
           int   d2 = (d1 + $urandom_range(1, 9)) % 10;
@@ -259,9 +258,8 @@ package snd_tb_pkg;
         kind = pick_kind();
       end
       if (kind == ERR_NONE) return stored;
-      stored_for_x8 = stored;
       for (int attempt = 0; attempt < 16; attempt++) begin
-        cw_t   bad = stored ^ make_error(kind);
+        cw_t   bad = stored ^ make_error(kind, stored);
         int    status;
         int    device;
         bit    marked;
@@ -303,7 +301,7 @@ package snd_tb_pkg;
     function cw_t read_transient(bit [33:0] line, cw_t stored, lval_t want, int kind,
                                  bit epoch_known);
       for (int attempt = 0; attempt < 64; attempt++) begin
-        cw_t   bad = stored ^ make_error(kind);
+        cw_t   bad = stored ^ make_error(kind, stored);
         int    status;
         int    device;
         bit    marked;
