@@ -726,3 +726,100 @@ column says.
        ``make test``.
      - Rate met. Hold missed by 2 cycles after two designs, listed in the
        Known Issues
+
+9 Review of the x8 ECC Mode
+===========================
+
+The plan of the ECC mode for x8 RDIMMs (Interface 16, Design) was reviewed
+by a reviewer who had only the requirements, the plan and the released
+Interface Specification. The cases below were shown with a concrete failing
+case, and the plan was changed as the fix column says. The fault sweep named
+below is ``make ecc-sweep``, which CI runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 7 24 25 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - X8-1
+     - The first plan marked a whole x8 device with two erasures. x8 device
+       1 fails, a partial write poisons line L, and software marks device
+       1. The failed device has changed the poison signature, the two
+       erasures make every codeword valid, and L is returned CORRECTED with
+       wrong data, then written back clean.
+     - high
+     - Marks keep the single-nibble erasure of x4 mode in both modes. A
+       whole x8 device is never marked, and its failure is detected and
+       poisoned (Interface 16.3).
+     - ``x8_poison_fault``: 240 reads through a failed x8 device, without
+       a mark and under a mark on each nibble, in both UE modes, 238 UE and
+       2 POISON, none CLEAN or CORRECTED. ``make ecc-sweep``: 73,110,400
+       decodes of poisoned lines under every fault class, without a mark
+       and under each mark, every one POISON or UE. The poison table's
+       search checks every stuck DQ subset of each x8 device.
+     - Passes
+   * - X8-2
+     - With a mark on x4 device 2, software sets ECC_X8. The first plan
+       read DEVICE 2 as x8 device 2, moved the erasure to x4 devices 4 and
+       5, and miscorrected every codeword of the real fault as CORRECTED on
+       the marked device.
+     - high
+     - A mark names a nibble in both modes, so a mode change does not move
+       it (Interface 16.3).
+     - ``x8_mode_marked``: 83 mode changes in mid-traffic with a mark valid
+       and errors on the marked nibble, 132 of 432 directed fills in the
+       decoder at a change, every outcome as the reference model predicts
+       for the mode the fill entered with.
+     - Passes
+   * - X8-3
+     - Under the first plan's x8 mark, a one-bit transient on another
+       device decoded as CORRECTED on the marked device with three wrong
+       nibbles, and a hot clean line kept that codeword in the retained
+       line cache.
+     - high
+     - Removed with X8-1. Under a nibble mark any other error is UE, and a
+       UE line is never retained (Interface 14.3, 16.3).
+     - ``x8_retain_marked``: cache on, transient errors on other devices
+       under a nibble mark, 32 lines served from the cache after a hot
+       residency, 16 poisoned residencies not retained, no wrong data
+       returned. ``rand_x8_retain`` and ``rand_x8_marked`` in random
+       traffic.
+     - Passes
+   * - X8-4
+     - x8 device 1 flips DQs of both nibbles in one beat (u = 01 at
+       position 7, v = 03 at position 6). Codeword j points at position 5,
+       and the line is CORRECTED on a healthy device and written back by
+       demand scrub. 5 to 10 percent of such errors miscorrect.
+     - medium
+     - In x8 mode a line with one codeword that is not clean is corrected
+       only when its error value lies on one DQ. The remaining cases are
+       stated with their fractions (Interface 16.2, 16.6).
+     - ``make ecc-sweep``: every single-beat two-nibble error of each x8
+       device, 2.67, 4.89, 5.33, 4.89 and 2.67% miscorrected for x8
+       devices 0 to 4, each in a stated case. The example of the failing
+       case gives S0 = 02, a single-DQ value, and is still miscorrected
+       (case 1 of Interface 16.6). ``ecc_vectors_b2b`` checks the decoder
+       on samples of every case. ``x8_two_nibble``: 92 of 2,250 such
+       errors CORRECTED on another device at the top level, as stated.
+     - Fix applied. The rate is about halved, not removed, as the
+       specification states
+   * - X8-5
+     - ECC_X8 is written while a fill decoded under x4 mode is in the
+       decoder. Its event on x4 device 3 lands after the change and is
+       counted and logged as device 3, which software reads as x8 device
+       3.
+     - low
+     - Each event and record carries its decode mode (LOG_DATA1.X8), and
+       CE_COUNT and the threshold count only events decoded under the mode
+       in force (Interface 9.7, 16.4).
+     - ``x8_mode_offsets``: mode writes at offsets -6 to +6 cycles around
+       corrected, UE and poisoned fills in both directions, 18 corrected
+       events counted and 8 logged but not counted. ``error_log_random``:
+       196 mode-write cases around events. Proof ``f_log_mode_no_cause``
+       and ``f_log_record_mode`` of the error log.
+     - Passes
