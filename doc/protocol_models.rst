@@ -855,80 +855,78 @@ minutes.
 5 Results
 =========
 
-The runs below were made on this revision on a shared host of 8 cores, every
-verifier with two threads and under ``nice``, while other jobs kept the load
-average between 30 and 65 for most of the runs. The times are wall times of
-the verifier without its build, and they vary with the load, by up to a factor
-of five against earlier runs of the same model. Three sets of runs were made:
+The runs below were made on a shared host of 8 cores, every verifier with
+two threads and under ``nice``, while other jobs kept the load average
+between 12 and 45. The times are wall times of the verifier without its
+build, and they vary with the load, by up to a factor of five against
+earlier runs of the same model. Two sets of runs are listed:
 
-* ``make model THREADS=2``, the full run (column *make model*), with the
-  limits of the Makefile as they then stood, 1,200 s for the eight cycle
-  runs listed with their own limit in section 1 and 300 s for the others,
-* the first five runs alone, one at a time, by their own targets
-  (``make -C model THREADS=2 ../build/model/<run>.pass``) with the limit of
-  300 s, before any run had a limit of its own,
-* ``cycle`` and the last ten runs alone, one at a time, with every limit
-  raised to 1,800 s (``make -C model THREADS=2 TIME_LIMIT=1800
-  RUN_LIMIT=1800 ../build/model/<run>.pass``), most of them beside the full
-  run.
+* ``make model THREADS=2`` on this revision, the full run (column *make
+  model*), with the limits of the Makefile, 1,800 s for the eleven runs
+  listed with their own limit in section 1 and 300 s for the others,
+* each run alone, one at a time by its own target (``make -C model
+  THREADS=2 <run>.pass`` under the build folder), column *Alone*. The first
+  twelve runs were made on an earlier revision, with the same state counts,
+  under a load average between 30 and 65, and with the limit of 1,800 s or,
+  where the run passed within it, 300 s. The three vector runs were made on
+  this revision beside the full run, with the limit of 300 s.
 
-The column *Alone* gives the time of a run alone with the limit of 1,800 s,
-or with 300 s where that run passed. ``cycle``, ``cycle_progress`` and
-``cycle_contexts`` ran out of 300 s alone with no verdict, and ``msg_cache``
-needed 324 s, so each of them fails with the old limit. The Result column
-is the verdict under the limits that the Makefile now sets.
+``cycle_progress`` and ``cycle_contexts`` ran out of 300 s alone with no
+verdict, before they had a limit of their own. The Result column is the
+verdict of the full run.
 
 ==========================  =========  ===========  =====  ==========  ======
 Run                         States     Rules fired  Alone  make model  Result
                                                     (s)    (s)
 ==========================  =========  ===========  =====  ==========  ======
-``msg_line``                2,157,343  4,538,783    115    246         passed
-``msg_lines``               2,110,488  9,380,752    152    193         passed
-``cycle``                   566,571    1,867,010    808    932         passed
-``cycle_progress``          380,292    1,295,020    > 300  774         passed
-``cycle_contexts``          691,644    2,288,000    > 300  1,018       passed
-``cycle_wp_full``           257,566    809,753      415    233         passed
-``msg_cache``               2,019,904  8,464,875    324    122         passed
-``cycle_cache``             280,200    2,720,608    600    --          passed
-``cycle_cache_data``        449,421    2,360,885    788    --          passed
-``cycle_cache_progress``    319,484    1,228,042    691    --          passed
-``msg_repair``              688,842    3,095,164    70     --          passed
-``cycle_repair``            111,301    401,318      160    --          passed
-``msg_vector``              256,361    708,643      22     --          passed
-``cycle_vector``            24,177     59,999       12     --          passed
-``cycle_vector_progress``   15,409     39,401       8      --          passed
+``msg_line``                2,157,343  4,538,783    115    306         passed
+``msg_lines``               2,110,488  9,380,752    152    184         passed
+``cycle``                   566,571    1,867,010    808    277         passed
+``cycle_progress``          380,292    1,295,020    > 300  151         passed
+``cycle_contexts``          691,644    2,288,000    > 300  294         passed
+``cycle_wp_full``           257,566    809,753      415    103         passed
+``msg_cache``               2,019,904  8,464,875    324    94          passed
+``cycle_cache``             280,200    2,720,608    600    155         passed
+``cycle_cache_data``        449,421    2,360,885    788    177         passed
+``cycle_cache_progress``    319,484    1,228,042    691    136         passed
+``msg_repair``              688,842    3,095,164    70     31          passed
+``cycle_repair``            111,301    401,318      160    39          passed
+``msg_vector``              256,361    708,643      10     10          passed
+``cycle_vector``            28,632     66,816       6      5           passed
+``cycle_vector_progress``   19,074     45,524       3      3           passed
 ==========================  =========  ===========  =====  ==========  ======
 
-The full run passed its first seven runs in 4,050 s with their builds, and
-was then stopped from outside while ``cycle_cache`` ran, with an empty log
-for that run. Its total time and result are therefore not known, and the
-Makefile as it now stands, with the limits of 1,800 s, has not been run in
-full. ``msg_cache`` passed in it within its limit of 300 s because the load
-fell near 11 for a few minutes, where alone it had needed 324 s.
+The full run passed all fifteen runs in 2,388 s with their builds, and
+``make model`` ended with exit status 0. No run came near its limit. The
+slowest, ``msg_line``, took 306 s of its 1,800 s while the load average was
+near 44.
 
-Every state count equals that of the earlier run of the same model, the first
-ten of which were made before the repair and the vector adds were added. The
-new parts are behind constants that those ten runs leave false.
-``cycle_wp_full``, which earlier passed only without the 300 s limit on a host
-loaded near 150, took 415 s alone under a load near 50 with the same 257,566
-states.
+The state counts of the first twelve runs equal those of the earlier runs,
+because the vector adds and the stall rule are behind constants that those
+runs leave false. ``msg_vector`` keeps its 256,361 states, because under the
+rule the message model holds back nothing beside a stalled vector add, as
+before (M34). ``cycle_vector`` and ``cycle_vector_progress`` grew from
+24,177 and 15,409 states with the wait of the atomic source and the
+presentation cycle (M33).
 
 ``make -C model counterexamples`` runs each model once for every rule of
 section 6, with that rule taken out, and passes only when each such run ends
-on an error trace. Its results are listed in section 6.3. It was not run on
-this revision. It took 639 s in all on an earlier revision, before the
-repair and vector runs were added, and the three counterexample runs of
-RP-1 and VL-1 were then run one by one and each ended on its error. On this
-revision ``cycle_vector_progress-no-RULE_VEC_LEFT_OUT`` was run again by its
-own target with a limit of 1,800 s and ended on the progress assertion in
-89 s with its build.
+on an error trace. Its results are listed in section 6.3. It was not run in
+full on this revision. It took 639 s in all on an earlier revision, before
+the repair and vector runs were added, and the counterexample runs of RP-1
+were then run one by one and each ended on its error. On this revision the
+two runs of VL-1 were run by their own targets with the limit of 300 s, and
+each ended on its error within 1 s of search.
+``msg_vector-no-RULE_VEC_LEFT_OUT`` ended on Rumur's deadlock check after
+8,016 states and ``cycle_vector_progress-no-RULE_VEC_LEFT_OUT`` on the
+progress assertion after 8,170 states, 44 s for both with their builds.
 
-The vector runs were also checked against a fault. A copy of ``cycle_vector``
-in which the ops of a line no longer wait for a vector add in flight, run
-once outside ``make model``, ended on the invariant that the working line
-of a context equals the reference. With the progress run of VL-1, this
-shows that the order and progress checks of the vector runs see the vector
-add and the store limit at these sizes.
+The vector runs were also checked against a fault on an earlier revision. A
+copy of ``cycle_vector`` in which the ops of a line no longer wait for a
+vector add in flight, run once outside ``make model``, ended on the
+invariant that the working line of a context equals the reference. With the
+progress run of VL-1, this shows that the order and progress checks of the
+vector runs see the vector add and the store limit at these sizes.
 
 5.1 Found with the write-pending table
 --------------------------------------
