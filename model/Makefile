@@ -22,7 +22,7 @@ MODELS := msg_line msg_lines cycle cycle_progress cycle_contexts cycle_wp_full \
           msg_repair cycle_repair msg_vector cycle_vector cycle_vector_progress
 
 # Covers of the parts that a run leaves out
-NO_NEW := DROP=faults DROP=vector DROP='left out'
+NO_NEW := DROP=faults DROP=vector
 
 msg_line_SRC       := snd_msg.m
 msg_line_SET       := $(NO_NEW) OTHER_LINES=false REQS=3 SLOTS=3 BUFFERS=1 DROP='other lines' \
@@ -69,7 +69,7 @@ cycle_repair_SET := CACHE=true ENABLE_FIXED=true FAULTS=true ONE_READ_UE=false \
                     FIRST_FEW=true WORDS=1 WP_SLOTS=1 WP_IDLE=1 OTHER_FEW=true \
                     FP_ADDS=false DROP='two buffers' DROP='one slot' \
                     DROP='fp adds' DROP='fixed enable' DROP='one cycle reads' \
-                    DROP='few kinds' DROP='first few' DROP=vector DROP='left out'
+                    DROP='few kinds' DROP='first few' DROP=vector
 msg_repair_SRC   := snd_msg.m
 cycle_repair_SRC := snd_cycle.m
 
@@ -80,7 +80,7 @@ msg_vector_SET            := VECTOR=true OTHER_LINES=false REQS=2 SLOTS=2 BUFFER
 cycle_vector_SRC          := snd_cycle.m
 cycle_vector_SET          := LINES=1 VECTOR=true VECTOR_FEW=true WORDS=1 FP_ADDS=false \
                              WP_SLOTS=1 WP_IDLE=1 DROP='two buffers' DROP='one slot' \
-                             DROP=cache DROP='fp adds' DROP=faults DROP='left out' \
+                             DROP=cache DROP='fp adds' DROP=faults \
                              DROP='vector few' DROP='one line'
 cycle_vector_progress_SRC := snd_cycle.m
 cycle_vector_progress_SET := $(cycle_vector_SET) DATA_LINES=0 STALL_CHECK=true MAX_STALL=20
