@@ -7,6 +7,7 @@ typedef struct {
   int        status;
   int        device;
   bit        x8;
+  int        fill;
   bit        optional;
   bit        may_patrol;
   bit        may_demand;
@@ -14,6 +15,7 @@ typedef struct {
 
 err_event_t err_expected[2][$];
 int         n_err_events = 0;
+int         n_err_fills = 0;
 
 // A fill near a mark change may be decoded with either mark: the pending
 // value while the register write is under way, the old one just after it
@@ -85,6 +87,7 @@ function automatic void err_fill(int sub, bit [33:0] line, cw_t cw);
   bit         mode_near = cycle - ecc_x8_changed_at <= ECC_MODE_WINDOW;
   err_event_t found[$];
   bit         agree = 1;
+  n_err_fills++;
   for (int m = 0; m < (mark_near ? 2 : 1); m++) begin
     for (int x = 0; x < (mode_near ? 2 : 1); x++) begin
       err_event_t e;
@@ -101,8 +104,12 @@ function automatic void err_fill(int sub, bit [33:0] line, cw_t cw);
     end
   end
   foreach (found[i]) begin
+    found[i].fill     = n_err_fills;
     found[i].optional = !agree;
     err_expected[sub].push_back(found[i]);
+    note($sformatf("fill of line %h expects event status %0d device %0d x8 %0d%s", line,
+                   found[i].status, found[i].device, found[i].x8,
+                   found[i].optional ? ", optional" : ""));
   end
 endfunction
 
@@ -126,6 +133,11 @@ function automatic void err_sample();
              !err_matches(p, err_expected[p][0]))
         void'(err_expected[p].pop_front());
       e = err_expected[p].pop_front();
+
+      // The other outcomes of the same fill are gone with it. Left in place,
+      // one could match a later fill of the line.
+      while (err_expected[p].size() > 0 && err_expected[p][0].fill == e.fill)
+        void'(err_expected[p].pop_front());
       if (e.optional && !err_matches(p, e)) begin
         fail($sformatf("pipe %0d error event line %h status %0d device %0d x8 %b matches no fill near the mark or mode change",
                        p, {err_line[p], p[0]}, err_status[p], err_device[p], err_x8[p]));

@@ -195,6 +195,7 @@ function automatic void rm_write(bit [11:0] addr, bit [31:0] data, bit [3:0] str
         ecc_x8_alt        = ecc_x8;
         ecc_x8            = rm_mode[3];
         ecc_x8_changed_at = cycle;
+        note($sformatf("MODE.ECC_X8 written to %0d", ecc_x8));
       end
     end
     REG_WB_DELAY:       rm_wb_delay = merge_bytes(rm_wb_delay, data, strb, 32'hffff);
