@@ -1993,17 +1993,24 @@ pipeline (VEC_STORE_MAX). A vector op that reaches the tracker while vector
 ops hold 96 entries of its pipeline, or while no entry is free, waits at the
 head of that pipeline's atomic source. The atomics behind it in the same
 pipeline wait too, and once the atomic intake of that pipeline is full
-``amo_req_ready`` falls, which holds back requests to both pipelines. A
-waiting vector op holds back nothing that was accepted before it: the reads,
-write-backs and queued requests of its line and of every other line go on,
-so the vector ops that hold entries retire.
+``amo_req_ready`` falls, which holds back requests to both pipelines. The
+vector op is presented to its tracker in one cycle, in which it is refused,
+and the end of a context turn, the write-back and the re-read of its line
+are not granted in that cycle. From the next cycle on the atomic source of
+the pipeline is left out of arbitration, and the waiting op holds back
+nothing that was accepted before it: the reads, write-backs and queued
+requests of its line and of every other line go on, so the vector ops and
+queued writes that hold entries retire.
 
-The wait ends when a vector op of the pipeline retires. The oldest vector op
-holding an entry was accepted before the waiting one, so the wait is bounded
-by the worst-case latency of that op (section 12.2, with f = 1 and one cycle
-added for its operand read). The limit leaves 32 entries that vector ops
-never hold, so AXI partial writes are accepted beside vector ops holding 96
-entries without waiting for any vector op to retire.
+The wait ends when the op can take an entry. At the limit, that is when a
+vector op of the pipeline retires. The oldest vector op holding an entry was
+accepted before the waiting one, so this wait is bounded by the worst-case
+latency of that op (section 12.2, with f = 1 and one cycle added for its
+operand read). With the store full it ends when any entry is returned, by a
+vector op that retires or by a queued write that is merged, and the write
+with the longest wait then bounds it. The limit leaves 32 entries that
+vector ops never hold, so AXI partial writes are accepted beside vector ops
+holding 96 entries without waiting for any vector op to retire.
 
 15.6 Targets
 ------------
