@@ -27,6 +27,7 @@ package snd_tb_pkg;
     bit [7:0]  dqs;
     int        kind;
     bit [15:0] beats;
+    int        rate;
   } x8_fault_t;
 
   // ==========================================================================
@@ -445,12 +446,15 @@ package snd_tb_pkg;
       else x8_line_once[line] = f;
     endfunction
 
-    function void x8_fault_all(int device, bit [7:0] dqs, int kind, bit [15:0] beats = '1);
+    // A rate below 1000 per thousand reads makes the fault intermittent
+    function void x8_fault_all(int device, bit [7:0] dqs, int kind, bit [15:0] beats = '1,
+                               int rate = 1000);
       x8_fault_t f;
       f.device = device;
       f.dqs    = dqs;
       f.kind   = kind;
       f.beats  = beats;
+      f.rate   = rate;
       x8_sub_fault.push_back(f);
     endfunction
 
@@ -488,7 +492,9 @@ package snd_tb_pkg;
     function cw_t x8_apply(cw_t stored, bit [33:0] line);
       cw_t bad = stored;
       if (x8_line_fault.exists(line)) bad ^= x8_error(bad, x8_line_fault[line]);
-      foreach (x8_sub_fault[i]) bad ^= x8_error(bad, x8_sub_fault[i]);
+      foreach (x8_sub_fault[i])
+        if (x8_sub_fault[i].rate >= 1000 || $urandom_range(0, 999) < x8_sub_fault[i].rate)
+          bad ^= x8_error(bad, x8_sub_fault[i]);
       return bad;
     endfunction
 

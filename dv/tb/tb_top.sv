@@ -568,6 +568,8 @@ module tb_top;
     int device = 0;
     int dqs = 'hff;
     int kind = X8_STUCK0;
+    int beats = 'hffff;
+    int rate = 1000;
     if ($value$plusargs("ECC_X8=%d", on)) x8_args = (on != 0);
     void'($value$plusargs("X8_FLIP=%d", x8_flip_cycles));
     void'($value$plusargs("X8_LOG=%d", x8_log_cycles));
@@ -584,7 +586,9 @@ module tb_top;
       void'($value$plusargs("X8_SUB_DEVICE=%d", device));
       void'($value$plusargs("X8_SUB_DQS=%h", dqs));
       void'($value$plusargs("X8_SUB_KIND=%d", kind));
-      sched[sub].x8_fault_all(device, 8'(dqs), kind);
+      void'($value$plusargs("X8_SUB_BEATS=%h", beats));
+      void'($value$plusargs("X8_SUB_RATE=%d", rate));
+      sched[sub].x8_fault_all(device, 8'(dqs), kind, 16'(beats), rate);
     end
 
     if (x8_args) set_ecc_x8(1);
