@@ -103,10 +103,12 @@ are per thousand DRAM reads.
      - Rate of reads that leave a random x8 device fault on their line for
        the rest of the run
    * - ``+X8_SUB=S``, ``+X8_SUB_DEVICE=J``, ``+X8_SUB_DQS=H``,
-       ``+X8_SUB_KIND=K``
+       ``+X8_SUB_KIND=K``, ``+X8_SUB_BEATS=B``, ``+X8_SUB_RATE=N``
      - A fault on every line of subchannel S: the DQs of x8 device J in the
        hexadecimal mask H, stuck at 0 (K = 0), stuck at 1 (K = 1) or
-       flipping (K = 2)
+       flipping (K = 2), in the beats of the hexadecimal mask B (all when
+       not given), on a rate of N reads (every read when not given). While
+       it is set, the other random faults are not drawn in that subchannel
    * - ``+X8_LOG=N``, ``+X8_THRESHOLD=T``
      - CE_THRESHOLD set to T (2 when not given) and both interrupt causes
        enabled, then every N/2 to 3N/2 cycles records popped, counters read
@@ -422,9 +424,12 @@ point. Random tests hit most points as well.
      - ``rand_x8_patrol``, ``rand_x8_repair``
      - None
    * - x8 mode with one fault on every line of a subchannel: one DQ stuck at
-       1, and a whole x8 device stuck at 0
+       1, a whole x8 device stuck at 0, and intermittent flips in one beat of
+       the check device and in four beats of one DQ of each nibble, the last
+       with mode writes in mid-traffic
      - 16.2
-     - ``rand_x8_dq_stuck``, ``rand_x8_device_dead``
+     - ``rand_x8_dq_stuck``, ``rand_x8_device_dead``, ``rand_x8_sub_flips``,
+       ``rand_x8_sub_flips_flip``
      - None
    * - MODE.ECC_X8 written in mid-traffic every 20 to 60 cycles, beside x8
        device faults, with and without marks, and from a random initial state
