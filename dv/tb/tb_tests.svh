@@ -1186,6 +1186,7 @@ task automatic t_model_ecc();
   else begin
     while ($fgets(s, fd)) begin
       bit [7:0] cls;
+      bit       x8;
       bit [7:0] mark;
       cw_t      c;
       int       st;
@@ -1197,15 +1198,15 @@ task automatic t_model_ecc();
       bit       my_mk;
       line_t    my_d;
       if (s.len() < 10 || s.substr(0, 1) == "//") continue;
-      if ($sscanf(s, "%h %h %h %h %h %h %h", cls, mark, c, st, dev, mk, d) != 7) begin
+      if ($sscanf(s, "%h %h %h %h %h %h %h %h", cls, x8, mark, c, st, dev, mk, d) != 8) begin
         fail($sformatf("unparsed decode vector: %s", s));
         continue;
       end
       n_dec++;
-      ecc_calls::decode_line(c, mark[4], int'(mark[3:0]), my_st, my_d, my_dev, my_mk);
+      ecc_calls::decode_line_mode(c, x8, mark[4], int'(mark[3:0]), my_st, my_d, my_dev, my_mk);
       if (my_st != st || (st == DEC_CORRECTED && (my_dev != dev || my_mk != mk)) || my_d != d)
-        fail($sformatf("decode vector %0d class %h mark %h: model %0d dev %0d marked %0d%s, vector %0d dev %0d marked %0d",
-                       n_dec, cls, mark, my_st, my_dev, my_mk, my_d != d ? " data differs" : "",
+        fail($sformatf("decode vector %0d class %h mode %0d mark %h: model %0d dev %0d marked %0d%s, vector %0d dev %0d marked %0d",
+                       n_dec, cls, x8, mark, my_st, my_dev, my_mk, my_d != d ? " data differs" : "",
                        st, dev, mk));
     end
     $fclose(fd);

@@ -19,7 +19,7 @@ reg_def_t reg_map[$];
 function automatic void reg_map_build();
   reg_map.delete();
   reg_map.push_back('{REG_ID, "ID", 32'h0});
-  reg_map.push_back('{REG_MODE, "MODE", 32'h7});
+  reg_map.push_back('{REG_MODE, "MODE", 32'hf});
   reg_map.push_back('{REG_WB_DELAY, "WB_DELAY", 32'hffff});
   reg_map.push_back('{REG_PATROL_CTRL, "PATROL_CTRL", 32'h1});
   reg_map.push_back('{REG_PATROL_IVL, "PATROL_IVL", 32'hff_ffff});
