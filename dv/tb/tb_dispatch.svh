@@ -185,5 +185,9 @@ endtask
 `SND_TEST("meas_decoder_x8",     t_x8_meas_decoder())
 `SND_TEST("vec_limit",           t_vec_limit(0))
 `SND_TEST("vec_limit_strict",    t_vec_limit(1))
+`SND_TEST("vl1_store_full",      t_vl1(0, 0))
+`SND_TEST("vl1_store_full_strict", t_vl1(1, 0))
+`SND_TEST("vl1_vec_limit",       t_vl1(0, 1))
+`SND_TEST("vl1_vec_limit_strict", t_vl1(1, 1))
 
 `undef SND_TEST

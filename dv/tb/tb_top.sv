@@ -550,6 +550,7 @@ module tb_top;
   `include "tb_tests_stamps.svh"
   `include "tb_tests_vec.svh"
   `include "tb_tests_vec_limit.svh"
+  `include "tb_tests_vl1.svh"
   `include "tb_tests_x8.svh"
   `include "tb_dispatch.svh"
 
