@@ -1387,6 +1387,24 @@ write-back is compared with the reference model. The tests are listed below.
        full writes on 16 shared lines, between spells of mixed random
        traffic. The test fails if a pipeline never holds 96 vector ops
      - ``c_vec_held_96``
+   * - ``vl1_store_full``, ``vl1_store_full_strict``
+     - A dirty idle line of pipeline 0 is written back with its write
+       completion held. 128 partial writes queued on it fill the write data
+       store. Four VFADD32 ops to the line follow, then scalar ADD and FADD
+       atomics to three other lines of each pipeline, and AXI reads of the
+       line and of another line. The completion is released 200 cycles
+       after the first vector op's handshake. This is the case of the
+       counterexamples of rule VL-1 in the Protocol Models
+     -
+   * - ``vl1_vec_limit``, ``vl1_vec_limit_strict``
+     - The same with 96 vector ops queued on the write-pending line in
+       place of the partial writes, so that the next vector op of the line
+       waits at the limit
+     -
+   * - ``vl1_store_full_ri``, ``vl1_store_full_strict_ri``,
+       ``vl1_vec_limit_ri``, ``vl1_vec_limit_strict_ri``
+     - The four tests above from a random start state of ``snd_top``
+     -
    * - ``vec_rand_shared_pwrite``
      - ``vec_rand_shared`` at seed 102, the seed of 20 whose vector ops
        most often came straight behind a partial write of their line
@@ -1584,6 +1602,77 @@ cycles for the atomic intake to take the next request. The first vector op
 over the limit waits for the oldest one, whose bound with k = 1, f = 1,
 c = 3, s = 3 and one cycle for its operand read is a + R + 18 from its
 acceptance a.
+
+The ``vl1`` tests check that the first vector op behind the fill is not
+accepted while the write of its line is in flight, that it is accepted
+within the wait bound of the Interface Specification, section 15.5, and that
+the AXI reads are accepted while it waits. Every request must be answered,
+every response and the final DRAM content must match the reference model,
+and a deadlock ends the run on the cycle watchdog of ``tb_top``. Once the
+completion is released the scheduler has R = 60 and W = 40, WB_DELAY is 8,
+and 64 read and 64 write credits are granted, so G_r = 0. The test fails if
+no read credit is held at the completion.
+
+The bound is built from section 12.2 (write-back decided) with w the cycle
+of the write completion. The re-read has d <= w + 1 + R, and the line is
+available at T = d + 4. The wait ends with the first entry returned, so the
+oldest holder, at the head of the line's queue, bounds it by
+T + (c + 1) + 4 + (s - 1) with c = 0 and s = 2, plus 2f and one cycle for the
+operand read when that holder is a vector op. One turn of the source arbiter
+(4 cycles) is added for the acceptance. The bound of the longest-waiting
+holder, which section 15.5 names, is larger by (n - 1)(c + 1)s cycles for n
+holders and is printed only. In folding mode the response of the first
+vector op is held to the write-back decided row from its acceptance, with
+all n holders ahead of it, c = 3, s = 2, f = 1 and one cycle for the operand
+read. In strict mode every queued op takes a residency of its own, for which
+section 12.2 gives no period, so the response is printed and not bounded.
+
+Three points are not checked. That ``amo_req_ready`` falls is not checked,
+because the depth of the atomic intake is not specified. The tests print the
+first handshake of the scalars of each pipeline, which came after the first
+vector op was accepted in every run. The row's own bound on d is printed and
+not failed. In all eight runs the read command of the re-read came 4 cycles
+after the write completion, where the row allows 1 + G_r, so d was 3 cycles
+late. A run outside the lists with a scalar ADD queued on the line and the
+store not filled showed the same gap, so it does not come from the vector
+op. It is an open discrepancy between the design and section 12.2, and the
+acceptance bound above keeps the stated d bound. The deadlock itself was not
+shown, because no copy of the design without the rule was run.
+
+The runs of ``make test`` with the eight ``vl1`` rows at their list seeds
+are listed below. All eight passed, and each ``_ri`` row printed the same
+figures as the row it repeats. The wait is that of the first vector op, from
+its handshake to its response.
+
+.. list-table:: Vector op refused beside a write-back in flight
+   :header-rows: 1
+   :widths: 30 8 18 22 22
+
+   * - Test
+     - Seed
+     - Wait (cycles)
+     - Accepted inside its bound
+     - Answered inside its bound
+   * - ``vl1_store_full``
+     - 451
+     - 408
+     - 4 cycles
+     - 1,008 cycles
+   * - ``vl1_store_full_strict``
+     - 452
+     - 14,677
+     - 4 cycles
+     - Not bounded
+   * - ``vl1_vec_limit``
+     - 453
+     - 563
+     - 9 cycles
+     - 595 cycles
+   * - ``vl1_vec_limit_strict``
+     - 454
+     - 11,381
+     - 9 cycles
+     - Not bounded
 
 11.3 Figures
 ------------
