@@ -823,3 +823,69 @@ below is ``make ecc-sweep``, which CI runs.
        196 mode-write cases around events. Proof ``f_log_mode_no_cause``
        and ``f_log_record_mode`` of the error log.
      - Passes
+
+10 Code Review of Release 1.2
+=============================
+
+A code review of release 1.2 found the cases below. None changes the
+behaviour at the ports. The wait of a vector op at the store limit is now
+stated in more detail in the Interface Specification, section 15.5, as the
+protocol models found it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 7 24 25 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - CR-9
+     - The final report of ``make pnr`` on release 1.2 lists 2 pins above
+       the slew limit of the libraries, and ``make pnr`` judges neither
+       slew nor capacitance, so a layout with such pins passes.
+     - medium
+     - The repair of slew and load runs with 20% margins, and again after
+       the timing repair of global routing. ``make pnr`` fails on any pin
+       above the slew or capacitance limit at WC or BC, and on a missing
+       or unread section of those reports (Synthesis and Timing, sections
+       6.2 and 6.3).
+     - ``make pnr`` on this revision: no pin above either limit at either
+       corner, worst slew slack 8.67 ps at WC. The hook resized the drivers
+       of 2 pins that the hold repair had left above the reduced limit.
+       The report reader failed on 11 planted faults in copies of the
+       reports of a unit's layout.
+     - Passes
+   * - CR-10
+     - No random test reaches VEC_STORE_MAX. A seed sweep peaked at 72 of
+       96 entries, so the limit is met only in the fixed order of the
+       directed tests.
+     - medium
+     - A random test sends storms of vector ops to accumulator lines among
+       scalar atomics and AXI partial and full writes on shared lines, in
+       folding and strict mode, and fails if the limit never holds.
+     - ``vec_limit``: the limit held 3,645 and 3,646 cycles in pipelines 0
+       and 1, reached 31 and 43 times. ``vec_limit_strict``: 39,457 and
+       24,412 cycles, 26 and 15 times. Both passed on seeds 101 to 105
+       too, against the reference model.
+     - Passes
+   * - CR-11
+     - The protocol models report a deadlock when a vector op at the limit
+       stays presented to the tracker. The RTL takes the atomic source out
+       of arbitration instead, and that rule was tested but not
+       model-checked.
+     - medium
+     - Both models hold the rule of the RTL (VL-1): the op is presented
+       once, refused, and the atomic source waits until an entry is
+       returned. The old rule is kept behind a setting as the
+       counterexample.
+     - ``make model``: all fifteen runs pass, 2,388 s in all, and
+       ``msg_vector-no-RULE_VEC_LEFT_OUT`` and
+       ``cycle_vector_progress-no-RULE_VEC_LEFT_OUT`` end on the deadlock
+       and the progress bound. ``vl1_store_full``, ``vl1_vec_limit`` and
+       their strict rows build the counterexample at the top level, with
+       the store full and at the limit, and pass against the reference
+       model.
+     - Passes
