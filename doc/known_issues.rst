@@ -7,19 +7,19 @@ Soundings-AMO Known Issues
 ==========================
 
 Every feature of the Interface Specification is built and wired into
-``snd_top``, and every test of ``make test`` passes except the lines marked
-as known issues in section 4, which run and do not count. The issues below
-are open.
+``snd_top``, the ECC mode for x8 RDIMMs included, and every test of ``make
+test`` passes except the lines marked as known issues in section 4, which
+run and do not count. The issues below are open.
 
 1 Missed Targets
 ================
 
 One figure of the vector reduce ops is missed (below). The whole engine
-meets 320 MHz at the ASAP7 slow corner with 88 ps to spare by the estimate
-of synthesis (``make synth``). The run before the last change of the RTL
-missed it by 88 ps on a path that the change then cut, and the estimate of
-one path has moved by 20 ps to 25 ps between runs of equal logic, so a
-change elsewhere in the engine can make it miss again. The runs of
+with the ECC mode for x8 RDIMMs meets 320 MHz at the ASAP7 slow corner with
+5 ps to spare by the estimate of synthesis (``make synth``). The estimate
+of one path has moved by 20 ps to 25 ps between runs of equal logic, so a
+change elsewhere in the engine can make it miss. Release 1.2 met it with
+88 ps, and the run before its last change of the RTL missed it by 88 ps. The runs of
 ``make synth`` at full size since release 1.0 are listed in the Synthesis
 and Timing document, sections 4.2 and 5.
 
@@ -31,8 +31,10 @@ and Timing document, sections 4.2 and 5.
      - State
    * - 320 MHz for the whole engine at full size, by the estimate of
        synthesis at the ASAP7 slow corner
-     - Met with 88 ps to spare (``make synth`` on this revision, 638,026
-       cells). Release 1.0 missed by 26 ps on the read pick.
+     - Met with 5 ps to spare (``make synth`` on this revision, 643,124
+       cells), on a path of the source arbiter into a tracker entry that
+       the x8 mode does not touch. Release 1.2 met it with 88 ps, and
+       release 1.0 missed by 26 ps on the read pick.
    * - Each line buffer held at most 128 cycles from allocation to encoder
        capture, with one vector op per line at R = W = 120 (Interface
        Specification, section 15.6)
@@ -56,9 +58,8 @@ and Timing document, sections 4.2 and 5.
 ==============================
 
 The checks below have not been run, or cover less than the whole design.
-The layout, equivalence and gate-level runs named were made on the RTL of
-commit 34e03c7, which differs from this revision's RTL only in the spaces of
-two declarations of ``snd_replay_seq.v``.
+The synthesis, layout, equivalence and gate-level runs named were made on
+the RTL of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -72,16 +73,16 @@ two declarations of ``snd_replay_seq.v``.
        vector ops may hold 12, 16 reorder slots, 32 write-pending slots,
        16-line retained line caches, 16-lane vector adders), not at full
        size. Its run on this revision passed: every net routed, no router
-       DRC violation, and setup and hold met at WC and BC, with 365.5 ps
-       and 34.2 ps at WC (Synthesis and Timing, section 6.4).
+       DRC violation, setup and hold met at WC and BC, with 222.1 ps and
+       46.0 ps at WC, and no pin above the slew or capacitance limit at
+       either corner (Synthesis and Timing, section 6.4).
    * - Slew in the layout
-     - The final report of the flow in that run lists 2 pins above the
-       320 ps slew limit of the libraries, by up to 21.5 ps, both outputs
-       of buffers that the flow inserted. The run of commit ea8a1f1 listed
-       15, by up to 51.7 ps. ``make pnr`` does not judge slew, so the run
-       passes with them. Antenna violations are not counted by ``make pnr``
-       either. The antenna logs of the router's global and detailed routing
-       hold no entry in that run.
+     - The worst slew of that run at WC is 8.67 ps inside the 320 ps limit,
+       on a buffer of the timing repair. The reports of release 1.2's run,
+       which had 2 pins above the limit, were not kept, so which step put
+       them there is not known. Antenna violations are not counted by
+       ``make pnr``. The antenna logs of the router's global and detailed
+       routing hold no entry in that run.
    * - Equivalence of the routed netlist
      - ``make equiv`` proved the routed netlist (in 971 s) and the
        synthesized netlist (in 3,084 s) of the reduced engine of this
@@ -138,37 +139,28 @@ two declarations of ``snd_replay_seq.v``.
        the list seed only.
    * - Protocol models
      - Run outside CI by ``make model``, which needs the Debian package
-       ``rumur``. On this revision every run was made on a shared host under
-       ``nice``, with two verifier threads and a load average between 30
-       and 65 from other jobs. All fifteen passed, thirteen of them alone and
-       ``cycle_progress`` and ``cycle_contexts`` in the full run. Ten of
-       them took from 193 s to 1,018 s, past or near the 300 s of
-       ``TIME_LIMIT``, and ``cycle``, ``cycle_progress``, ``cycle_contexts``
-       and ``msg_cache`` failed for it. These ten and ``cycle_repair``, which
-       ran out of the limit beside other runs before, now have a limit of
-       1,800 s of their own in the Makefile. The full ``make model
-       THREADS=2`` was started with the earlier limits (1,200 s for the
-       cycle runs, 300 s for ``msg_cache``), passed its first seven runs in
-       4,050 s and was stopped from outside during ``cycle_cache``. Its
-       result is not known, and
-       the Makefile with the limits of 1,800 s has not been run in full
-       (Protocol Models document, section 5).
-       The models leave out what the
-       Protocol Models document lists in sections 2 and 3. The cycle model
-       holds the retained line cache only at cut-down sizes, split over
-       three runs, and the wait bound of a served codeword is met there
-       trivially. The vector adds are checked on one pipeline, with one line
-       in the cycle model, a store of 2 entries and a limit of 1.
+       ``rumur``. The full ``make model THREADS=2`` on this revision passed
+       all fifteen runs in 2,388 s, on a shared host under ``nice``, with
+       the slowest run at 306 s of its 1,800 s limit (Protocol Models
+       document, section 5). ``make -C model counterexamples`` was not run
+       in full on this revision, and the two counterexample runs of the
+       stall rule VL-1 were run by their own targets. The models leave out
+       what the Protocol Models document lists in sections 2 and 3. The
+       cycle model holds the retained line cache only at cut-down sizes,
+       split over three runs, and the wait bound of a served codeword is
+       met there trivially. The vector adds are checked on one pipeline,
+       with one line in the cycle model, a store of 2 entries and a limit
+       of 1. The cycle model presents a stalled vector add in the first
+       cycle with no other accept, and the bound of its wait, two
+       pipelines and full sizes are not checked.
    * - Vector adds held at the limit
-     - ``cycle_vector_progress-no-RULE_VEC_LEFT_OUT`` deadlocks when a vector
-       add held at the store limit stays presented to the tracker, because a
-       presented request holds off the re-read and the end of its line
-       (Protocol Models document, section 5.4). The source arbiter of the
-       pipeline takes the atomic source out of arbitration from the cycle
-       after the tracker refuses a vector op at the limit until the count
-       falls, so the op is presented for one cycle only. This is checked by
-       ``vec_stall_limit`` and ``vec_stall_limit_strict``, which hold four
-       vector ops over the limit and pass, and is not proved.
+     - Both protocol models hold the rule of the RTL (VL-1) and find no
+       deadlock and no lost or reordered request with it at their cut-down
+       sizes, and the old rule deadlocks in both. At the top level
+       ``vec_stall_limit``, ``vec_limit`` and the four ``vl1_*`` tests with
+       their strict rows hold the limit or a full store and pass. No copy
+       of the design without the rule was run, so no test was seen to end
+       on the hang of the old rule. The rule is not proved at full size.
    * - Equivalence of the renamed tracker with release 1.0
      - ``make equiv-release`` proves the hazard tracker and the
        write-pending table equal to release 1.0 at the reduced sizes of
@@ -399,11 +391,108 @@ The checks below cover less than the plan of the vector ops asks for.
        intake. The specification gives no bound for a scalar atomic held
        back at the atomic port, so that term is the testbench's.
    * - Store limit in random traffic
-     - No random test reaches the limit of 96 store entries. Over the seed
-       runs of the Test Plan, section 11.2, the most vector ops of one
-       pipeline accepted and not yet answered was 72 (``rand_amo_hot_retain``
-       with ``+PCT_VEC=30``, seed 103). At the top level the limit is
-       reached only by ``vec_stall_limit``, ``vec_stall_limit_strict`` and
-       ``meas_vec_pwrite_beside``, in their fixed order, and never among
-       random reads, writes, poisoned lines or served reads.
+     - ``vec_limit`` and ``vec_limit_strict`` reach the limit of 96 entries
+       in random traffic on both pipelines, among scalar atomics and AXI
+       partial and full writes on shared lines, on the list seeds and on
+       seeds 101 to 105. They count vector ops accepted and not yet
+       answered (above), hold ``amo_rsp_ready`` high, and limit write
+       bursts to four beats so that queued writes do not fill the store
+       first. They do not check the wait bound of the Interface
+       Specification, section 15.5, and the random tests of the other
+       lists still stay below the limit. Poisoned lines and served reads do
+       not meet the limit in any random test.
+   * - Re-read after a write completion
+     - The ``vl1_*`` tests measure the re-read of a line whose write-back
+       was decided with an op queued on it. Its read command is sent 4
+       cycles after the write completion, where the write-back row of the
+       Interface Specification, section 12.2, allows 1 + G_r, so the re-read
+       data may come 3 cycles later than the bound of that row. The same
+       gap was seen with one scalar ADD queued and the store empty, so it
+       is not caused by the vector ops. The tests print the figure and do
+       not fail on it, and neither the RTL nor the specification has been
+       changed. The bounds of the responses that those tests check are
+       met.
 
+
+5 ECC Mode for x8 RDIMMs
+========================
+
+5.1 Limits
+----------
+
+The limits below are stated in the Interface Specification, sections 16.4
+and 16.6. No test of the x8 mode fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Limit
+     - Reason
+   * - Faults of both nibbles of one x8 device
+     - Two symbol errors in one codeword cannot be told from one error at a
+       third position. Without a mark, 2.67 to 5.33% of the single-beat
+       errors of both nibbles of an x8 device are CORRECTED on a healthy
+       nibble, and demand scrub writes the wrong data back (case 1). The
+       single-DQ condition halves this rate and does not remove it, so the
+       failing case of review row X8-4 is itself still miscorrected.
+       ``make ecc-sweep`` measures every class.
+   * - A dead x8 device on a line of repeated data
+     - A device stuck at one value on a line whose eight codewords carry
+       the same data is miscorrected in 3.11% of the cases (case 2), so the
+       failure of a whole x8 device is detected except in that case.
+   * - Errors under a mark on another x8 device
+     - 0.39% to 1.28% of the faults of both nibbles of one device are
+       CORRECTED on a marked nibble of another device with wrong data
+       (case 3).
+   * - Counters after a mode change
+     - A write of ECC_X8 changes no counter, so counters 0 to 4 of each
+       subchannel keep the counts of the old geometry until software
+       clears them.
+
+5.2 Checks partly run
+---------------------
+
+The checks below cover less than the plan of the x8 mode asks for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - State
+   * - Fault sweep
+     - ``make ecc-sweep`` enumerates the one-bit, one-DQ, single-beat,
+       one-codeword and stuck-device classes of every x8 device in full,
+       and takes the other classes as fixed-seed samples of 30,000 or
+       60,000 faults per device, so their fractions are those of the
+       samples. The sweep decodes with the project's own model of the
+       rules, and reedsolo and galois build and check the code. The RTL
+       decoder is checked on 4,536 vectors, 1,672 of them in x8 mode, among
+       them samples of each stated case, not on the whole sweep.
+   * - Proof of the record mode
+     - The error log proof shows the mode of a record only as it arrives
+       in an empty FIFO. That every record further back keeps its mode is
+       checked in simulation (``a_record_mode``), because the proof cannot
+       name the record memory.
+   * - Decoder checks and cover points
+     - The checker's rule that a lone x8 correction lies on one DQ cannot
+       see a correction on a check device, which leaves the line
+       unchanged. The ten cover points of the x8 decode are bound to
+       internal signals of the decoder's stage 2.
+   * - Random x8 traffic
+     - The random rows draw only faults that are not miscorrected, so the
+       stated cases of the Interface Specification, section 16.6, are met
+       in the directed and unit tests only. The rows that change the mode
+       in mid-traffic draw only faults that decode the same in both modes.
+       An error event of a fill within 8 cycles of a mode or mark change is
+       optional in the checks, so a missing one there is not seen. The
+       model and the RTL read the same generated poison table, which the
+       model checks for S0, S1 and its devices at the start of each run.
+   * - Directed x8 tests
+     - ``x8_poison_fault`` restores the DRAM copy before every read and
+       marks only nibbles of the failed device. ``x8_mode_offsets``
+       relies on a fixed scheduler latency and fails when a write misses
+       its offset. No copy of the design with a planted fault was run
+       against the top-level x8 tests. The mutant rows M72 to M79 of the
+       new lines are killed by the unit tests.
