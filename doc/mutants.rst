@@ -148,7 +148,7 @@ bitor-to-bitand     ``|``        ``&``
 xor-to-or           ``^``        ``|``
 ==================  ===========  ===========
 
-The table holds eight draws, listed below.
+The table holds nine draws, listed below.
 
 =====  ==========  =====================  =========================  ==========
 Draw   Rows        Seed                   Class                      Command
@@ -161,6 +161,7 @@ Draw   Rows        Seed                   Class                      Command
 6      M56 to M63  ``soundings-draw-6``   4 control, 4 data          ``draw_mutants.py --lines dv/mutants/draw6.lines TABLE 8 soundings-draw-6``
 7      M64 to M67  ``soundings-draw-7``   4 control, 0 data          ``draw_mutants.py --files rtl/pipe/snd_sched_if.v --lines dv/mutants/draw7.lines TABLE 4 soundings-draw-7 4``
 8      M68 to M71  ``soundings-draw-8``   4 control, 0 data          ``draw_mutants.py --lines dv/mutants/draw8.lines TABLE 4 soundings-draw-8 4``
+9      M72 to M79  ``soundings-draw-9``   4 control, 4 data          ``draw_mutants.py --lines dv/mutants/draw9.lines TABLE 8 soundings-draw-9``
 =====  ==========  =====================  =========================  ==========
 
 Three rows of the first draw had left the table (section 5), two control and
@@ -262,7 +263,20 @@ of them are candidates, all control, so the draw was taken with a control
 count of 4. The rows named ``pipe_random_1``, the default of the folder,
 which sends no vector op, so the three rows on the operand read were given
 ``pipe_vec_random`` before any run, and the table was committed before any
-of them ran. The table now holds 68 rows, 38 control and 30 data.
+of them ran.
+
+The ninth draw was taken on the lines of the ECC mode for x8 RDIMMs.
+``dv/mutants/draw9.lines`` holds the 116 lines that ``scripts/mutant_lines.py
+de93258 HEAD`` lists in the decoder, encoder and extract, the error log, the
+registers, the tracker, the pipeline and the top level. Nineteen of them are
+candidates, and the draw took half control and half data. The first attempt
+stopped on a line of the error log that holds a ``<=`` compare on the right
+of a continuous assignment, which the script took for a nonblocking
+assignment, and its partial rows were removed from the table before any
+run. The script now takes the first ``=`` as the assignment, and the same
+seed drew the rows M72 to M79. The encoder, whose vector tests pass, was
+added to the files whose rows run, and the table was committed before any
+of the rows ran. The table now holds 76 rows, 42 control and 34 data.
 
 3 Locating a Row
 ================
@@ -320,8 +334,8 @@ The results of M01 to M41 below were printed by ``make mutants JOBS=3`` on
 the RTL of this revision, with the retained line cache in both pipelines,
 those of M42 to M49 by the run of the fourth draw, those of M50 to M63
 by the run of the fifth and sixth draws, those of M64 to M67 by the run
-of the seventh draw and those of M68 to M71 by the run of the eighth, all
-described after the table.
+of the seventh draw, those of M68 to M71 by the run of the eighth and those
+of M72 to M79 by the run of the ninth, all described after the table.
 Every row was located at its line in its named file, so none moved. File
 paths are relative to ``rtl/``, and runs of spaces in the old and new text are
 shown as one space. The table file holds the exact text, with the line
@@ -745,6 +759,54 @@ numbers, contexts and notes.
      - ``wire cl_fill_claim = fill_valid && !ready_any && (cl_free_after_lone == {CONTEXTS{1'b0}});``
      - ``pipe_random_1``
      - killed
+   * - M72
+     - ``mgmt/snd_error_log.v``
+     - ``assign ev_mode_match[0] = (err0_x8 == cfg_ecc_x8);``
+     - ``assign ev_mode_match[0] = (err0_x8 != cfg_ecc_x8);``
+     - ``error_log_random``
+     - killed
+   * - M73
+     - ``ecc/snd_ecc_decoder.v``
+     - ``single_dq = single_dq | ((syndrome0 & ~(DQ_BITS << dq)) == {SYM_W{1'b0}});``
+     - ``single_dq = single_dq | ((syndrome0 & ~(DQ_BITS << dq)) != {SYM_W{1'b0}});``
+     - ``ecc_vectors_b2b``
+     - killed
+   * - M74
+     - ``ecc/snd_ecc_decoder.v``
+     - ``assign dec_lone_s1 = (dec_dirty_s1 != {CODEWORDS{1'b0}}) && ((dec_dirty_s1 & (dec_dirty_s1 - 1'b1)) == {CODEWORDS{1'b0}});``
+     - ``assign dec_lone_s1 = (dec_dirty_s1 != {CODEWORDS{1'b0}}) && ((dec_dirty_s1 & (dec_dirty_s1 - 1'b1)) != {CODEWORDS{1'b0}});``
+     - ``ecc_vectors_b2b``
+     - killed
+   * - M75
+     - ``mgmt/snd_error_log.v``
+     - ``assign ce_count_ev[g] = ev_ce[g] && ev_mode_match[g] && (ev_device[g] <= LAST_DEVICE);``
+     - ``assign ce_count_ev[g] = ev_ce[g] || ev_mode_match[g] && (ev_device[g] <= LAST_DEVICE);``
+     - ``error_log_random``
+     - killed
+   * - M76
+     - ``ecc/snd_ecc_encoder.v``
+     - ``dev9_symbol = {SYM_W{1'b0}};``
+     - ``dev9_symbol = {SYM_W{1'b1}};``
+     - ``ecc_vectors_b2b``
+     - killed
+   * - M77
+     - ``ecc/snd_ecc_decoder.v``
+     - ``assign dec_lone_dq_s1 = |(dec_dirty_s1 & dec_single_dq_s1);``
+     - ``assign dec_lone_dq_s1 = |(dec_dirty_s1 | dec_single_dq_s1);``
+     - ``ecc_vectors_b2b``
+     - killed
+   * - M78
+     - ``mgmt/snd_error_log.v``
+     - ``assign ev_record[0] = {err0_x8, err0_patrol, ev_ue[0], ev_device[0], err0_line, 1'b0};``
+     - ``assign ev_record[0] = {err0_x8, err0_patrol, ev_ue[0], ev_device[0], err0_line, 1'b1};``
+     - ``error_log_random``
+     - killed
+   * - M79
+     - ``ecc/snd_ecc_decoder.v``
+     - ``single_dq = 1'b0;``
+     - ``single_dq = 1'b1;``
+     - ``ecc_vectors_b2b``
+     - killed
 
 Of the 38 rows of the first three draws, 36 were killed by their test and 2
 survived and are proved equivalent (sections 6.2 and 6.3).
@@ -817,11 +879,23 @@ rate of 0.5 lines per cycle that the later read lowers to 0.498, and
 equivalent, 0 waived, 0 open, 0 failed (none), 0 not yet run, 15 s`` and
 exited 0.
 
-Of the 68 mutants of the table, 61 are killed by their test, 5 survive and
+The eight rows of the ninth draw were run on their own, after the table was
+committed, with ``make mutants MUTANTS='M72 M73 M74 M75 M76 M77 M78 M79'
+JOBS=3``. All eight were killed by their test. The four rows of the decoder
+and the row of the encoder failed the checks of ``ecc_vectors_b2b`` on the
+decode and encode vectors (112 to 261 errors), and the three rows of the
+error log failed the counter, record and interrupt checks of
+``error_log_random``. The target printed ``mutants: 8 killed, 0 proved
+equivalent, 0 waived, 0 open, 0 failed (none), 0 not yet run, 11 s`` and
+exited 0, so the draw left no survivor. The proof of M54 reads the encoder,
+decoder and extract, so its script now names the generated poison table,
+and ``make mutants MUTANTS='M54' JOBS=1`` proved it again (``mutants: 0
+killed, 1 proved equivalent``, 78 s).
+
+Of the 76 mutants of the table, 69 are killed by their test, 5 survive and
 are proved equivalent (sections 6.2, 6.3, 6.5, 6.7 and 6.8), 2 survive and
-are waived (section 7), and none is open. Rows M01 to M63 were not run
-again for the seventh and eighth draws, except M54 for its proof. The whole
-table then ran in ``make mutants`` of the CI script on a clean clone of this
+are waived (section 7), and none is open. The table of release 1.2, M01 to
+M71, ran in ``make mutants`` of the CI script on a clean clone of that
 revision, with 8 rows at a time on a shared machine. It printed ``mutants:
 61 killed, 5 proved equivalent, 2 waived, 0 open, 0 failed (none), 0 not
 yet run, 641 s`` and exited 0. The proofs took 262 s (M19), 106 s (M22),
@@ -1419,7 +1493,9 @@ The following limits are known.
   of those blocks takes an operator. The table is no longer balanced, with
   34 control and 30 data rows (section 2). The eighth draw, on the operand
   read and the context claim, adds four more control rows, for 38 control
-  and 30 data.
+  and 30 data. The ninth draw, on the x8 ECC mode, adds four of each, for
+  42 control and 34 data. Of the 116 lines of the x8 mode only 19 are
+  candidates, because most are ports, declarations and connections.
 * M55 lies in a generate branch that no build elaborates, and is waived
   (section 7). A row drawn on such a branch can only be waived or read by
   hand, because the draw does not know which branches a build elaborates.
