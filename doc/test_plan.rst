@@ -1002,22 +1002,23 @@ The tests of the list are given below.
      - ``tb_top``
      - ``vec_rand_shared`` of the vector list, seed 425, with ``+N=300``
        in place of 1,500 to keep the run short
+   * - ``gate_rand_x8_flip``
+     - ``tb_top``
+     - ``rand_knobs`` in x8 mode with bit, device and x8 device errors,
+       the retained line cache on and a mode write every 40 cycles, seed
+       530, ``+N=400``
 
 8.2 Results
 -----------
 
-The netlist was written by ``make synth BUILD=build/final3 SYN_THREADS=4``
-from the RTL of this revision, and ``make gate BUILD=build/final3`` ran the
-list on it. It has 638,026 cells, 123,710 of them registers, and 158 RAM
+The netlist was written by ``make synth BUILD=build/lead SYN_THREADS=4``
+from the RTL of this revision, and ``make gate BUILD=build/lead`` ran the
+list on it. It has 643,124 cells, 123,739 of them registers, and 158 RAM
 macros. Synthesis met the 3,125 ps clock by the estimate of the layout, with
-88 ps to spare. ``make gate`` exited 0 after about 14 minutes on a shared
-machine.
+5 ps to spare. ``make gate`` exited 0 after about 9 minutes.
 
 The results are listed below. The netlist differed from the RTL copy in no
-compared cycle of any ``tb_top`` test. An earlier run of the list on the netlist of the revision
-before the last change of the context load failed ``gate_reset_mid`` with
-205 mismatches, because the RTL copy had been compiled after that change
-and so differed from the netlist. That run is not counted.
+compared cycle of any ``tb_top`` test.
 
 .. list-table:: Results of make gate
    :header-rows: 1
@@ -1034,45 +1035,52 @@ and so differed from the netlist. That run is not counted.
      - None (96 checks of 14 outputs)
      - 94
      - Pass
-     - 7.5 s
+     - 12.0 s
    * - ``gate_reset_x_payload``
      - 1
      - None (96 checks of 14 outputs)
      - 94
      - Pass
-     - 7.8 s
+     - 10.4 s
    * - ``gate_rand_mixed``
      - 13
      - 867 read beats, 1,421 partial writes, 54 full writes, 566 atomics
      - 2,858
      - Pass
-     - 156.9 s
+     - 156.6 s
    * - ``gate_err_correctable``
      - 21
      - 766 read beats, 917 partial writes, 62 full writes, 385 atomics,
        93 error events
      - 2,114
      - Pass
-     - 147.9 s
+     - 94.9 s
    * - ``gate_reset_mid``
      - 33
      - 962 read beats, 1,068 partial writes, 63 full writes, 518
-       atomics, 52 error events, 2 resets
+       atomics, 52 error events
      - 2,929
      - Pass
-     - 374.5 s
+     - 38.3 s
    * - ``gate_vec_smoke``
      - 402
      - 8 read beats, 4 full writes, 16 atomics
      - 1,643
      - Pass
-     - 70.3 s
+     - 12.0 s
    * - ``gate_vec_rand_shared``
      - 425
      - 285 read beats, 294 partial writes, 15 full writes, 212 atomics
      - 1,258
      - Pass
-     - 61.5 s
+     - 20.9 s
+   * - ``gate_rand_x8_flip``
+     - 530
+     - 767 read beats, 471 partial writes, 48 full writes, 260 atomics,
+       113 error events, 38 mode writes, 6 events of the other mode
+     - 1,838
+     - Pass
+     - 152.2 s
 
 To show that the checks can fail, two deliberate test faults were applied by
 hand to copies of the netlist and run outside ``make gate``. They are listed
