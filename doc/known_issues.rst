@@ -84,20 +84,23 @@ the RTL of this revision.
        ``make pnr``. The antenna logs of the router's global and detailed
        routing hold no entry in that run.
    * - Equivalence of the routed netlist
-     - ``make equiv`` proved the routed netlist (in 971 s) and the
-       synthesized netlist (in 3,084 s) of the reduced engine of this
+     - ``make equiv`` proved the routed netlist (in 1,995 s) and the
+       synthesized netlist (in 566 s) of the reduced engine of this
        revision equal to the RTL at the same sizes, and the routed netlist
-       equal to the synthesized one register by register (in 65 s). The
+       equal to the synthesized one register by register (in 18 s). The
        engine at full size, power connections and timing are not covered
        (Synthesis and Timing, section 7).
    * - Gate-level simulation
-     - ``make synth gate`` passed all 7 tests of the gate list on the
-       638,026-cell netlist of this revision: reset from an unknown state
+     - ``make synth gate`` passed all 8 tests of the gate list on the
+       643,124-cell netlist of this revision: reset from an unknown state
        with idle and with unknown payload inputs, ``rand_mixed``,
-       ``err_correctable`` and ``reset_mid`` of the top-level list, and
+       ``err_correctable`` and ``reset_mid`` of the top-level list,
        ``vec_smoke`` and a shortened ``vec_rand_shared`` of the vector
-       list (Test Plan, section 8.2). The retained line cache is off in them, as after reset, so no gate-level
-       test serves a read from the cache. The cells have zero delay and no
+       list, and a random x8 run with mode writes and x8 device faults
+       (Test Plan, section 8.2). The x8 run has the retained line cache on,
+       and the testbench counted 79 hits of 296 lookups in it, taken from
+       the observation point of the RTL copy beside the netlist. The other
+       runs have the cache off, as after reset. The cells have zero delay and no
        clock tree, and the routed netlist is not simulated. The netlist does
        not keep the accept interface of the pipelines, so the reference
        model takes the arrival order from an RTL copy beside the netlist,
