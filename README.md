@@ -9,7 +9,16 @@ replayed against one copy of the line instead of being nacked.
 The RTL is Verilog-2005 and runs on one clock, with a target of 320 MHz on
 ASAP7. The testbenches are SystemVerilog.
 
-Release 1.2 is tagged `v1.2`. It adds the vector reduce atomics VFADD32
+Release 1.3 is tagged `v1.3`. It adds an ECC mode for x8 RDIMMs to
+release 1.2: with `MODE.ECC_X8` set, the same codewords are decoded for
+five x8 devices per subchannel, single-DQ and single-nibble faults are
+corrected, the failure of a whole x8 device is detected and poisoned except
+in the cases that the specification states, and the error log records the
+mode and the x8 device of every event. The poison pattern is now one for
+both modes, so a line written in either mode is read in the other. The
+layout now also requires every pin within the slew and capacitance limits.
+
+Release 1.2 (`v1.2`) added the vector reduce atomics VFADD32
 and VFADDBF16 to release 1.1 (`v1.1`): 64-byte ops that add a vector to a
 whole line, lane by lane, in binary32 or bfloat16, with their own adder per
 pipeline and a limit on the write data store entries they may hold. A patrol
@@ -71,10 +80,17 @@ the estimate of synthesis, and named the tracker's signals in whole words.
 - Chipkill ECC of eight RS(10,8) codewords per line over ten x4 devices, with
   the cross-check of the error location, device marking with erasure
   decoding, and a poison pattern that survives a failed device.
+- An ECC mode for x8 RDIMMs (`MODE.ECC_X8`) on the same codewords: one-DQ
+  errors and one-nibble faults are corrected, a line with a single bad
+  codeword only when its error lies on one DQ, marks name a nibble in both
+  modes, and a failed x8 device is detected and poisoned except in three
+  stated miscorrection cases. Events, records and counters name the x8
+  device, and each record carries its decode mode.
 - Poisoned lines returned with RUSER set or answered with SLVERR, by mode.
 - Demand scrub, and patrol scrub with a programmable interval and range.
 - Error log with per-device counters, a 16-entry record FIFO, a threshold
-  interrupt, and an APB register file. `sw/snd_regs.h` is the register header.
+  interrupt, and an APB register file. A corrected event is counted only
+  under the ECC mode it was decoded in. `sw/snd_regs.h` is the register header.
 - A retained line cache of 16 lines per pipeline, off after reset, which
   keeps the codewords of recently hot lines, written through from the
   encoder, and serves later reads of them without a DRAM read, with lookup
@@ -134,6 +150,30 @@ Test Plan, section 11.3.
 | Line hold in that run, allocation to encoder capture | 128 cycles | 130 to 137 cycles at the pipeline (missed), 129 to 136 from read command to write command | `pipe_vec_hold`, `meas_vec_rmw` |
 | AXI partial writes beside a line with 97 vector ops queued | accepted before a vector op retires | last accepted 765 cycles before the first vector op is answered | `meas_vec_pwrite_beside` |
 
+The ECC mode for x8 RDIMMs adds the figures below. The decoder's latency is
+the requirements' target. The miscorrection fractions are the limits stated
+in the Interface Specification, section 16.6, over every single-beat error
+of both nibbles of an x8 device, and over every stuck value of a whole x8
+device on a line of repeated data.
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| Lone read, scheduler data to RVALID, clean, corrected, UE and poison, x8 mode | same for all, as in x4 mode | 7 cycles for all, as in x4 mode | `meas_decoder_x8` |
+| Single-beat errors of both nibbles of one x8 device, CORRECTED on another nibble | stated | 2.67, 4.89, 5.33, 4.89 and 2.67% for x8 devices 0 to 4 | `make ecc-sweep` |
+| Whole x8 device stuck, line of repeated data, CORRECTED | stated | 3.11% | `make ecc-sweep` |
+| Poisoned lines under every x8 fault class, without a mark and under each mark, decoded CLEAN or CORRECTED | 0 | 0 of 73,110,400 | `make ecc-sweep` |
+| Corrected events of fills decoded before a mode write, counted | 0 | 0 of 8, the 18 of the mode in force counted | `x8_mode_offsets` |
+
+The top-level measuring tests of the first table and `meas_retain_hit`,
+`meas_vec_hit`, `meas_vec_fold` and `meas_vec_contexts` print the same
+figures with `MODE.ECC_X8` set (`dv/lists/x8meas.list`), apart from the
+3 cycles of the register write at their start. The other measuring tests
+were not run in x8 mode.
+
+The random test `vec_limit` holds the vector store limit of 96 entries for
+3,645 and 3,646 cycles in pipelines 0 and 1 among random traffic, and
+`vec_limit_strict` for 39,457 and 24,412 cycles.
+
 The cache is off after reset, so the first table was measured with it off.
 The pipeline tests of the hit latency, folding, dependent FP adds and the RMW
 rates print the same cycles with the cache enabled and no hits
@@ -150,57 +190,61 @@ RTL: 61 are killed by their tests, 5 are proved equivalent and 2 are
 waived (Mutant Table document). M47 is proved at reduced size.
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
-(`make synth-units`). The whole engine at full size, with the patrol repair
-and the vector reduce ops, meets 320 MHz with 88 ps to spare by the estimate
-of synthesis (`make synth`), 638,026 cells. Figures and paths are in the Synthesis and Timing document
+(`make synth-units`). The whole engine at full size, with the x8 ECC mode,
+meets 320 MHz with 5 ps to spare by the estimate of synthesis
+(`make synth`), 643,124 cells. The margin is below the 20 ps to 25 ps by
+which the estimate has moved between runs of equal logic (Known issues). Figures and paths are in the Synthesis and Timing document
 in `syn/`.
 
 ## Layout
 
-The whole engine has 638,026 cells after synthesis, more than ten times the
+The whole engine has 643,124 cells after synthesis, more than ten times the
 40,000 cells up to which a block is laid out whole, so `make pnr` lays it out
 at reduced sizes: 32 tracker entries, 32 line buffers, 64 pool slots,
 16 store entries (12 of them for vector ops), 16 reorder slots and 32
 write-pending slots per pipeline. Every unit and every datapath is kept, the
 retained line caches at their full 16 lines and the vector adders at their
 16 lanes. The table gives the run of `make pnr` on the RTL of this revision
-(commit 34e03c7, whose RTL differs from the tagged one in spaces only), at
-320 MHz, with slacks in picoseconds after routing and extraction.
+(commit 1f3d1a4), at 320 MHz, with slacks in picoseconds after routing and
+extraction.
 
-| Run | Cells | Core area | Utilization | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
-|---|---|---|---|---|---|---|---|---|---|
-| `make pnr` | 436,029 (136 macros) | 175,391 um2 | 42.7% | 365.5 | 34.2 | 1,321.6 | 10.6 | 0 | 0 |
+| Run | Cells | Core area | Utilization | WC setup | WC hold | BC setup | BC hold | Slew and load over limit | Unrouted nets | Router DRC |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `make pnr` | 433,528 (136 macros) | 175,391 um2 | 42.6% | 222.1 | 46.0 | 1,255.9 | 11.9 | 0 | 0 | 0 |
 
 The run passed every criterion of `make pnr` (Synthesis and Timing
-document, section 6): every net routed with no router DRC violation, and
-setup and hold met at the slow (WC) and fast (BC) corners, with minimum and
-maximum delays on every port. The final report of the flow lists 2 pins
-above the slew limit of the libraries, which `make pnr` does not judge. It
-took 96 minutes on 4 cores of a shared machine.
+document, section 6): every net routed with no router DRC violation, setup
+and hold met at the slow (WC) and fast (BC) corners, with minimum and
+maximum delays on every port, and no pin above the slew or capacitance
+limit of the libraries at either corner, where the worst slew is 8.67 ps
+inside the limit. It took about 21 minutes on 4 cores.
 
 `make equiv` proved the routed netlist of the layout above, and its
 synthesized netlist, equal to the RTL at the same sizes, and the routed
-netlist equal to the synthesized one. `make synth gate` ran seven tests on
+netlist equal to the synthesized one. `make synth gate` ran eight tests on
 the full-size netlist of synthesis of this revision from an unknown state:
 every control output was known through and after reset, and `rand_mixed`,
-`err_correctable`, `reset_mid`, `vec_smoke` and a shortened
-`vec_rand_shared` passed against the reference model, with the netlist
-equal to an RTL copy in every compared cycle. These targets run outside
-CI.
+`err_correctable`, `reset_mid`, `vec_smoke`, a shortened `vec_rand_shared`
+and a random x8 run with mode writes every 40 cycles passed against the
+reference model, with the netlist equal to an RTL copy in every compared
+cycle. These targets run outside CI.
 
 ## Building and testing
 
 The test command is
 
 ```
-make lint test elab coverage formal mutants
+make lint test ecc-sweep elab coverage formal mutants
 ```
 
 `make lint` runs Verilator -Wall and slang on the simulation and synthesis
 builds and checks the Verible format. `make test` checks the register header
 against the RTL and runs every test listed in `dv/lists/`, or those named in
 `TESTS`. With `SEEDS` (for example `SEEDS=101-120`) each test runs once on
-every seed given instead of on its list seed. `make elab` reads
+every seed given instead of on its list seed. `make ecc-sweep` decodes every
+fault class of one x8 device under the x8 rules and fails on a
+miscorrection that the specification does not state. It needs the Python
+packages galois and reedsolo, which `.ci/run` installs. `make elab` reads
 the whole design in synthesis and refuses latches, combinational loops and
 undriven or multiply driven nets. `make coverage` runs the test lists in
 Verilator and fails below 90% of lines or branches or on a cover point of
@@ -209,15 +253,15 @@ and fails when its cycle stamps differ from those of the Verilator run.
 `make formal` runs the SymbiYosys proofs
 of `dv/formal/`, listed in the Formal Proofs document. `make mutants` runs the mutant
 table of deliberate one-line faults, each applied to a copy of the RTL
-(Mutant Table document). CI (`.ci/run`) runs these six targets.
+(Mutant Table document). CI (`.ci/run`) runs these seven targets.
 
 Outside CI, `make synth` synthesizes the whole engine and `make synth-units`
 each unit, `make pnr` lays out the reduced engine, `make equiv` proves its
 netlists equal to the RTL, `make gate` runs the gate-level tests on the
 netlist of `make synth`, and `make model` runs the protocol models of the
 ordering protocol, the retained line cache with the repair of a line that
-patrol finds uncorrectable, and the planned vector adds with the write data
-store limit (Protocol Models document),
+patrol finds uncorrectable, and the vector adds with the write data store
+limit and the wait of the atomic source at it (Protocol Models document),
 which need the Debian package `rumur`. `make equiv-release` synthesizes the hazard tracker and the
 write-pending table from the RTL of a released revision (`RELEASE`, `v1.0` by
 default) and proves each netlist equal to the same unit of the work tree.
@@ -242,14 +286,22 @@ the tools document in `tools/`.
 
 The Known Issues document in `doc/` holds, in short:
 
-- the whole engine meets 320 MHz by the estimate of synthesis with 88 ps to
+- the whole engine meets 320 MHz by the estimate of synthesis with 5 ps to
   spare, where the estimate has moved 20 ps to 25 ps between runs of equal
-  logic, and the run before the last change of the RTL missed by 88 ps;
+  logic;
 - the vector reduce ops hold a line 130 cycles from allocation to encoder
   capture against 128, 2 cycles over the plan before the line reaches its
   context, as an integer op does (129);
-- the layout has pins above the slew limit of the libraries, which
-  `make pnr` does not judge;
+- in x8 mode, the miscorrection cases that the specification states for
+  faults of both nibbles of one x8 device, among them the failing case of
+  the review that led to the single-DQ rule, and counters that keep the
+  counts of the old geometry after a mode change;
+- the fault sweep of the x8 mode samples some of its classes, the random x8
+  tests draw no miscorrecting fault, and the proof of the record's mode
+  covers a record that arrives in an empty log only;
+- the re-read of a line after its write completion is sent 3 cycles later
+  than a row of the specification's worst-case latency allows, measured by
+  the tests of the vector store limit, which print it;
 - layout and equivalence cover the engine at reduced sizes, and gate-level
   simulation runs the netlist of synthesis without delays;
 - the renamed hazard tracker is proved equal to release 1.0 by the make
@@ -259,8 +311,7 @@ The Known Issues document in `doc/` holds, in short:
   because their random streams differ, and not in the unit testbenches;
 - mutant M22 is proved equivalent at reduced size only, and the protocol
   models hold the retained line cache and the vector adds at cut-down sizes
-  only, with the runs of the repair and the vector adds made one by one,
-  not in a full `make model`;
+  only;
 - the proof of the retained line cache runs at 4 entries, four of its
   cover points are inferred at the ports, and the random test of the
   repair from the cache checks every repair it sees but cannot tell a patrol
