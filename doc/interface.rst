@@ -810,9 +810,10 @@ K_j       03  06  0C  18  30  60  C0  9D
 ========  ==  ==  ==  ==  ==  ==  ==  ==
 
 When the decoder reports POISON, with or without a mark and in either mode,
-it removes the shares of both data devices from the line data it delivers. The data of a poisoned line is
-therefore the data it was encoded from, with any error on devices 0 to 7
-left in place. For UE the raw data is delivered unchanged.
+it removes the shares of both data devices from the line data it delivers.
+The data of a poisoned line is therefore the data it was encoded from, with
+any error on devices 0 to 7 left in place. For UE the raw data is delivered
+unchanged.
 
 K_j differs per codeword because of errors that repeat one value in every
 codeword, such as a uniform device error. With one constant K in all
