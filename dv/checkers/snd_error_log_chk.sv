@@ -142,8 +142,17 @@ module snd_error_log_chk #(
     a_ce_step : assert property (@(posedge clk) disable iff (!rst_n) check_q |-> count == expect_q)
     else $error("snd_error_log_chk %m: CE counter %0d is %0d, expected %0d", c, count, expect_q);
 
-    a_mode_hold : assert property (@(posedge clk) disable iff (!rst_n)
-        ev_other[c/DEVICES] && !cmd_ce_clear[c] |=> count == $past(count))
+    // Registered here rather than read through $past, which the coverage
+    // build sampled after the counter update
+    logic               hold_q;
+    logic [COUNT_W-1:0] held_q;
+
+    always @(posedge clk) begin
+      hold_q <= ev_other[c/DEVICES] && !cmd_ce_clear[c];
+      held_q <= count;
+    end
+
+    a_mode_hold : assert property (@(posedge clk) disable iff (!rst_n) check_q && hold_q |-> count == held_q)
     else $error("snd_error_log_chk %m: CE counter %0d moved on an event of the other mode", c);
   end
 
