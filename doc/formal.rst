@@ -519,16 +519,16 @@ the task.
      - 11
      - proved
 
-All 85 property instances in 17 tasks passed, 84 proved for every
+All 95 property instances in 17 tasks passed, 94 proved for every
 reachable state and one to its bound, in ``make formal`` of the CI script on
-a clean clone of the revision that adds the patrol repair and the vector
-reduce ops.
+a clean clone of the revision that adds the ECC mode for x8 RDIMMs. The ten
+instances added since release 1.2 are the five new properties of the error
+log in its two tasks.
 
-The two ``snd_error_log`` tasks were run again alone on the revision that
-adds the ECC mode rule, with ``make formal
-FORMAL_SBY=dv/formal/snd_error_log.sby``, and proved all 22 of their
-property instances (41 s with ``abc pdr``, 10 s with ``smtbmc yices``). The
-other groups were not run again on that revision.
+The two ``snd_error_log`` tasks had first been run alone on that revision,
+with ``make formal FORMAL_SBY=dv/formal/snd_error_log.sby``, and proved all
+22 of their property instances (41 s with ``abc pdr``, 10 s with ``smtbmc
+yices``).
 
 4 Planted Faults
 ================

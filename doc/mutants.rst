@@ -894,12 +894,13 @@ killed, 1 proved equivalent``, 78 s).
 
 Of the 76 mutants of the table, 69 are killed by their test, 5 survive and
 are proved equivalent (sections 6.2, 6.3, 6.5, 6.7 and 6.8), 2 survive and
-are waived (section 7), and none is open. The table of release 1.2, M01 to
-M71, ran in ``make mutants`` of the CI script on a clean clone of that
-revision, with 8 rows at a time on a shared machine. It printed ``mutants:
-61 killed, 5 proved equivalent, 2 waived, 0 open, 0 failed (none), 0 not
-yet run, 641 s`` and exited 0. The proofs took 262 s (M19), 106 s (M22),
-528 s (M47), 94 s (M54) and 1 s (M62) of that time.
+are waived (section 7), and none is open. The whole table then ran in
+``make mutants`` of the CI script on a clean clone of this revision, with 8
+rows at a time. It printed ``mutants: 69 killed, 5 proved equivalent, 2
+waived, 0 open, 0 failed (none), 0 not yet run, 624 s`` and exited 0. The
+table of release 1.2, M01 to M71, had printed ``mutants: 61 killed, 5
+proved equivalent, 2 waived, 0 open, 0 failed (none), 0 not yet run,
+641 s`` in the CI script of that revision.
 
 The eight rows of the third draw were first run on their own, after the
 table was committed, with ``make mutants MUTANTS='M34 M35 M36 M37 M38 M39

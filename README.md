@@ -183,10 +183,10 @@ the rate tests above).
 `make coverage` measured 99.9% of the RTL's lines (1,640 of 1,642) and 99.8%
 of its branches (1,089 of 1,091) over every test list, against 90%, and hit
 all 138 cover points of the test plan.
-`make formal` proves 85 properties in 17 tasks at reduced sizes, 84 of them
+`make formal` proves 95 properties in 17 tasks at reduced sizes, 94 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
-`make mutants` runs 68 deliberate one-line faults, each on a copy of the
-RTL: 61 are killed by their tests, 5 are proved equivalent and 2 are
+`make mutants` runs 76 deliberate one-line faults, each on a copy of the
+RTL: 69 are killed by their tests, 5 are proved equivalent and 2 are
 waived (Mutant Table document). M47 is proved at reduced size.
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
