@@ -833,11 +833,16 @@ directed test named builds each case.
 =========
 
 The figures below were measured by ``make coverage`` in the CI script on a
-clean clone of this revision, on a shared 8-core machine. The run built all
-21 testbenches and ran 401 tests in 807 s: 398 passed, and the 3 known issues
+clean clone of this revision, on an 8-core machine. The run built all 21
+testbenches and ran 461 tests in 812 s: 458 passed, and the 3 known issues
 of the lists ran and were not counted. It exited 0. It measured 99.9% of
-lines and 99.8% of branches, every one of the 138 cover points of the plan
+lines and 99.8% of branches, every one of the 148 cover points of the plan
 was hit, and ``cycle_stamps`` gave the same 22 stamp lines in both builds.
+An earlier run on the revision before the last change of the error log
+checker failed 7 tests of the error log and the x8 mode in the coverage
+build only, on an assertion that read the counter through ``$past``, which
+that build sampled after the update. The assertion now compares with a
+registered count.
 
 The line and branch figures of each file are listed below. Files without a
 procedural block or a conditional operator (``snd_top``, ``snd_axi_front``,
@@ -861,18 +866,18 @@ File                               Lines        %       Branches     %
 ``rtl/common/snd_fifo.v``          17/17        100.0   15/15        100.0
 ``rtl/common/snd_ram_1r1w.v``      17/17        100.0   14/14        100.0
 ``rtl/common/snd_rr_arbiter.v``    5/5          100.0   3/3          100.0
-``rtl/ecc/snd_ecc_decoder.v``      76/76        100.0   20/20        100.0
-``rtl/ecc/snd_ecc_encoder.v``      15/15        100.0   8/8          100.0
+``rtl/ecc/snd_ecc_decoder.v``      85/85        100.0   22/22        100.0
+``rtl/ecc/snd_ecc_encoder.v``      15/15        100.0   4/4          100.0
 ``rtl/ecc/snd_gf_mul_const.v``     4/4          100.0   0/0          100.0
 ``rtl/include/snd_gf.vh``          0/0          100.0   0/0          100.0
 ``rtl/mgmt/snd_error_log.v``       47/47        100.0   42/42        100.0
-``rtl/mgmt/snd_regs.v``            167/167      100.0   124/124      100.0
+``rtl/mgmt/snd_regs.v``            168/168      100.0   124/124      100.0
 ``rtl/mgmt/snd_scrubber.v``        36/36        100.0   28/28        100.0
 ``rtl/pipe/snd_buf_ctrl.v``        104/104      100.0   38/38        100.0
 ``rtl/pipe/snd_context_load.v``    79/79        100.0   22/22        100.0
 ``rtl/pipe/snd_entry_table.v``     208/210      99.0    88/90        97.8
 ``rtl/pipe/snd_free_list.v``       26/26        100.0   15/15        100.0
-``rtl/pipe/snd_hazard_tracker.v``  96/96        100.0   103/103      100.0
+``rtl/pipe/snd_hazard_tracker.v``  97/97        100.0   103/103      100.0
 ``rtl/pipe/snd_line_buffer.v``     39/39        100.0   38/38        100.0
 ``rtl/pipe/snd_merge.v``           0/0          100.0   24/24        100.0
 ``rtl/pipe/snd_op_pool.v``         25/25        100.0   19/19        100.0
@@ -885,7 +890,7 @@ File                               Lines        %       Branches     %
 ``rtl/pipe/snd_vec_count.v``       7/7          100.0   2/2          100.0
 ``rtl/pipe/snd_vec_operand.v``     18/18        100.0   14/14        100.0
 ``rtl/pipe/snd_wr_pending.v``      38/38        100.0   16/16        100.0
-Total                              1640/1642    99.9    1089/1091    99.8
+Total                              1651/1653    99.9    1087/1089    99.8
 =================================  ===========  ======  ===========  ======
 
 Line coverage is 99.9% and branch coverage 99.8%, against the target of 90%

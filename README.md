@@ -180,9 +180,9 @@ rates print the same cycles with the cache enabled and no hits
 (`pipe_hit_latency_retain`, `pipe_fold_retain`, `pipe_fadd_chain_retain` and
 the rate tests above).
 
-`make coverage` measured 99.9% of the RTL's lines (1,640 of 1,642) and 99.8%
-of its branches (1,089 of 1,091) over every test list, against 90%, and hit
-all 138 cover points of the test plan.
+`make coverage` measured 99.9% of the RTL's lines (1,651 of 1,653) and 99.8%
+of its branches (1,087 of 1,089) over every test list, against 90%, and hit
+all 148 cover points of the test plan.
 `make formal` proves 95 properties in 17 tasks at reduced sizes, 94 of them
 for every reachable state and the AXI read order to a depth of 10 cycles.
 `make mutants` runs 76 deliberate one-line faults, each on a copy of the
