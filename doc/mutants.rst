@@ -897,7 +897,7 @@ are proved equivalent (sections 6.2, 6.3, 6.5, 6.7 and 6.8), 2 survive and
 are waived (section 7), and none is open. The whole table then ran in
 ``make mutants`` of the CI script on a clean clone of this revision, with 8
 rows at a time. It printed ``mutants: 69 killed, 5 proved equivalent, 2
-waived, 0 open, 0 failed (none), 0 not yet run, 624 s`` and exited 0. The
+waived, 0 open, 0 failed (none), 0 not yet run, 570 s`` and exited 0. The
 table of release 1.2, M01 to M71, had printed ``mutants: 61 killed, 5
 proved equivalent, 2 waived, 0 open, 0 failed (none), 0 not yet run,
 641 s`` in the CI script of that revision.
