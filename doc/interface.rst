@@ -31,7 +31,7 @@ inside the block.
 
 This specification covers everything visible at the ports of ``snd_top``, at
 the registers, and at the observation points inside the pipelines that
-tests use (sections 6.2, 9.5 and 14.6). Features that are specified but not
+tests use (sections 6.2, 9.5, 14.6 and 17.11). Features that are specified but not
 yet built are listed in the Known Issues document.
 
 2 Ports
@@ -132,6 +132,9 @@ Port                   Width  Dir  Meaning
                                    Vector ops: line bytes 16 to 31
 ``amo_req_operand2``   128    in   Vector ops: line bytes 32 to 47
 ``amo_req_operand3``   128    in   Vector ops: line bytes 48 to 63
+``amo_req_src``        8      in   Requester number (section 17.1)
+``amo_req_admit``      256    out  Bit r high: a request of requester r is
+                                   admitted without waiting (17.3)
 ``amo_rsp_valid``      1      out  Response valid
 ``amo_rsp_ready``      1      in   Response ready
 ``amo_rsp_tag``        10     out  Tag of the request
@@ -498,6 +501,8 @@ Signal              Width  Meaning
 ``acc_wdata``       512    PWRITE, FWRITE: write data of the beat
 ``acc_wstrb``       64     PWRITE, FWRITE: strobes of the beat (all ones
                            for FWRITE)
+``acc_src``         8      AMO: requester (section 17.11)
+``acc_class``       2      AMO: class under which it was admitted
 ==================  =====  ===================================================
 
 A field not listed for a kind is undefined. Illegal atomics never appear
@@ -606,6 +611,13 @@ below.
    * - Vector op and any other request on one line
      - Applied in arrival order. The vector op covers every byte, so requests
        behind it see its result (section 15.4).
+   * - Atomics of different classes at one pipeline
+     - Accepted in the order the tracker takes them, which is free. Each
+       class keeps its handshake order, and so does each requester (section
+       17.5).
+   * - Register writes of the admission limits and waiting requests
+     - No admitted request is dropped, recalled or reordered. A held request
+       is admitted or fenced by the values in force (section 17.9).
    * - Vector ops and partial writes on the write data store
      - Both hold entries until they retire or merge. Vector ops hold at most
        96 of the 128 entries of a pipeline, and a vector op at that limit
@@ -1235,6 +1247,16 @@ Offset  Name            Access  Reset         Contents
 0x078   RETAIN_HIT0     RO      0x00000000    Cache hits, subchannel 0
 0x07C   RETAIN_LOOKUP1  RO      0x00000000    Cache lookups, subchannel 1
 0x080   RETAIN_HIT1     RO      0x00000000    Cache hits, subchannel 1
+0x090   ADMIT_CTRL      RW      0x00004000    Admission limits enable, context
+                                              yield count
+0x094   ADMIT_QUERY     RW, RO  0x00000000    Count and effective class of one
+                                              requester
+0x0A0   ADMIT_LIMITn    RW      0x3FFFFFFF    Limits of class n at 0x0A0 + 4n,
+                                              up to 0x0AC
+0x0B0   ADMIT_COUNTn    RO      0x00000000    Outstanding atomics of class n at
+                                              0x0B0 + 4n, up to 0x0BC
+0x0C0   ADMIT_HELDn     WC      0x00000000    Cycles a request of class n was
+                                              held, at 0x0C0 + 4n, up to 0x0CC
 0x100   CE_COUNT        WC      0x00000000    Corrected errors, device d of
                                               subchannel s at 0x100 +
                                               4(10s + d), up to 0x14C
@@ -1242,6 +1264,9 @@ Offset  Name            Access  Reset         Contents
                                               subchannel 0
 0x184   UE_COUNT1       WC      0x00000000    Uncorrectable errors,
                                               subchannel 1
+0x1C0   ADMIT_CLASSn    RW      0x00000000    Classes of requesters 16n to
+                                              16n + 15 at 0x1C0 + 4n, up to
+                                              0x1FC
 ======  ==============  ======  ============  =================================
 
 10.3 Register fields
@@ -1293,6 +1318,24 @@ RETAIN_CTRL     15:8    MIN_OPS       2       Ops of a context turn that make
                                               a residency hot (14.3)
 RETAIN_LOOKUPn  31:0    COUNT         0       Lookups, saturating (14.5)
 RETAIN_HITn     31:0    COUNT         0       Hits, saturating (14.5)
+ADMIT_CTRL      0       ENABLE        0       Admission limits on (17.1)
+ADMIT_CTRL      14:8    YIELD_OPS     64      Ops after which a context yields
+                                              to a waiting line, 0 acting as
+                                              1 (17.7)
+ADMIT_QUERY     7:0     REQUESTER     0       Requester to report
+ADMIT_QUERY     9:8     CLASS         0       Effective class of REQUESTER,
+                                              read only
+ADMIT_QUERY     26:16   COUNT         0       Outstanding atomics of
+                                              REQUESTER, read only
+ADMIT_LIMITn    10:0    REQ           2047    Per requester of class n (17.1)
+ADMIT_LIMITn    21:11   CLASS         2047    All requesters of class n
+ADMIT_LIMITn    29:22   LINES         255     Tracker entries of class n per
+                                              pipeline
+ADMIT_COUNTn    10:0    COUNT         0       Outstanding atomics of class n
+ADMIT_HELDn     31:0    CYCLES        0       Cycles in which the input
+                                              register held a request of
+                                              class n, saturating
+ADMIT_CLASSn    2i+1:2i CLASS_i       0       Class of requester 16n + i
 LOG_STATUS      4:0     COUNT         0       Records held, 0 to 16
 LOG_STATUS      31:16   OVERFLOW      0       Records lost, saturating
 CE_COUNT        15:0    COUNT         0       Events counted, saturating
@@ -1330,6 +1373,14 @@ CE_THRESHOLD    With each corrected event, for events from cycle c+1
 IRQ_ENABLE      Every cycle, for ``irq`` from cycle c+1
 RETAIN_CTRL     ENABLE at every lookup and every write into the cache,
                 from cycle c+1. MIN_OPS when a context turn ends
+ADMIT_CTRL      ENABLE for admission from cycle c+2, YIELD_OPS by every
+                context from cycle c+1 (section 17.9)
+ADMIT_LIMITn    REQ and CLASS for admission from cycle c+2, LINES by the
+                trackers from cycle c+1
+ADMIT_CLASSn    For the effective class of a requester with nothing
+                outstanding, from cycle c+2
+ADMIT_QUERY     REQUESTER from cycle c+1. CLASS and COUNT are those of the
+                cycle of the read's setup phase
 ==============  =============================================================
 
 A request whose port handshake comes after cycle c and that causes a new fill
@@ -1357,7 +1408,8 @@ IRQ_STATUS      Clear the status bits written as 1
 LOG_STATUS      Clear OVERFLOW
 LOG_POP         Remove the head record, if any
 CE_COUNT,       Clear the counter
-UE_COUNTn
+UE_COUNTn,
+ADMIT_HELDn
 ==============  =============================================================
 
 Reset returns every register to its reset value, clears every counter, empties
@@ -1542,15 +1594,17 @@ pipeline are busy, a dirty line whose ops are done keeps its context until
 the next write completion frees a slot (section 6.3), and a line waiting
 READY for that context waits as long in addition.
 
-When no context is free the line waits READY. A context yields after 64
-issued ops while a line waits, so each group of four waiting lines ahead
-adds at most 256s + 8 cycles to T. A line that yields with ops still queued
-adds the same for each further 64 of its ops. Cycles with ``amo_rsp_ready``
+When no context is free the line waits READY. A context yields after
+YIELD_OPS issued ops (64 after reset) while a line waits, and section 17.7
+gives the cycles that each group of four waiting lines ahead adds to T. A
+line that yields with ops still queued adds the same for each further
+YIELD_OPS of its ops. Cycles with ``amo_rsp_ready``
 low add one each.
 
 Between handshake and acceptance a request waits for the requests ahead of
 it in its source at the same pipeline, at most 4 cycles each, because the
-tracker takes its four sources round-robin. Acceptance also waits while the
+tracker takes its four sources round-robin. An atomic also waits for the class
+turns of section 17.5. Acceptance also waits while the
 pipeline lacks a resource the request needs: a pool slot (512), a tracker
 entry (128), a line buffer (64) or, for writes and vector ops, a write data
 store entry (128, of which vector ops hold at most 96, section 15.5). Each of these frees as other lines progress, within the bounds above.
@@ -1652,6 +1706,8 @@ Port                      Cycle 0  From cycle 1
 ``axi_awready``           Low      Rises in cycle 1, as every queue is empty
 ``axi_arready``           Low      Rises in cycle 1, as every queue is empty
 ``amo_req_ready``         Low      Rises in cycle 1, as every queue is empty
+``amo_req_admit``         Ones     Ones, as the limits are off and every
+                                   class intake is empty (section 17.10)
 ``axi_wready``            Low      Rises in the cycle after the first AW
                                    handshake, so in cycle 2 at the earliest
 ``apb_pready``            Low      Rises in cycle 1 and stays high. A setup
@@ -2256,3 +2312,310 @@ to 4 in that order.
 
 The same classes on poisoned lines, without a mark and under a mark on each
 nibble, gave 73,110,400 decodes, every one POISON or UE.
+
+17 Requester Admission Limits
+=============================
+
+17.1 Requesters and classes
+---------------------------
+
+Every atomic request carries the number of its requester on
+``amo_req_src`` (0 to 255), as assigned by the home node to each core,
+accelerator or I/O agent. The table ADMIT_CLASS gives each requester one of
+four classes, 0 to 3. The requester and class under which a request is
+counted travel with it through the engine to its response.
+
+Each class c has three limits in ADMIT_LIMITc, listed below. All three
+reset to their largest value, at which they never hold a request back, and
+they act only while ADMIT_CTRL.ENABLE is set. ENABLE resets to 0, so after
+reset the engine behaves as described in the sections before this one.
+
+==========  ==================================================================
+Limit       Bounds
+==========  ==================================================================
+REQ         Atomics outstanding for one requester of the class
+CLASS       Atomics outstanding for all requesters of the class together
+LINES       Tracker entries allocated by atomics of the class, per pipeline
+==========  ==================================================================
+
+A REQ or CLASS limit of 0 fences the requesters of the class off (section
+17.4). AXI requests and scrub requests are never subject to these limits.
+
+17.2 Counting
+-------------
+
+An atomic request, vector ops and DECERR requests included, is outstanding
+from its admission (section 17.4) to its response handshake on ``amo_rsp``.
+The engine keeps a count of outstanding requests for every requester and for
+every class, engine-wide, whether or not ENABLE is set, so the limits start
+from exact counts when they are enabled in mid-traffic. An admission raises
+the count of its requester and of its class at the end of its cycle, and a
+response handshake lowers the counts under which its request was admitted at
+the end of its cycle. A fenced request is never counted, and its DECERR
+response lowers nothing. At most one admission and one response happen in a
+cycle. The engine holds fewer than 2,048 atomic requests at once, so the
+11-bit counts never wrap or saturate.
+
+Each requester has an effective class. In a cycle in which the count of
+requester r is zero, its effective class is its ADMIT_CLASS entry of the
+cycle before. While the count is above zero the effective class keeps its
+value. A request is counted under the effective class of its requester in
+the cycle of its admission. A class write therefore takes effect for a
+requester only when it has nothing outstanding, and all the requests that a
+requester has outstanding at one time are of one class.
+
+17.3 Admit vector
+-----------------
+
+The output ``amo_req_admit`` has one bit per requester. Bit r is high in
+cycle t when a request of requester r presented in cycle t would be admitted
+without waiting. With e the effective class of r in cycle t, it is
+
+    admit_r(t) = ROOM_e(t) and (not EN or (N_r(t) < REQ_e and N_e(t) < CLASS_e))
+
+where N_r(t) and N_e(t) are the counts of requester r and class e at the
+start of cycle t (every admission and response of cycle t-1 included), EN,
+REQ_e and CLASS_e are the register values of cycle t-1, and ROOM_e(t) is high
+when the class intake of e has a free place in both pipelines at the start
+of cycle t (section 17.5). The bit counts every request already taken by the
+port, so it is exact, not a hint. It says nothing about ``amo_req_ready``.
+
+``amo_req_admit`` comes from flops, and the flops reset to all ones, which
+matches the reset state of the limits. The bits therefore follow the rule
+from cycle 0, in which every class intake is empty and ENABLE is 0.
+
+17.4 Admission at the port
+--------------------------
+
+At a request handshake in cycle t the port captures bit ``amo_req_src`` of
+``amo_req_admit``. Let e be the effective class of the requester in cycle t.
+The request is treated as listed below.
+
+==================================  ==========================================
+Handshake in cycle t                Outcome
+==================================  ==========================================
+Admit bit high                      Admitted in cycle t, with no further
+                                    check. A legal request enters the class
+                                    intake e of its pipeline, an illegal one
+                                    is answered DECERR (section 4.5). Counted
+Admit bit low, ENABLE set and       Fenced. Answered DECERR, not counted, not
+REQ_e or CLASS_e zero (values of    held
+cycle t-1)
+Admit bit low, not fenced           Held in the port's input register from
+                                    cycle t+1
+==================================  ==========================================
+
+A held request is checked again in every cycle u from t+1 on, against its
+requester's effective class e in cycle u. It is answered DECERR, not
+counted, if it is fenced by the values of cycle u-1. Otherwise it is
+admitted in cycle u when bit r of ``amo_req_admit`` is high in cycle u, as
+if it were presented again. A fenced or illegal request also needs a place
+in the DECERR queue, which is always free unless DECERR responses are held
+back by ``amo_rsp_ready``. The request leaves the input register in the
+cycle it is admitted or fenced.
+
+``amo_req_ready`` is high in a cycle when the engine is out of reset (section
+13), the input register is empty and the port's queues have room. It is low
+from the cycle after a handshake with a low admit bit that is not fenced
+until the cycle after the held request leaves. It comes from flops, so no
+combinational path runs from the request inputs to it. A request taken with
+its admit bit high never waits in the input register, so an upstream that
+presents only requesters whose bits are high is never held back by the
+traffic of another requester at the port. The admit bits of the other
+requesters keep following the rule while a request is held.
+
+The admission and its counter update sit in the handshake cycle, so no cycle
+is added to any latency of section 12, 14 or 15. A request admitted with its
+bit high in cycle t is in its pipeline's class intake in cycle t+1, as a
+request of release 1.3 was in the pipeline's atomic intake.
+
+17.5 Class intakes and order
+----------------------------
+
+Each pipeline has one atomic intake per class, of 4 places. A place of
+class e in pipeline p is taken in the cycle a legal request of the class is
+admitted for that pipeline, and given back in the second cycle after the
+tracker accepts the request. ROOM_e(t) is high when class e holds fewer than
+4 places in each pipeline at the start of cycle t. With one requester of a
+class sending to one pipeline, four places sustain one request per cycle.
+
+The atomic source of each tracker takes the class intakes round-robin. A
+class whose head request is refused for a pool slot, a tracker entry, a
+line buffer, a write data store entry, the vector store limit (section 15.5)
+or its LINES limit (section 17.6) is left out of the pick until that
+resource frees, and the other classes go on. The rule of section 15.5 for a
+vector op at the store limit holds per class intake: the one refused
+presentation, and from the next cycle on only the intake of the waiting op
+left out, until it can take an entry.
+
+The order of requests is listed below. It adds to section 6.1.
+
+* Requests of one class to one pipeline are accepted in handshake order.
+* All the outstanding requests of one requester are of one class (section
+  17.2), so a requester's requests to one pipeline keep their handshake
+  order, across class writes too.
+* Requests of different classes meet at the tracker in the order it accepts
+  them, which is free, as between requests of different sources. The
+  accept interface shows that order (section 17.11).
+
+A request waits between handshake and acceptance for the requests ahead of
+it in its class intake, each at most 4 cycles of class turns times 4
+cycles of source turns, and for the resources its own class lacks.
+
+17.6 Lines
+----------
+
+Each tracker entry records the class of the atomic that allocated it, until
+the entry is freed. Entries allocated by AXI reads, AXI writes and scrub
+requests belong to no class. Each pipeline counts the entries that each
+class holds. With ENABLE set, an atomic that misses its tracker while its
+class holds LINES entries of the pipeline is refused as for an exhausted
+resource, and its class intake waits until an entry of its class is freed
+in that pipeline, or the limit or ENABLE changes. A request that joins an
+entry already held allocates nothing and is never refused by LINES.
+
+A LINES limit also bounds the line buffers that the misses of one class can
+hold in a pipeline. With the LINES limits of all classes summing to at most
+56, atomics alone never bring the free buffers of a pipeline below the 8
+that trigger early write-backs of idle lines (section 11.2).
+
+17.7 Context yield
+------------------
+
+A context that has issued YIELD_OPS ops (ADMIT_CTRL, reset 64) in its turn
+while a READY line of its pipeline waits for a context ends its turn after
+its ops retire, as in section 12.2. The field reads back as written. A value
+of 0 acts as 1, so the smallest legal value is 1, which ends a turn after
+each op while a line waits. The value is sampled in every cycle by every
+context, and a turn that has already issued at least the new value of ops
+ends at its next op boundary. YIELD_OPS acts whether or not ENABLE is set.
+
+With Y the value in force, the bounds of section 12.2 become the following.
+Each group of four waiting lines ahead of a READY line adds at most
+Y·max(4s, 6) + 8 cycles to T, and a line that yields with ops still queued
+adds the same for each further Y of its ops. At the reset value 64 this is
+the bound of release 1.3 for integer ops. A small value shortens the wait of
+a line for a context and lowers the rate of a hot line, whose ops then share
+the contexts with every waiting line.
+
+17.8 What the limits isolate
+----------------------------
+
+The limits bound occupancy, not rate. REQ and CLASS bound the pool slots,
+response queue places and intake places that the requests of a requester or
+class can hold, and LINES bounds the tracker entries and line buffers that
+their misses hold. The class intakes keep one class's wait for a resource
+from holding back the atomics of another class. The tracker still shares its
+acceptance between its four sources and the classes, and DRAM bandwidth is
+the scheduler's, so a class at its limits still takes its share of both.
+
+AXI traffic is not limited. The AXI channels carry no requester number, and
+a held AXI transfer would hold every transfer behind it on the channel,
+whoever sent it. The home node's AXI traffic is bounded in each pipeline by
+the 80 reorder slots of its reads and the 128 write data store entries of
+its queued writes.
+
+Admitted atomics never wait for a pool slot when the CLASS limits of the
+four classes sum to at most 304 and patrol scrub is off, because AXI reads
+and writes then hold at most 80 + 128 slots of a pipeline. They never cause
+an early write-back when, in addition, the LINES limits sum to at most 56
+and AXI requests hold no line buffer.
+
+17.9 Register writes with requests waiting and outstanding
+----------------------------------------------------------
+
+A write in the access phase of cycle c holds the new value from cycle c+1,
+as every register does (section 10.4), and is in force for the admit bits
+and for admission from cycle c+2. No write drops, recalls or reorders a
+request that was admitted. The effect of each write is listed below.
+
+=================  ===========================================================
+Write              Effect
+=================  ===========================================================
+Lower REQ or       Admissions from cycle c+2 see the new limit. A count above
+CLASS              it stays until responses bring it down, and never rises
+                   meanwhile. A request taken in cycle c+1 with its bit high
+                   is admitted and can take a count past the new limit by one
+Raise REQ or       Admit bits rise from cycle c+2. A held request of the
+CLASS              class is admitted from cycle c+2 when its bit is high
+REQ or CLASS to 0  The class is fenced from cycle c+2. A held request of it
+                   is answered DECERR, outstanding requests are answered as
+                   usual
+LINES              The tracker refuses by the new limit from cycle c+1, and a
+                   class intake waiting for LINES is checked again
+ENABLE set         Limits in force from cycle c+2, against the exact counts
+ENABLE clear       Admit bits depend on intake room alone from cycle c+2. A
+                   held request is admitted once its class intake has room
+ADMIT_CLASS        Effective class of a requester with count 0 changes from
+                   cycle c+2. A requester with requests outstanding keeps its
+                   class until its count is 0
+YIELD_OPS          Sampled by the contexts from cycle c+1
+=================  ===========================================================
+
+17.10 Reset
+-----------
+
+Reset clears every count and every held request, because every request in
+the engine is dropped. The effective class of every requester is 0, as is
+every ADMIT_CLASS entry, and the limits and ENABLE return to their reset
+values. ``amo_req_admit`` is all ones during reset and in cycle 0. A request
+presented in cycle 1 of a requester whose bit is high is admitted at its
+handshake.
+
+17.11 Observation points
+------------------------
+
+The port shows each admission and each fenced request on outputs of
+``snd_amo_port``, reached in a testbench as ``<top>.u_amo_port.adm_*``. The
+accept interface of each pipeline (section 6.2) gains the requester and
+class of each accepted atomic. The room of the class intakes is an output of
+``snd_admit``, reached as ``<top>.u_admit.room``. The signals are listed
+below.
+
+=================  =====  =====================================================
+Signal             Width  Meaning
+=================  =====  =====================================================
+``adm_valid``      1      A request is admitted or fenced in this cycle
+``adm_src``        8      Its requester
+``adm_class``      2      The effective class under which it is admitted or
+                          fenced
+``adm_counted``    1      Admitted and counted (0 for a fenced request)
+``adm_held``       1      It leaves the input register (0 for a request
+                          admitted at its handshake)
+``room``           4      ROOM_e(t) of each class e, bit e
+``acc_src``        8      AMO: requester of the accepted atomic
+``acc_class``      2      AMO: class under which it was admitted
+=================  =====  =====================================================
+
+17.12 Targets
+-------------
+
+The figures of the admission limits are listed below. The victims of each
+case are 16 requesters of another class sending integer atomics to their own
+buffered lines on both pipelines. The upstream presents only requesters
+whose admit bits are high, AXI is idle and ``amo_rsp_ready`` is high. Every
+target of sections 12, 14, 15 and 16 keeps its figure with ENABLE clear and
+with ENABLE set at the reset values of the limits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Figure
+   * - Admission rule, while ENABLE is set
+     - An admission raises only counts that are below the limits in force at
+       its handshake, and a count above its limit never rises
+   * - Aggressor keeping its REQ limit of 32 binary64 FADDs queued on one
+       hot line of pipeline 0
+     - Every victim atomic responds within 16 cycles of its presentation
+   * - The same with vector ops and a CLASS limit above 96, so that
+       vector ops hold VEC_STORE_MAX entries
+     - Every victim atomic responds within 16 cycles of its presentation
+   * - Aggressor sending atomics to distinct lines that miss, LINES 32
+     - Every victim atomic responds within 16 cycles of its presentation,
+       and no victim line is written back early
+   * - Aggressor keeping ops queued on four hot lines of pipeline 0,
+       YIELD_OPS 1
+     - Every victim atomic within the bound of section 17.7 and within 64
+       cycles of its presentation
