@@ -68,6 +68,17 @@ localparam RETAIN_W      = 4;
 localparam RETAIN_OPS_W  = 8;
 localparam RETAIN_CNT_W  = 32;
 
+// Requester admission
+localparam SRC_W         = 8;
+localparam REQUESTERS    = 256;
+localparam CLASSES       = 4;
+localparam CLASS_W       = 2;
+localparam ADMIT_CNT_W   = 11;   // outstanding atomics, 0..2047, never wraps
+localparam LINES_LIM_W   = 8;    // LINES limit field
+localparam YIELD_W       = 7;    // YIELD_OPS field
+localparam HELD_W        = 32;
+localparam CLASS_DEPTH   = 4;    // places of one class intake per pipeline
+
 // Configuration
 localparam WB_DELAY_W    = 16;
 localparam PATROL_IVL_W  = 24;
