@@ -40,7 +40,9 @@ localparam PAY_REF_LSB = PAY_SIZE_LSB + SIZE_W;
 localparam PAY_STORE_LSB = PAY_REF_LSB + TAG_W;
 localparam PAY_OPND0_LSB = PAY_STORE_LSB + STORE_W;
 localparam PAY_OPND1_LSB = PAY_OPND0_LSB + OPND_W;
-localparam PAY_W = PAY_OPND1_LSB + OPND_W;
+localparam PAY_SRC_LSB = PAY_OPND1_LSB + OPND_W;
+localparam PAY_CLASS_LSB = PAY_SRC_LSB + SRC_W;
+localparam PAY_W = PAY_CLASS_LSB + CLASS_W;
 
 // Queued op in a context: payload and its pool slot
 localparam QOP_SLOT_LSB = PAY_W;
@@ -57,7 +59,7 @@ localparam OPQ_CNT_W = 2;
 localparam TAKEN_W = 7;  // ops taken by a context, saturating
 localparam RSPQ_DEPTH = 8;
 localparam RSPQ_CNT_W = 4;
-localparam RSP_W = TAG_W + OPND_W + STATUS_W;
+localparam RSP_W = SRC_W + CLASS_W + TAG_W + OPND_W + STATUS_W;
 localparam FP_STAGES = 3;
 
 // Scrubber weight: cycles a waiting scrub request yields before it must win

@@ -19,6 +19,7 @@ module snd_pipe #(
     cfg_mark_device,
     cfg_retain_enable,
     cfg_retain_min_ops,
+    cfg_yield_ops,
     amo_valid,
     amo_ready,
     amo_line,
@@ -53,6 +54,8 @@ module snd_pipe #(
     rsp_tag,
     rsp_data,
     rsp_status,
+    rsp_src,
+    rsp_class,
     err_valid,
     err_line,
     err_status,
@@ -111,6 +114,7 @@ module snd_pipe #(
   input wire [DEV_W-1:0] cfg_mark_device;
   input wire cfg_retain_enable;
   input wire [RETAIN_OPS_W-1:0] cfg_retain_min_ops;
+  input wire [YIELD_W-1:0] cfg_yield_ops;
 
   // Atomic intake
   input wire amo_valid;
@@ -157,6 +161,8 @@ module snd_pipe #(
   output wire [TAG_W-1:0] rsp_tag;
   output wire [OPND_W-1:0] rsp_data;
   output wire [STATUS_W-1:0] rsp_status;
+  output wire [SRC_W-1:0] rsp_src;
+  output wire [CLASS_W-1:0] rsp_class;
 
   // Error events
   output wire err_valid;
@@ -486,6 +492,9 @@ module snd_pipe #(
   assign acc_wstrb    = rq_wstrb;
   assign wr_accept    = trk_accept && ar_grant[SRC_WRITE];
 
+  wire [SRC_W-1:0] rq_src = {SRC_W{1'b0}};  // placeholder until the class intakes land
+  wire [CLASS_W-1:0] rq_class = {CLASS_W{1'b0}};  // placeholder until the class intakes land
+
   // ==========================================================================
   // Units
   // ==========================================================================
@@ -647,9 +656,12 @@ module snd_pipe #(
   // Op pool
   // ==========================================================================
 
-  wire [PAY_W-1:0] rq_payload = {rq_operand1, rq_operand0, store_idx, rq_ref, rq_size, rq_op, rq_offset, rq_kind};
+  wire [PAY_W-1:0] rq_payload = {
+    rq_class, rq_src, rq_operand1, rq_operand0, store_idx, rq_ref, rq_size, rq_op, rq_offset, rq_kind
+  };
+  // A lone read queued ahead of the request that joins it has no requester
   wire [PAY_W-1:0] pre_payload = {
-    {(2 * OPND_W + STORE_W) {1'b0}}, pool_pre_ref, {(SIZE_W + OP_W + OFFSET_W) {1'b0}}, KIND_READ
+    {(CLASS_W + SRC_W + 2 * OPND_W + STORE_W) {1'b0}}, pool_pre_ref, {(SIZE_W + OP_W + OFFSET_W) {1'b0}}, KIND_READ
   };
   wire [PAY_W-1:0] enq_payload = trk_pre ? pre_payload : rq_payload;
 
@@ -935,6 +947,7 @@ module snd_pipe #(
       .cfg_strict      (cfg_strict),
       .cfg_ue_error    (cfg_ue_error),
       .cfg_min_ops     (cfg_retain_min_ops),
+      .cfg_yield_ops   (cfg_yield_ops),
       .ready_any       (trk_ready_any),
       .rob_busy        (trk_rob_busy),
       .ld_valid        (trk_ld_valid),
@@ -999,7 +1012,9 @@ module snd_pipe #(
       .rsp_ready       (rsp_ready),
       .rsp_tag         (rsp_tag),
       .rsp_data        (rsp_data),
-      .rsp_status      (rsp_status)
+      .rsp_status      (rsp_status),
+      .rsp_src         (rsp_src),
+      .rsp_class       (rsp_class)
   );
 
   // ==========================================================================

@@ -8,6 +8,7 @@ module snd_replay_seq (
     cfg_strict,
     cfg_ue_error,
     cfg_min_ops,
+    cfg_yield_ops,
     ready_any,
     rob_busy,
     ld_valid,
@@ -72,7 +73,9 @@ module snd_replay_seq (
     rsp_ready,
     rsp_tag,
     rsp_data,
-    rsp_status
+    rsp_status,
+    rsp_src,
+    rsp_class
 );
 
   `include "snd_params.vh"
@@ -84,6 +87,7 @@ module snd_replay_seq (
   input wire cfg_strict;
   input wire cfg_ue_error;
   input wire [RETAIN_OPS_W-1:0] cfg_min_ops;
+  input wire [YIELD_W-1:0] cfg_yield_ops;
   input wire ready_any;
   input wire rob_busy;
 
@@ -163,10 +167,19 @@ module snd_replay_seq (
   output wire [TAG_W-1:0] rsp_tag;
   output wire [OPND_W-1:0] rsp_data;
   output wire [STATUS_W-1:0] rsp_status;
+  output wire [SRC_W-1:0] rsp_src;
+  output wire [CLASS_W-1:0] rsp_class;
 
   localparam FP_META_W = CTX_W;
   localparam VEC_META_W = CTX_W + 1;
   localparam [RSPQ_CNT_W:0] RSPQ_LIMIT = RSPQ_DEPTH;
+
+  // Response queue word
+  localparam RSP_STATUS_LSB = 0;
+  localparam RSP_DATA_LSB = RSP_STATUS_LSB + STATUS_W;
+  localparam RSP_TAG_LSB = RSP_DATA_LSB + OPND_W;
+  localparam RSP_CLASS_LSB = RSP_TAG_LSB + TAG_W;
+  localparam RSP_SRC_LSB = RSP_CLASS_LSB + CLASS_W;
 
   // Byte mask of an op, for overlap with FP adds in flight. Scrubs touch no
   // data, and reads and writes are taken as the whole line.
@@ -228,6 +241,7 @@ module snd_replay_seq (
           .rst_n           (rst_n),
           .cfg_strict      (cfg_strict),
           .cfg_min_ops     (cfg_min_ops),
+          .cfg_yield_ops   (cfg_yield_ops),
           .ready_any       (ready_any),
           .ld_valid        (ld_valid[c]),
           .ld_entry        (ld_entry[c*ENTRY_W+:ENTRY_W]),
@@ -506,6 +520,8 @@ module snd_replay_seq (
   wire [  OPND_W-1:0] sq_s1_opnd0 = sq_s1_qop_q[PAY_OPND0_LSB+:OPND_W];
   wire [  OPND_W-1:0] sq_s1_opnd1 = sq_s1_qop_q[PAY_OPND1_LSB+:OPND_W];
   wire [  SLOT_W-1:0] sq_s1_slot = sq_s1_qop_q[QOP_SLOT_LSB+:SLOT_W];
+  wire [   SRC_W-1:0] sq_s1_src = sq_s1_qop_q[PAY_SRC_LSB+:SRC_W];
+  wire [ CLASS_W-1:0] sq_s1_class = sq_s1_qop_q[PAY_CLASS_LSB+:CLASS_W];
   wire                sq_s1_pw = sq_s1_valid_q && (sq_s1_kind == KIND_PWRITE);
   wire                sq_s1_fw = sq_s1_valid_q && (sq_s1_kind == KIND_FWRITE);
   wire                sq_s1_read = sq_s1_valid_q && (sq_s1_kind == KIND_READ);
@@ -716,7 +732,7 @@ module snd_replay_seq (
   // A vector op answers with data 0 and its status, in its execute stage
   // like every atomic.
   wire [OPND_W-1:0] sq_rsp_data = sq_s1_vec ? {OPND_W{1'b0}} : sq_old_value;
-  wire [RSP_W-1:0] sq_rsp_in = {sq_s1_ref, sq_rsp_data, sq_s1_status};
+  wire [RSP_W-1:0] sq_rsp_in = {sq_s1_src, sq_s1_class, sq_s1_ref, sq_rsp_data, sq_s1_status};
   wire [RSP_W-1:0] sq_rsp_out;
   wire sq_rspq_ready_unused;
 
@@ -735,8 +751,10 @@ module snd_replay_seq (
       .count    (sq_rspq_count)
   );
 
-  assign rsp_tag    = sq_rsp_out[STATUS_W+OPND_W+:TAG_W];
-  assign rsp_data   = sq_rsp_out[STATUS_W+:OPND_W];
-  assign rsp_status = sq_rsp_out[0+:STATUS_W];
+  assign rsp_tag    = sq_rsp_out[RSP_TAG_LSB+:TAG_W];
+  assign rsp_data   = sq_rsp_out[RSP_DATA_LSB+:OPND_W];
+  assign rsp_status = sq_rsp_out[RSP_STATUS_LSB+:STATUS_W];
+  assign rsp_src    = sq_rsp_out[RSP_SRC_LSB+:SRC_W];
+  assign rsp_class  = sq_rsp_out[RSP_CLASS_LSB+:CLASS_W];
 
 endmodule

@@ -7,6 +7,7 @@ module snd_seq_context (
     rst_n,
     cfg_strict,
     cfg_min_ops,
+    cfg_yield_ops,
     ready_any,
     ld_valid,
     ld_entry,
@@ -67,6 +68,7 @@ module snd_seq_context (
   input wire rst_n;
   input wire cfg_strict;
   input wire [RETAIN_OPS_W-1:0] cfg_min_ops;
+  input wire [YIELD_W-1:0] cfg_yield_ops;
   input wire ready_any;
 
   // Load: entry and queue handed over by the tracker
@@ -133,7 +135,6 @@ module snd_seq_context (
   output wire [LINE_W-1:0] data;
 
   localparam [TAKEN_W-1:0] TAKEN_MAX = {TAKEN_W{1'b1}};
-  localparam [TAKEN_W-1:0] YIELD_AT = CTX_OP_LIMIT;
   localparam [OPQ_CNT_W:0] OPQ_FULL = OPQ_DEPTH;
   localparam [RETAIN_OPS_W-1:0] OPS_MAX = {RETAIN_OPS_W{1'b1}};
 
@@ -157,9 +158,13 @@ module snd_seq_context (
   // ==========================================================================
 
   // Strict mode takes one op per fill. In folding mode a context yields once
-  // it has taken its op limit while another line waits for a context.
-  wire                  cx_stop = cx_yield_q || (cx_strict_q && (cx_taken_q != {TAKEN_W{1'b0}})) ||
-      ((cx_taken_q >= YIELD_AT) && ready_any);
+  // it has taken YIELD_OPS ops while another line waits for a context. The
+  // count is compared with the register value in every cycle, so a lowered
+  // value ends a longer turn at once. A count of zero is never at the limit,
+  // which makes a YIELD_OPS of 0 act as 1.
+  wire cx_taken_any = (cx_taken_q != {TAKEN_W{1'b0}});
+  wire cx_at_limit = cx_taken_any && (cx_taken_q >= cfg_yield_ops);
+  wire cx_stop = cx_yield_q || (cx_strict_q && cx_taken_any) || (cx_at_limit && ready_any);
 
   // ==========================================================================
   // Op queue of fetched and forwarded ops
@@ -280,7 +285,7 @@ module snd_seq_context (
         if (cx_take && (cx_taken_q != TAKEN_MAX)) begin
           cx_taken_q <= cx_taken_q + 1'b1;
         end
-        if (cx_active && (cx_taken_q >= YIELD_AT) && ready_any) begin
+        if (cx_active && cx_at_limit && ready_any) begin
           cx_yield_q <= 1'b1;
         end
         if ((cx_state_q == CTX_WAIT) && ln_valid) begin
