@@ -33,6 +33,8 @@ bind snd_pipe snd_pipe_chk #(
     .rsp_tag          (rsp_tag),
     .rsp_data         (rsp_data),
     .rsp_status       (rsp_status),
+    .rsp_src          (rsp_src),
+    .rsp_class        (rsp_class),
     .err_valid        (err_valid),
     .acc_valid        (acc_valid),
     .acc_kind         (acc_kind),

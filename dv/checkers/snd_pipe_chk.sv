@@ -35,6 +35,8 @@ module snd_pipe_chk #(
     input logic [           TAG_W-1:0] rsp_tag,
     input logic [          OPND_W-1:0] rsp_data,
     input logic [                 1:0] rsp_status,
+    input logic [                 7:0] rsp_src,
+    input logic [                 1:0] rsp_class,
     input logic                        err_valid,
     input logic                        acc_valid,
     input logic [                 2:0] acc_kind,
@@ -122,7 +124,8 @@ module snd_pipe_chk #(
   else $error("snd_pipe_chk %m: ready or valid high in reset");
 
   a_rsp_hold : assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid && !rsp_ready |=> rsp_valid && $stable(rsp_tag) && $stable(rsp_data) && $stable(rsp_status))
+      rsp_valid && !rsp_ready |=> rsp_valid && $stable(rsp_tag) && $stable(rsp_data) && $stable(rsp_status) &&
+      $stable(rsp_src) && $stable(rsp_class))
   else $error("snd_pipe_chk %m: response changed before it was taken");
 
   a_known : assert property (@(posedge clk) disable iff (!rst_n)

@@ -39,6 +39,10 @@ dv/checkers/snd_retain_cache_chk.sv
 dv/checkers/snd_retain_cache_bind.sv
 dv/checkers/snd_pipe_chk.sv
 dv/checkers/snd_pipe_bind.sv
+dv/checkers/snd_seq_context_chk.sv
+dv/checkers/snd_seq_context_bind.sv
+dv/checkers/snd_replay_seq_chk.sv
+dv/checkers/snd_replay_seq_bind.sv
 dv/checkers/snd_vec_store_chk.sv
 dv/checkers/snd_vec_store_bind.sv
 dv/checkers/snd_hazard_tracker_chk.sv

@@ -54,6 +54,7 @@ module snd_pipe_dir_tb;
   logic [  3:0] cfg_mark_device = 4'd0;
   logic         cfg_retain_enable = 1'b0;
   logic [  7:0] cfg_retain_min_ops = 8'd2;
+  logic [  6:0] cfg_yield_ops = 7'd64;
 
   logic         amo_valid = 1'b0;
   logic         amo_ready;
@@ -89,6 +90,8 @@ module snd_pipe_dir_tb;
   logic [  9:0] rsp_tag;
   logic [127:0] rsp_data;
   logic [  1:0] rsp_status;
+  logic [  7:0] rsp_src;
+  logic [  1:0] rsp_class;
   logic         err_valid;
   logic [ 32:0] err_line;
   logic [  1:0] err_status;
@@ -142,6 +145,7 @@ module snd_pipe_dir_tb;
       .cfg_mark_device  (cfg_mark_device),
       .cfg_retain_enable (cfg_retain_enable),
       .cfg_retain_min_ops(cfg_retain_min_ops),
+      .cfg_yield_ops    (cfg_yield_ops),
       .amo_valid        (amo_valid),
       .amo_ready        (amo_ready),
       .amo_line         (amo_line),
@@ -176,6 +180,8 @@ module snd_pipe_dir_tb;
       .rsp_tag          (rsp_tag),
       .rsp_data         (rsp_data),
       .rsp_status       (rsp_status),
+      .rsp_src          (rsp_src),
+      .rsp_class        (rsp_class),
       .err_valid        (err_valid),
       .err_line         (err_line),
       .err_status       (err_status),

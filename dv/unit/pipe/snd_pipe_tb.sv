@@ -56,6 +56,7 @@ module snd_pipe_tb;
   logic [  3:0] cfg_mark_device = 4'd0;
   logic         cfg_retain_enable = 1'b0;
   logic [  7:0] cfg_retain_min_ops = 8'd2;
+  logic [  6:0] cfg_yield_ops = 7'd64;
 
   logic         amo_valid = 1'b0;
   logic         amo_ready;
@@ -91,6 +92,8 @@ module snd_pipe_tb;
   logic [  9:0] rsp_tag;
   logic [127:0] rsp_data;
   logic [  1:0] rsp_status;
+  logic [  7:0] rsp_src;
+  logic [  1:0] rsp_class;
   logic         err_valid;
   logic [ 32:0] err_line;
   logic [  1:0] err_status;
@@ -144,6 +147,7 @@ module snd_pipe_tb;
       .cfg_mark_device  (cfg_mark_device),
       .cfg_retain_enable (cfg_retain_enable),
       .cfg_retain_min_ops(cfg_retain_min_ops),
+      .cfg_yield_ops    (cfg_yield_ops),
       .amo_valid        (amo_valid),
       .amo_ready        (amo_ready),
       .amo_line         (amo_line),
@@ -178,6 +182,8 @@ module snd_pipe_tb;
       .rsp_tag          (rsp_tag),
       .rsp_data         (rsp_data),
       .rsp_status       (rsp_status),
+      .rsp_src          (rsp_src),
+      .rsp_class        (rsp_class),
       .err_valid        (err_valid),
       .err_line         (err_line),
       .err_status       (err_status),
@@ -370,6 +376,8 @@ module snd_pipe_tb;
     opnd_t    data;
     int       status;
     int       accept_cycle;
+    bit [7:0] src;
+    bit [1:0] cls;
   } exp_rsp_t;
 
   typedef struct {
@@ -524,6 +532,8 @@ module snd_pipe_tb;
           old = opnd_t'(ref_data[line] >> (8 * acc_offset)) & size_mask(acc_size);
           e.data = old;
           e.accept_cycle = cyc;
+          e.src = r.src;
+          e.cls = r.cls;
           amo_acc_cycle[acc_ref] = cyc;
           if (acc_size == SIZE_LINE) e.data = '0;
           if (ref_poison[line]) begin
@@ -600,6 +610,10 @@ module snd_pipe_tb;
               (e.status == ST_SLVERR && rsp_data != e.data)) begin
             fail($sformatf("tag %0d: response %h status %0d, expected %h status %0d", rsp_tag, rsp_data,
                            rsp_status, e.data, e.status));
+          end
+          if (rsp_src != e.src || rsp_class != e.cls) begin
+            fail($sformatf("tag %0d: response of requester %0d class %0d, the request was of requester %0d class %0d",
+                           rsp_tag, rsp_src, rsp_class, e.src, e.cls));
           end
           exp_rsp.delete(rsp_tag);
           rsp_cycle[rsp_tag] = cyc;
@@ -1748,6 +1762,8 @@ module snd_pipe_tb;
     test_random(4, 12, 6, 3, 2, 1);
   endtask
 
+  `include "snd_pipe_tb_yield.svh"
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1763,6 +1779,7 @@ module snd_pipe_tb;
     if ($test$plusargs("retain")) cfg_retain_enable <= 1;
     if ($value$plusargs("min_ops=%d", seed)) cfg_retain_min_ops <= 8'(seed);
     if ($value$plusargs("wb_delay=%d", seed)) cfg_wb_delay <= 16'(seed);
+    if ($value$plusargs("yield_ops=%d", seed)) cfg_yield_ops <= 7'(seed);
     if ($value$plusargs("ce=%d", seed)) u_dram.ce_pct = seed;
     if ($value$plusargs("lat=%d", seed)) begin
       u_dram.rd_lat_min = seed;
@@ -1803,6 +1820,10 @@ module snd_pipe_tb;
       "errors":         test_errors();
       "reset_mid":      test_reset_mid();
       "exhaust":        test_exhaust();
+      "yield":          test_yield(1'b0);
+      "yield_fp":       test_yield(1'b1);
+      "yield_lower":    test_yield_lower();
+      "yield_switch":   test_yield_switch();
       "retain_latency": test_retain_latency();
       "retain_toggle":  test_retain_toggle();
       "retain_min_ops": test_retain_min_ops();
