@@ -507,8 +507,8 @@ result is in it. A save or a release waits one more cycle. By the stage count a
 line with one FP add then holds a context for 7 cycles from its READY load, so
 four contexts carry more than 0.5 lines per cycle.
 
-A context that has taken 64 ops while a READY line waits stops taking ops,
-issues what it holds, and yields. Its line is saved as READY with the rest of
+A context that has taken YIELD_OPS ops while a READY line waits stops taking
+ops, issues what it holds, and yields (5.6). Its line is saved as READY with the rest of
 its queue. With no buffer it is written back when dirty, or dropped and read
 again when clean. In strict mode a context takes one op, then ends. A dirty line
 is written back and the rest of the queue waits for a fresh read.
@@ -523,6 +523,66 @@ written back or saved as IDLE by the usual end rules. With no context free it
 is written into a free buffer as IDLE. With neither, the entry goes to REREAD.
 The next fill is corrected again and written back by the same rule, or is
 clean and released.
+
+5.6 Yield count
+---------------
+
+Each context counts the ops it takes in a turn, fetched from the pool or
+forwarded, in a 7-bit counter that saturates at 127 and restarts at every
+load. The op fetched in the cycle of a READY load counts. In every cycle the
+count is compared with ADMIT_CTRL.YIELD_OPS as the register holds it, so a
+write is seen by the contexts in the cycle after its access phase. A context
+whose count is not zero and not below the value stops taking ops while a
+READY line waits in its pipeline, and a yield flag holds it stopped to the
+end of the turn. A count of zero never stops a turn, which makes a value of
+0 act as 1 without a decode of its own.
+
+The count is of ops taken, not issued. Up to three taken ops wait in the op
+queue, and they issue before the turn ends. A turn that has a line waiting
+from its start therefore issues exactly YIELD_OPS ops. A turn that has taken
+more ops than a new, lower value stops taking ops in the cycle after the
+write and ends once the ops in its op queue and in the execute stages have
+retired, at most three ops later.
+
+The compare has two flops as inputs, the register field and the counter. Its
+result meets the READY flag of the entry table, which comes from a 128-bit
+OR and is the later of the two, before the fetch request and the forward
+flag. The limit of release 1.3 was one bit of the counter.
+
+The rest of the yield path is that of release 1.3. FP adds and vector ops in
+flight at a yield retire into their own line before the end, and a line that
+yields with ops still queued is saved as READY with the rest of its queue. A
+strict context stops after one op whatever the value.
+
+With YIELD_OPS below RETAIN_CTRL.MIN_OPS, a turn cut short by a waiting line
+issues too few ops to make its residency hot, so such a line is retained only
+through a turn taken while no line waits. In the hot random traffic of
+``pipe_hot_retain2_yield64`` and ``pipe_hot_retain2_yield1`` (one seed,
+MIN_OPS 2) the cache served 168 hits at a YIELD_OPS of 64 and 38 at 1, and
+the second test is listed as a known issue because it expects 50.
+
+The victim latencies measured by the yield tests of the pipeline testbench
+are listed below. Four hot lines hold the contexts with about 40 ops queued
+each, and victim ops on buffered lines wait READY. The latency runs from
+acceptance to ``rsp_valid``, and the bound is that of the Interface
+Specification, section 17.7, with one response source and three other
+contexts, one cycle less than at the ports. Each figure comes from
+``make test TESTS=<test>``.
+
+=======================  =========  ===========  =====  =====
+Test                     Hot ops    YIELD_OPS    Worst  Bound
+=======================  =========  ===========  =====  =====
+``pipe_yield_64``        Integer    64           243    399
+``pipe_yield_fp_64``     FP add     64           246    399
+``pipe_yield_fp_8``      FP add     8            21     63
+``pipe_yield_1``         Integer    1            8      21
+``pipe_yield_fp_1``      FP add     1            11     21
+``pipe_yield_fp_0``      FP add     0            11     21
+=======================  =========  ===========  =====  =====
+
+In ``pipe_yield_lower`` the value is lowered from 100 to 1 to 4 while a
+victim waits behind turns of about 30 ops, and the victim responds 9 cycles
+after the write in every round, against a bound of 34 to 40.
 
 6. Op pool
 ==========
@@ -541,7 +601,17 @@ ref               10     Tag, or reorder slot of a read
 store             7      Write data store index, also of a vector op's operand
 operand0          128    First operand
 operand1          128    Second operand
+src               8      Requester of an atomic, 0 for other kinds
+class             2      Class under which the atomic was admitted, 0 for
+                         other kinds
 ================  =====  ====================================================
+
+The requester and class of an atomic come with it from its class intake and
+stay with it to its response. The sequencer's response queue holds them
+beside the tag, data and status, and the pipeline presents them on
+``rsp_src`` and ``rsp_class`` with ``rsp_valid``, for every atomic
+including vector ops and POISON or SLVERR answers. A lone read queued ahead
+of the request that joins its entry carries zero in both fields.
 
 Slots and store entries come from count-up free lists: indices are handed out
 in order after reset, and returned indices pass through a RAM queue with a
@@ -566,7 +636,7 @@ Memory                 Size                Ports
 Line buffer, bank 0/1  2 x 32 x 512 bits,  W: fill (first), immediate merge,
                        byte mask           save. R: fill merge (first),
                                            context load, IDLE write-back
-Pool payload           512 x 288 bits      W: enqueue. R: queue walk
+Pool payload           512 x 299 bits      W: enqueue. R: queue walk
 Write data store       128 x 576 bits      W: queued write, vector operand.
                                            R: issue, vector operand
 Slot free queue        512 x 9 bits        W: return. R: prefetch
