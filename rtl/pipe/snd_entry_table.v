@@ -54,6 +54,8 @@ module snd_entry_table (
     wb_line,
     acc_go,
     acc_entry,
+    acc_amo,
+    acc_class,
     acc_wp,
     acc_read,
     acc_fwrite,
@@ -94,7 +96,8 @@ module snd_entry_table (
     rd_line,
     rd_id,
     rd_patrol,
-    rd_ready
+    rd_ready,
+    class_count
 );
 
   `include "snd_params.vh"
@@ -170,6 +173,8 @@ module snd_entry_table (
   // Accept and the lone-read join
   input wire acc_go;
   input wire [ENTRY_W-1:0] acc_entry;
+  input wire acc_amo;
+  input wire [CLASS_W-1:0] acc_class;
   input wire acc_wp;
   input wire acc_read;
   input wire acc_fwrite;
@@ -221,6 +226,9 @@ module snd_entry_table (
   output reg [ENTRY_W-1:0] rd_id;
   output reg rd_patrol;
   input wire rd_ready;
+
+  // Entries held by the atomics of each class
+  output wire [CLASSES*ENT_CNT_W-1:0] class_count;
 
   localparam [ENT_CNT_W-1:0] LOW_ENTRIES = BUF_LOW_MARK;
 
@@ -551,12 +559,100 @@ module snd_entry_table (
   end
 
   // ==========================================================================
+  // Entries of each class
+  // ==========================================================================
+
+  // An entry allocated by an atomic carries its class until it is freed.
+  // The frees below mirror every path to ENT_FREE in the state update that
+  // follows. Each kind of event frees one entry at most, so a class loses at
+  // most four entries in a cycle.
+  reg [ENTRIES-1:0] ent_classed_q;
+  reg [CLASS_W-1:0] ent_class_q[0:ENTRIES-1];
+
+  wire et_dec_free = dec_valid && !to_ctx_s3 &&
+      (lone_s3 ? !(lone_load || lone_save || lone_want) : (empty_s3 && !dirty_s3));
+  wire et_end_free = end_valid && (end_state == ENT_FREE);
+
+  reg [ENTRIES-1:0] et_done_free_v;
+  reg [ENTRIES-1:0] et_freed_v;
+  always @(*) begin
+    for (v = 0; v < ENTRIES; v = v + 1) begin
+      et_done_free_v[v] = et_done_hit_v[v] && (ent_len_q[v] == {QLEN_W{1'b0}});
+      et_freed_v[v] = (et_dec_free && (dec_entry == v[ENTRY_W-1:0])) ||
+          (et_end_free && (end_entry == v[ENTRY_W-1:0])) || (wb_go && (wb_entry == v[ENTRY_W-1:0])) ||
+          et_done_free_v[v];
+    end
+  end
+
+  wire et_alloc = acc_go && !hit;
+
+  reg [ENT_CNT_W-1:0] et_class_cnt_q[0:CLASSES-1];
+  reg [CLASSES-1:0] et_class_take;
+  reg [CLASSES-1:0] et_class_dec;
+  reg [CLASSES-1:0] et_class_end;
+  reg [CLASSES-1:0] et_class_wb;
+  reg [CLASSES-1:0] et_class_done;
+
+  integer k;
+  integer e;
+  always @(*) begin
+    for (k = 0; k < CLASSES; k = k + 1) begin
+      et_class_take[k] = et_alloc && acc_amo && (acc_class == k[CLASS_W-1:0]);
+      et_class_dec[k]  = et_dec_free && ent_classed_q[dec_entry] && (ent_class_q[dec_entry] == k[CLASS_W-1:0]);
+      et_class_end[k]  = et_end_free && ent_classed_q[end_entry] && (ent_class_q[end_entry] == k[CLASS_W-1:0]);
+      et_class_wb[k]   = wb_go && ent_classed_q[wb_entry] && (ent_class_q[wb_entry] == k[CLASS_W-1:0]);
+      et_class_done[k] = 1'b0;
+      for (v = 0; v < ENTRIES; v = v + 1) begin
+        if (et_done_free_v[v] && ent_classed_q[v] && (ent_class_q[v] == k[CLASS_W-1:0])) begin
+          et_class_done[k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_classed_q <= {ENTRIES{1'b0}};
+      for (k = 0; k < CLASSES; k = k + 1) begin
+        et_class_cnt_q[k] <= {ENT_CNT_W{1'b0}};
+      end
+    end else begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (et_alloc && (acc_entry == e[ENTRY_W-1:0])) begin
+          ent_classed_q[e] <= acc_amo;
+        end else if (et_freed_v[e]) begin
+          ent_classed_q[e] <= 1'b0;
+        end
+      end
+      for (k = 0; k < CLASSES; k = k + 1) begin
+        et_class_cnt_q[k] <= et_class_cnt_q[k] + {{(ENT_CNT_W - 1) {1'b0}}, et_class_take[k]} -
+            {{(ENT_CNT_W - 1) {1'b0}}, et_class_dec[k]} - {{(ENT_CNT_W - 1) {1'b0}}, et_class_end[k]} -
+            {{(ENT_CNT_W - 1) {1'b0}}, et_class_wb[k]} - {{(ENT_CNT_W - 1) {1'b0}}, et_class_done[k]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if (et_alloc && (acc_entry == e[ENTRY_W-1:0])) begin
+        ent_class_q[e] <= acc_class;
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < CLASSES; g = g + 1) begin : g_class_count
+      assign class_count[g*ENT_CNT_W+:ENT_CNT_W] = et_class_cnt_q[g];
+    end
+  endgenerate
+
+  // ==========================================================================
   // Entry state
   // ==========================================================================
 
   // Every event below touches its own entry: the same-cycle accept is held
   // off by the collision and same-line checks of the accept decision.
-  integer e;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (e = 0; e < ENTRIES; e = e + 1) begin

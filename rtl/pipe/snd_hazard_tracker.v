@@ -9,15 +9,20 @@ module snd_hazard_tracker (
     cfg_ue_error,
     cfg_demand_scrub,
     cfg_wb_delay,
+    cfg_admit_enable,
+    cfg_limit_lines,
     req_valid,
     req_kind,
     req_line,
     req_rob,
     req_vec,
+    req_class,
     trk_accept,
     trk_pre,
     trk_stall_entry,
     trk_stall_buf,
+    trk_stall_lines,
+    trk_lines_room,
     trk_entry_free,
     trk_buf_free,
     trk_buf_free_next,
@@ -151,6 +156,8 @@ module snd_hazard_tracker (
   input wire cfg_ue_error;
   input wire cfg_demand_scrub;
   input wire [WB_DELAY_W-1:0] cfg_wb_delay;
+  input wire cfg_admit_enable;
+  input wire [CLASSES*LINES_LIM_W-1:0] cfg_limit_lines;
 
   // Presented request
   input wire req_valid;
@@ -158,10 +165,13 @@ module snd_hazard_tracker (
   input wire [SUB_LINE_W-1:0] req_line;
   input wire [ROB_W-1:0] req_rob;
   input wire req_vec;
+  input wire [CLASS_W-1:0] req_class;
   output wire trk_accept;
   output wire trk_pre;
   output wire trk_stall_entry;
   output wire trk_stall_buf;
+  output wire trk_stall_lines;
+  output wire [CLASSES-1:0] trk_lines_room;
   output wire trk_entry_free;
   output wire trk_buf_free;
   output wire trk_buf_free_next;
@@ -577,8 +587,27 @@ module snd_hazard_tracker (
   wire [BUF_W-1:0] tk_alloc_req_buf = tk_alloc_req_bank ? tk_bank_pick1 : tk_bank_pick0;
   wire tk_port_ok = !(tk_hit && tk_hit_merge) || !wr_save[tk_hit_buf[0]];
 
-  wire tk_go = req_valid && !tk_collide && (tk_hit || tk_free_any) && (!tk_need_buf || tk_alloc_req_ok) && tk_port_ok &&
-      (!tk_enq || pool_slot_valid) && (!tk_need_store || store_valid) && (!req_vec || tk_vec_room);
+  // LINES limit: an atomic that would allocate while its class holds its
+  // limit of entries is refused as if no entry were free
+  wire [CLASSES*ENT_CNT_W-1:0] tk_class_count;
+  reg [CLASSES-1:0] tk_lines_full;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < CLASSES; k = k + 1) begin
+      tk_lines_full[k] = cfg_admit_enable &&
+          (tk_class_count[k*ENT_CNT_W+:ENT_CNT_W] >= cfg_limit_lines[k*LINES_LIM_W+:LINES_LIM_W]);
+    end
+  end
+
+  // The refusal is formed without the CAM hit, which then selects it like
+  // the free entry flag, so the accept decision gains no depth
+  wire tk_req_amo = (req_kind == KIND_AMO);
+  wire tk_lines_block = tk_req_amo && tk_lines_full[req_class];
+  wire tk_lines_stop = tk_lines_block && !tk_hit;
+
+  wire tk_go = req_valid && !tk_collide && (tk_hit || (tk_free_any && !tk_lines_block)) &&
+      (!tk_need_buf || tk_alloc_req_ok) && tk_port_ok && (!tk_enq || pool_slot_valid) &&
+      (!tk_need_store || store_valid) && (!req_vec || tk_vec_room);
   wire tk_acc = tk_go && !(tk_hit && tk_hit_pre);
   wire tk_pre_go = tk_go && tk_hit && tk_hit_pre;
   wire tk_alloc_buf = tk_go && tk_need_buf;
@@ -588,6 +617,8 @@ module snd_hazard_tracker (
   assign trk_pre           = tk_pre_go;
   assign trk_stall_entry   = req_valid && !tk_hit && !tk_free_any;
   assign trk_stall_buf     = req_valid && tk_need_buf && (tk_bank_has == {BANKS{1'b0}});
+  assign trk_stall_lines   = req_valid && tk_lines_stop;
+  assign trk_lines_room    = ~tk_lines_full;
   assign trk_entry_free    = tk_free_any;
   assign trk_buf_free      = (tk_bank_has != {BANKS{1'b0}});
   assign trk_buf_free_next = (tk_bank_has_next != {BANKS{1'b0}});
@@ -839,6 +870,8 @@ module snd_hazard_tracker (
       .wb_line    (tk_wb_line),
       .acc_go     (tk_go),
       .acc_entry  (tk_target),
+      .acc_amo    (tk_req_amo),
+      .acc_class  (req_class),
       .acc_wp     (tk_wp),
       .acc_read   (tk_req_read),
       .acc_fwrite (tk_req_fwrite),
@@ -879,7 +912,8 @@ module snd_hazard_tracker (
       .rd_line    (rd_line),
       .rd_id      (rd_id),
       .rd_patrol  (rd_patrol),
-      .rd_ready   (rd_ready)
+      .rd_ready   (rd_ready),
+      .class_count(tk_class_count)
   );
 
   snd_context_load u_ctx_load (
