@@ -19,6 +19,8 @@ module snd_pipe #(
     cfg_mark_device,
     cfg_retain_enable,
     cfg_retain_min_ops,
+    cfg_admit_enable,
+    cfg_limit_lines,
     amo_valid,
     amo_ready,
     amo_line,
@@ -30,6 +32,9 @@ module snd_pipe #(
     amo_operand1,
     amo_operand2,
     amo_operand3,
+    amo_src,
+    amo_class,
+    amo_pop,
     rd_valid,
     rd_ready,
     rd_line,
@@ -72,6 +77,8 @@ module snd_pipe #(
     acc_operand3,
     acc_wdata,
     acc_wstrb,
+    acc_src,
+    acc_class,
     ret_lookup_valid,
     ret_hit_valid,
     ret_line,
@@ -111,8 +118,10 @@ module snd_pipe #(
   input wire [DEV_W-1:0] cfg_mark_device;
   input wire cfg_retain_enable;
   input wire [RETAIN_OPS_W-1:0] cfg_retain_min_ops;
+  input wire cfg_admit_enable;
+  input wire [CLASSES*LINES_LIM_W-1:0] cfg_limit_lines;
 
-  // Atomic intake
+  // Atomic intake, one FIFO per class
   input wire amo_valid;
   output wire amo_ready;
   input wire [SUB_LINE_W-1:0] amo_line;
@@ -124,6 +133,9 @@ module snd_pipe #(
   input wire [OPND_W-1:0] amo_operand1;
   input wire [OPND_W-1:0] amo_operand2;
   input wire [OPND_W-1:0] amo_operand3;
+  input wire [SRC_W-1:0] amo_src;
+  input wire [CLASS_W-1:0] amo_class;
+  output wire [CLASSES-1:0] amo_pop;
 
   // AXI read beats
   input wire rd_valid;
@@ -180,6 +192,8 @@ module snd_pipe #(
   output wire [OPND_W-1:0] acc_operand3;
   output wire [LINE_W-1:0] acc_wdata;
   output wire [STRB_W-1:0] acc_wstrb;
+  output wire [SRC_W-1:0] acc_src;
+  output wire [CLASS_W-1:0] acc_class;
 
   // Reads looked up in the retained line cache
   output wire ret_lookup_valid;
@@ -207,9 +221,14 @@ module snd_pipe #(
   localparam SOURCES = 4;
   localparam INTAKE_DEPTH = 2;
   localparam INTAKE_CNT_W = 2;
+  localparam CLASS_CNT_W = $clog2(CLASS_DEPTH + 1);
   localparam AMO_REQ_W = SUB_LINE_W + OFFSET_W + OP_W + SIZE_W + TAG_W + 4 * OPND_W;
+  localparam CLASS_REQ_W = AMO_REQ_W + SRC_W;
   localparam RD_REQ_W = SUB_LINE_W + ROB_W;
   localparam WR_REQ_W = SUB_LINE_W + LINE_W + STRB_W;
+  localparam [SOURCES-1:0] AMO_SOURCE = 4'b0001 << SRC_AMO;
+  localparam [SOURCES-1:0] WRITE_SOURCE = 4'b0001 << SRC_WRITE;
+  localparam [SOURCES-1:0] SCRUB_SOURCE = 4'b0001 << SRC_SCRUB;
 
   // Encoder side data: write-pending slot, line, hot residency, retain
   // write, poisoned line
@@ -226,20 +245,29 @@ module snd_pipe #(
   // Intake
   // ==========================================================================
 
-  wire [   SOURCES-1:0] in_valid;
-  wire [   SOURCES-1:0] in_pop;
-  wire [   SOURCES-1:0] in_ready;
-  wire [ AMO_REQ_W-1:0] in_amo;
-  wire [  RD_REQ_W-1:0] in_rd;
-  wire [  WR_REQ_W-1:0] in_wr;
-  wire [SUB_LINE_W-1:0] in_scrub;
+  // The atomic bits of the source vectors stand for the class intakes as a
+  // whole: valid when any class holds a request, popped with the class in
+  // the class grant. The atomic count is unused.
+  wire [             SOURCES-1:0] in_valid;
+  wire [             SOURCES-1:0] in_pop;
+  wire [             SOURCES-1:0] in_ready;
+  wire [            RD_REQ_W-1:0] in_rd;
+  wire [            WR_REQ_W-1:0] in_wr;
+  wire [          SUB_LINE_W-1:0] in_scrub;
   wire [SOURCES*INTAKE_CNT_W-1:0] in_count;
-  wire [   SOURCES-1:0] in_offer;
+  wire [             SOURCES-1:0] in_offer;
+
+  wire [             CLASSES-1:0] cl_push;
+  wire [             CLASSES-1:0] cl_ready;
+  wire [             CLASSES-1:0] cl_valid;
+  wire [             CLASSES-1:0] cl_pop;
+  wire [ CLASSES*CLASS_REQ_W-1:0] cl_head;
+  wire [ CLASSES*CLASS_CNT_W-1:0] cl_count;
 
   // Readies come from a flop that reset clears, so that rst_n reaches no
   // port as data. They rise in the cycle after the first clock edge that
   // samples rst_n high.
-  reg in_run_q;
+  reg                             in_run_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,24 +282,40 @@ module snd_pipe #(
   assign in_offer[SRC_WRITE] = wr_valid && in_run_q;
   assign in_offer[SRC_SCRUB] = scrub_valid && in_run_q;
 
-  wire [AMO_REQ_W-1:0] in_amo_req = {
-    amo_line, amo_offset, amo_op, amo_size, amo_tag, amo_operand0, amo_operand1, amo_operand2, amo_operand3
+  wire [CLASS_REQ_W-1:0] in_amo_req = {
+    amo_line, amo_offset, amo_op, amo_size, amo_tag, amo_operand0, amo_operand1, amo_operand2, amo_operand3, amo_src
   };
 
-  snd_fifo #(
-      .WIDTH(AMO_REQ_W),
-      .DEPTH(INTAKE_DEPTH)
-  ) u_amo_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (in_offer[SRC_AMO]),
-      .in_ready (in_ready[SRC_AMO]),
-      .in_data  (in_amo_req),
-      .out_valid(in_valid[SRC_AMO]),
-      .out_ready(in_pop[SRC_AMO]),
-      .out_data (in_amo),
-      .count    (in_count[SRC_AMO*INTAKE_CNT_W+:INTAKE_CNT_W])
-  );
+  // Class intakes. The port counts the places of each class and gives a
+  // request only to an intake with room, so amo_ready is the room of the
+  // class presented and never gates a handshake.
+  genvar k;
+  generate
+    for (k = 0; k < CLASSES; k = k + 1) begin : g_class_intake
+      localparam [CLASS_W-1:0] CLASS = k;
+
+      assign cl_push[k] = in_offer[SRC_AMO] && (amo_class == CLASS);
+
+      snd_fifo #(
+          .WIDTH(CLASS_REQ_W),
+          .DEPTH(CLASS_DEPTH)
+      ) u_amo_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (cl_push[k]),
+          .in_ready (cl_ready[k]),
+          .in_data  (in_amo_req),
+          .out_valid(cl_valid[k]),
+          .out_ready(cl_pop[k]),
+          .out_data (cl_head[k*CLASS_REQ_W+:CLASS_REQ_W]),
+          .count    (cl_count[k*CLASS_CNT_W+:CLASS_CNT_W])
+      );
+    end
+  endgenerate
+
+  assign in_valid[SRC_AMO]                            = (cl_valid != {CLASSES{1'b0}});
+  assign in_ready[SRC_AMO]                            = cl_ready[amo_class];
+  assign in_count[SRC_AMO*INTAKE_CNT_W+:INTAKE_CNT_W] = {INTAKE_CNT_W{1'b0}};
 
   snd_fifo #(
       .WIDTH(RD_REQ_W),
@@ -335,6 +379,8 @@ module snd_pipe #(
   wire trk_pre;
   wire trk_stall_entry;
   wire trk_stall_buf;
+  wire trk_stall_lines;
+  wire [CLASSES-1:0] trk_lines_room;
   wire trk_entry_free;
   wire trk_buf_free;
   wire trk_buf_free_next;
@@ -345,18 +391,31 @@ module snd_pipe #(
   // so the other sources go on. A source waiting for a buffer is back in the
   // cycle one is free, because under load a buffer left idle for a cycle
   // between lines costs the RMW rate. The free flag comes from the
-  // registered free flags of the two banks.
+  // registered free flags of the two banks. The atomic source keeps these
+  // flags per class intake instead.
   reg [SOURCES-1:0] ar_wait_entry_q;
   reg [SOURCES-1:0] ar_wait_buf_q;
-  reg ar_wait_vec_q;
   reg [SCRUB_WAIT_W-1:0] ar_scrub_wait_q;
   reg [SOURCES-1:0] ar_grant_q;
 
-  wire [SOURCES-1:0] ar_grant = ar_grant_q;
+  // Class intake waits, and the class whose head the atomic source shows
+  reg [CLASSES-1:0] cl_wait_entry_q;
+  reg [CLASSES-1:0] cl_wait_buf_q;
+  reg [CLASSES-1:0] cl_wait_vec_q;
+  reg [CLASSES-1:0] cl_wait_lines_q;
+  reg [CLASSES-1:0] cl_grant_q;
+  reg [CLASS_W-1:0] cl_index_q;
 
-  wire [SOURCES-1:0] ar_elig = in_valid & ~ar_wait_entry_q & ~(ar_wait_buf_q & {SOURCES{!trk_buf_free}}) &
-      {SOURCES{pool_slot_valid}} & ~({SOURCES{!store_valid}} & (4'b0001 << SRC_WRITE)) &
-      ~({SOURCES{ar_wait_vec_q}} & (4'b0001 << SRC_AMO));
+  wire [SOURCES-1:0] ar_grant = ar_grant_q;
+  wire [CLASSES-1:0] cl_grant = cl_grant_q;
+  wire [CLASSES-1:0] cl_shown = cl_grant & {CLASSES{ar_grant[SRC_AMO]}};
+
+  wire [CLASSES-1:0] cl_elig = cl_valid & ~cl_wait_entry_q & ~(cl_wait_buf_q & {CLASSES{!trk_buf_free}}) &
+      ~cl_wait_vec_q & ~cl_wait_lines_q;
+  wire [SOURCES-1:0] ar_offered = (in_valid & ~AMO_SOURCE) | ((cl_elig != {CLASSES{1'b0}}) ? AMO_SOURCE : 4'b0000);
+
+  wire [SOURCES-1:0] ar_elig = ar_offered & ~ar_wait_entry_q & ~(ar_wait_buf_q & {SOURCES{!trk_buf_free}}) &
+      {SOURCES{pool_slot_valid}} & ~({SOURCES{!store_valid}} & WRITE_SOURCE);
 
   // The scrubber goes when no other source is ready, or when it has waited
   // its turn, so it is never starved.
@@ -366,33 +425,57 @@ module snd_pipe #(
   // The grant is registered. Every input of the source choice is a register,
   // so the choice for the next cycle is made from their next values, and the
   // presented request starts from a flop. The arbiter sees the requests of
-  // the next cycle, so its last grant is the one presented now.
+  // the next cycle, so its last grant is the one presented now. The class
+  // grant is made the same way beside it.
   wire [SOURCES-1:0] ar_wait_entry_next = trk_entry_free ? {SOURCES{1'b0}} :
-      (ar_wait_entry_q | ({SOURCES{trk_stall_entry}} & ar_grant));
+      (ar_wait_entry_q | ({SOURCES{trk_stall_entry}} & ar_grant & ~AMO_SOURCE));
   wire [SOURCES-1:0] ar_wait_buf_next = trk_buf_free ? {SOURCES{1'b0}} :
-      (ar_wait_buf_q | ({SOURCES{trk_stall_buf}} & ar_grant));
+      (ar_wait_buf_q | ({SOURCES{trk_stall_buf}} & ar_grant & ~AMO_SOURCE));
+
+  wire [CLASSES-1:0] cl_wait_entry_next = trk_entry_free ? {CLASSES{1'b0}} :
+      (cl_wait_entry_q | ({CLASSES{trk_stall_entry}} & cl_shown));
+  wire [CLASSES-1:0] cl_wait_buf_next = trk_buf_free ? {CLASSES{1'b0}} :
+      (cl_wait_buf_q | ({CLASSES{trk_stall_buf}} & cl_shown));
 
   // A vector op that finds its pipeline's vector ops at their store limit,
-  // or no store entry free, holds back the atomic source until one retires
+  // or no store entry free, holds back its class intake until one retires
   wire ar_vec_room_next = trk_vec_room_next && store_valid_next;
-  wire ar_wait_vec_next = !ar_vec_room_next && (ar_wait_vec_q || (trk_vec_stall && ar_grant[SRC_AMO]));
+  wire [CLASSES-1:0] cl_wait_vec_next = {CLASSES{!ar_vec_room_next}} &
+      (cl_wait_vec_q | ({CLASSES{trk_vec_stall}} & cl_shown));
+
+  // A class refused at its LINES limit waits until it holds fewer entries,
+  // or the limit or the enable changes
+  wire [CLASSES-1:0] cl_wait_lines_next = ~trk_lines_room & (cl_wait_lines_q | ({CLASSES{trk_stall_lines}} & cl_shown));
 
   reg [SOURCES-1:0] in_valid_next;
+  reg [CLASSES-1:0] cl_valid_next;
   integer src;
+  integer cls;
   always @(*) begin
     for (src = 0; src < SOURCES; src = src + 1) begin
       in_valid_next[src] = (in_offer[src] && in_ready[src]) || (in_count[src*INTAKE_CNT_W+:INTAKE_CNT_W] > 2'd1) ||
           (in_valid[src] && !in_pop[src]);
     end
+    for (cls = 0; cls < CLASSES; cls = cls + 1) begin
+      cl_valid_next[cls] = (cl_push[cls] && cl_ready[cls]) ||
+          (cl_count[cls*CLASS_CNT_W+:CLASS_CNT_W] > {{(CLASS_CNT_W - 1) {1'b0}}, 1'b1}) ||
+          (cl_valid[cls] && !cl_pop[cls]);
+    end
   end
 
-  wire [SOURCES-1:0] ar_elig_next = in_valid_next & ~ar_wait_entry_next &
+  wire [CLASSES-1:0] cl_elig_next = cl_valid_next & ~cl_wait_entry_next &
+      ~(cl_wait_buf_next & {CLASSES{!trk_buf_free_next}}) & ~cl_wait_vec_next & ~cl_wait_lines_next;
+  wire [SOURCES-1:0] ar_offered_next = (in_valid_next & ~AMO_SOURCE) |
+      ((cl_elig_next != {CLASSES{1'b0}}) ? AMO_SOURCE : 4'b0000);
+
+  wire [SOURCES-1:0] ar_elig_next = ar_offered_next & ~ar_wait_entry_next &
       ~(ar_wait_buf_next & {SOURCES{!trk_buf_free_next}}) & {SOURCES{pool_slot_valid_next}} &
-      ~({SOURCES{!store_valid_next}} & (4'b0001 << SRC_WRITE)) & ~({SOURCES{ar_wait_vec_next}} & (4'b0001 << SRC_AMO));
-  wire ar_others_next = (ar_elig_next & ~(4'b0001 << SRC_SCRUB)) != {SOURCES{1'b0}};
+      ~({SOURCES{!store_valid_next}} & WRITE_SOURCE);
+  wire ar_others_next = (ar_elig_next & ~SCRUB_SOURCE) != {SOURCES{1'b0}};
   wire ar_scrub_turn_next = !ar_others_next || (ar_scrub_wait_next == SCRUB_TURN);
-  wire [SOURCES-1:0] ar_req_next = ar_elig_next & ~({SOURCES{!ar_scrub_turn_next}} & (4'b0001 << SRC_SCRUB));
+  wire [SOURCES-1:0] ar_req_next = ar_elig_next & ~({SOURCES{!ar_scrub_turn_next}} & SCRUB_SOURCE);
   wire [SOURCES-1:0] ar_grant_next;
+  wire [CLASSES-1:0] cl_grant_next;
 
   snd_rr_arbiter #(
       .N(SOURCES)
@@ -404,27 +487,86 @@ module snd_pipe #(
       .grant  (ar_grant_next)
   );
 
+  // The class pointer moves only when the atomic source is shown, so the
+  // classes take turns at the atomic source however often it is granted
+  snd_rr_arbiter #(
+      .N(CLASSES)
+  ) u_class_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (cl_elig_next),
+      .advance(ar_grant_next[SRC_AMO]),
+      .grant  (cl_grant_next)
+  );
+
+  reg [CLASS_W-1:0] cl_index_next;
+  always @(*) begin
+    cl_index_next = {CLASS_W{1'b0}};
+    for (cls = 0; cls < CLASSES; cls = cls + 1) begin
+      if (cl_grant_next[cls]) begin
+        cl_index_next = cl_index_next | cls[CLASS_W-1:0];
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_wait_entry_q <= {SOURCES{1'b0}};
       ar_wait_buf_q   <= {SOURCES{1'b0}};
-      ar_wait_vec_q   <= 1'b0;
       ar_scrub_wait_q <= {SCRUB_WAIT_W{1'b0}};
       ar_grant_q      <= {SOURCES{1'b0}};
+      cl_wait_entry_q <= {CLASSES{1'b0}};
+      cl_wait_buf_q   <= {CLASSES{1'b0}};
+      cl_wait_vec_q   <= {CLASSES{1'b0}};
+      cl_wait_lines_q <= {CLASSES{1'b0}};
+      cl_grant_q      <= {CLASSES{1'b0}};
+      cl_index_q      <= {CLASS_W{1'b0}};
     end else begin
       ar_wait_entry_q <= ar_wait_entry_next;
       ar_wait_buf_q   <= ar_wait_buf_next;
-      ar_wait_vec_q   <= ar_wait_vec_next;
       ar_scrub_wait_q <= ar_scrub_wait_next;
       ar_grant_q      <= ar_grant_next;
+      cl_wait_entry_q <= cl_wait_entry_next;
+      cl_wait_buf_q   <= cl_wait_buf_next;
+      cl_wait_vec_q   <= cl_wait_vec_next;
+      cl_wait_lines_q <= cl_wait_lines_next;
+      cl_grant_q      <= cl_grant_next;
+      cl_index_q      <= cl_index_next;
     end
   end
 
   assign in_pop = ar_grant & {SOURCES{trk_accept}};
+  assign cl_pop = cl_shown & {CLASSES{trk_accept}};
+
+  // A place of a class is given back to the port in the cycle after its
+  // request was accepted
+  reg [CLASSES-1:0] cl_given_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cl_given_q <= {CLASSES{1'b0}};
+    end else begin
+      cl_given_q <= cl_pop;
+    end
+  end
+
+  assign amo_pop = cl_given_q;
 
   // ==========================================================================
   // Presented request
   // ==========================================================================
+
+  // Head of the granted class intake, selected by the registered one-hot
+  // class grant
+  reg [CLASS_REQ_W-1:0] in_amo;
+  always @(*) begin
+    in_amo = {CLASS_REQ_W{1'b0}};
+    for (cls = 0; cls < CLASSES; cls = cls + 1) begin
+      if (cl_grant[cls]) begin
+        in_amo = in_amo | cl_head[cls*CLASS_REQ_W+:CLASS_REQ_W];
+      end
+    end
+  end
 
   reg [    KIND_W-1:0] rq_kind;
   reg [SUB_LINE_W-1:0] rq_line;
@@ -438,6 +580,8 @@ module snd_pipe #(
   reg [    OPND_W-1:0] rq_operand3;
   reg [    LINE_W-1:0] rq_wdata;
   reg [    STRB_W-1:0] rq_wstrb;
+  reg [     SRC_W-1:0] rq_src;
+  reg [   CLASS_W-1:0] rq_class;
 
   always @(*) begin
     rq_kind     = KIND_SCRUB;
@@ -452,9 +596,12 @@ module snd_pipe #(
     rq_operand3 = {OPND_W{1'b0}};
     rq_wdata    = {LINE_W{1'b0}};
     rq_wstrb    = {STRB_W{1'b0}};
+    rq_src      = {SRC_W{1'b0}};
+    rq_class    = {CLASS_W{1'b0}};
     if (ar_grant[SRC_AMO]) begin
       rq_kind = KIND_AMO;
-      {rq_line, rq_offset, rq_op, rq_size, rq_ref, rq_operand0, rq_operand1, rq_operand2, rq_operand3} = in_amo;
+      {rq_line, rq_offset, rq_op, rq_size, rq_ref, rq_operand0, rq_operand1, rq_operand2, rq_operand3, rq_src} = in_amo;
+      rq_class = cl_index_q;
       // A vector operand goes to the write data store like write data
       rq_wdata = {rq_operand3, rq_operand2, rq_operand1, rq_operand0};
     end else if (ar_grant[SRC_READ]) begin
@@ -484,6 +631,8 @@ module snd_pipe #(
   assign acc_operand3 = rq_operand3;
   assign acc_wdata    = rq_wdata;
   assign acc_wstrb    = rq_wstrb;
+  assign acc_src      = rq_src;
+  assign acc_class    = rq_class;
   assign wr_accept    = trk_accept && ar_grant[SRC_WRITE];
 
   // ==========================================================================
@@ -699,15 +848,20 @@ module snd_pipe #(
       .cfg_ue_error     (cfg_ue_error),
       .cfg_demand_scrub (cfg_demand_scrub),
       .cfg_wb_delay     (cfg_wb_delay),
+      .cfg_admit_enable (cfg_admit_enable),
+      .cfg_limit_lines  (cfg_limit_lines),
       .req_valid        (rq_valid),
       .req_kind         (rq_kind),
       .req_line         (rq_line),
       .req_rob          (rq_ref[ROB_W-1:0]),
       .req_vec          (rq_vec),
+      .req_class        (rq_class),
       .trk_accept       (trk_accept),
       .trk_pre          (trk_pre),
       .trk_stall_entry  (trk_stall_entry),
       .trk_stall_buf    (trk_stall_buf),
+      .trk_stall_lines  (trk_stall_lines),
+      .trk_lines_room   (trk_lines_room),
       .trk_entry_free   (trk_entry_free),
       .trk_buf_free     (trk_buf_free),
       .trk_buf_free_next(trk_buf_free_next),
