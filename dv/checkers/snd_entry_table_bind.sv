@@ -1,11 +1,14 @@
 // ============================================================================
-// snd_entry_table_bind.sv : binds the read command pick checker
+// snd_entry_table_bind.sv : binds the entry table checker
 // ============================================================================
 
 bind snd_entry_table snd_entry_table_chk #(
     .ENTRIES(ENTRIES),
     .ENTRY_W(ENTRY_W),
-    .LINE_W (SUB_LINE_W)
+    .LINE_W (SUB_LINE_W),
+    .CLASSES(CLASSES),
+    .CLASS_W(CLASS_W),
+    .CNT_W  (ENT_CNT_W)
 ) u_snd_entry_table_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -19,5 +22,8 @@ bind snd_entry_table snd_entry_table_chk #(
     .rd_line    (rd_line),
     .rd_patrol  (rd_patrol),
     .dec_valid  (dec_valid),
-    .dec_entry  (dec_entry)
+    .dec_entry  (dec_entry),
+    .ent_classed(ent_classed_q),
+    .ent_class  (ent_class_q),
+    .class_count(class_count)
 );

@@ -1,11 +1,14 @@
 // ============================================================================
-// snd_entry_table_chk.sv : bound checks of the read command pick
+// snd_entry_table_chk.sv : bound checks of read picks and class counts
 // ============================================================================
 
 module snd_entry_table_chk #(
     parameter int ENTRIES = 128,
     parameter int ENTRY_W = 7,
-    parameter int LINE_W  = 33
+    parameter int LINE_W  = 33,
+    parameter int CLASSES = 4,
+    parameter int CLASS_W = 2,
+    parameter int CNT_W   = 8
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -19,7 +22,10 @@ module snd_entry_table_chk #(
     input logic [ LINE_W-1:0] rd_line,
     input logic               rd_patrol,
     input logic               dec_valid,
-    input logic [ENTRY_W-1:0] dec_entry
+    input logic [ENTRY_W-1:0] dec_entry,
+    input logic [ENTRIES-1:0] ent_classed,
+    input logic [CLASS_W-1:0] ent_class  [0:ENTRIES-1],
+    input logic [CLASSES*CNT_W-1:0] class_count
 );
 
   localparam logic [2:0] ENT_FILL = 3'd1;
@@ -78,6 +84,34 @@ module snd_entry_table_chk #(
     end else begin
       rd_out_q <= (rd_out_q & ~(dec_valid ? (ENTRIES'(1) << dec_entry) : '0)) | rd_taken_v;
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Entries of each class
+  // --------------------------------------------------------------------------
+
+  // Only a live entry carries a class, and every class count equals the
+  // live entries of the class in every cycle, so no path to ENT_FREE is
+  // missed by the count
+  logic [ENTRIES-1:0] classed_free_v;
+  int                 class_held[CLASSES];
+
+  always_comb begin
+    foreach (class_held[c]) class_held[c] = 0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      classed_free_v[e] = ent_classed[e] && (ent_state[e] == 3'd0);
+      if (ent_classed[e] && (ent_state[e] != 3'd0)) class_held[ent_class[e]]++;
+    end
+  end
+
+  a_classed_live : assert property (@(posedge clk) disable iff (!rst_n) classed_free_v == '0)
+  else $error("snd_entry_table_chk %m: free entries %h still carry a class", $sampled(classed_free_v));
+
+  for (genvar g = 0; g < CLASSES; g++) begin : g_class_count
+    a_class_count : assert property (@(posedge clk) disable iff (!rst_n)
+        int'(class_count[g*CNT_W+:CNT_W]) == class_held[g])
+    else $error("snd_entry_table_chk %m: class %0d counts %0d entries and holds %0d", g,
+                $sampled(class_count[g*CNT_W+:CNT_W]), $sampled(class_held[g]));
   end
 
   a_rd_once : assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> !rd_out_q[rd_id])

@@ -12,7 +12,11 @@ bind snd_hazard_tracker snd_hazard_tracker_chk #(
     .WP_W      (WP_W),
     .SLOT_W    (SLOT_W),
     .LINE_W    (SUB_LINE_W),
-    .CONTEXTS  (CONTEXTS)
+    .CONTEXTS  (CONTEXTS),
+    .CLASSES   (CLASSES),
+    .CLASS_W   (CLASS_W),
+    .CNT_W     (ENT_CNT_W),
+    .LIMIT_W   (LINES_LIM_W)
 ) u_snd_hazard_tracker_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -50,5 +54,13 @@ bind snd_hazard_tracker snd_hazard_tracker_chk #(
     .ready_line  (tk_ready_line),
     .ready_buf   (tk_ready_buf),
     .ready_head  (tk_ready_head),
-    .ent_head    (u_table.ent_head_q)
+    .ent_head    (u_table.ent_head_q),
+    .cfg_admit_enable(cfg_admit_enable),
+    .cfg_limit_lines (cfg_limit_lines),
+    .req_kind        (req_kind),
+    .req_class       (req_class),
+    .hit             (tk_hit),
+    .go              (tk_go),
+    .stall_lines     (trk_stall_lines),
+    .class_count     (tk_class_count)
 );

@@ -12,7 +12,11 @@ module snd_hazard_tracker_chk #(
     parameter int WP_W       = 7,
     parameter int SLOT_W     = 9,
     parameter int LINE_W     = 33,
-    parameter int CONTEXTS   = 4
+    parameter int CONTEXTS   = 4,
+    parameter int CLASSES    = 4,
+    parameter int CLASS_W    = 2,
+    parameter int CNT_W      = 8,
+    parameter int LIMIT_W    = 8
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -50,7 +54,17 @@ module snd_hazard_tracker_chk #(
     input logic [          LINE_W-1:0] ready_line,
     input logic [           BUF_W-1:0] ready_buf,
     input logic [          SLOT_W-1:0] ready_head,
-    input logic [          SLOT_W-1:0] ent_head     [0:ENTRIES-1]
+    input logic [          SLOT_W-1:0] ent_head     [0:ENTRIES-1],
+
+    // LINES limit
+    input logic                        cfg_admit_enable,
+    input logic [ CLASSES*LIMIT_W-1:0] cfg_limit_lines,
+    input logic [           2:0]       req_kind,
+    input logic [         CLASS_W-1:0] req_class,
+    input logic                        hit,
+    input logic                        go,
+    input logic                        stall_lines,
+    input logic [   CLASSES*CNT_W-1:0] class_count
 );
 
   localparam int ENT_FREE = 0;
@@ -120,6 +134,44 @@ module snd_hazard_tracker_chk #(
       ready_valid |-> (ent_state[ready_entry] == ENT_READY) && (ready_line == ent_line[ready_entry]) &&
       (ready_buf == ent_buf[ready_entry]) && (ready_head == ent_head[ready_entry]))
   else $error("snd_hazard_tracker_chk %m: READY candidate %0d out of date", ready_entry);
+
+  // An atomic allocates an entry only while its class holds fewer than its
+  // LINES limit, by the register values of its cycle, and a request that
+  // joins an entry is never refused for LINES
+  localparam int KIND_AMO = 3;
+
+  wire [CNT_W-1:0] req_count = class_count[req_class*CNT_W+:CNT_W];
+  wire [LIMIT_W-1:0] req_limit = cfg_limit_lines[req_class*LIMIT_W+:LIMIT_W];
+
+  a_lines_limit : assert property (@(posedge clk) disable iff (!rst_n)
+      go && !hit && (req_kind == KIND_AMO) && cfg_admit_enable |-> req_count < req_limit)
+  else $error("snd_hazard_tracker_chk %m: class %0d allocates an entry holding %0d of its %0d", $sampled(req_class),
+              $sampled(req_count), $sampled(req_limit));
+
+  a_lines_stall : assert property (@(posedge clk) disable iff (!rst_n)
+      stall_lines == (req_valid && !hit && (req_kind == KIND_AMO) && cfg_admit_enable && (req_count >= req_limit)))
+  else $error("snd_hazard_tracker_chk %m: LINES refusal %b for class %0d holding %0d of %0d, hit %b",
+              $sampled(stall_lines), $sampled(req_class), $sampled(req_count), $sampled(req_limit), $sampled(hit));
+
+  // A class count rises only by the allocation of an atomic of the class
+  logic [CLASSES-1:0] class_alloc_d;
+  logic [CLASSES*CNT_W-1:0] class_count_d;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_alloc_d <= '0;
+      class_count_d <= '0;
+    end else begin
+      class_alloc_d <= (go && !hit && (req_kind == KIND_AMO)) ? (CLASSES'(1) << req_class) : '0;
+      class_count_d <= class_count;
+    end
+  end
+
+  for (genvar g = 0; g < CLASSES; g++) begin : g_class_rise
+    a_class_rise : assert property (@(posedge clk) disable iff (!rst_n)
+        class_count[g*CNT_W+:CNT_W] <= class_count_d[g*CNT_W+:CNT_W] + CNT_W'(class_alloc_d[g]))
+    else $error("snd_hazard_tracker_chk %m: class %0d count rose from %0d to %0d without its allocation", g,
+                $sampled(class_count_d[g*CNT_W+:CNT_W]), $sampled(class_count[g*CNT_W+:CNT_W]));
+  end
 
   // Context handover
   generate

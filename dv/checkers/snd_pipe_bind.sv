@@ -17,11 +17,18 @@ bind snd_pipe snd_pipe_chk #(
     .READS_MAX   (ENTRIES),
     .WSLOT_W     (WSLOT_W),
     .SCRUB_WAIT  (SCRUB_WAIT),
-    .SCRUB_WAIT_W(SCRUB_WAIT_W)
+    .SCRUB_WAIT_W(SCRUB_WAIT_W),
+    .CLASSES     (CLASSES),
+    .CLASS_W     (CLASS_W),
+    .CLASS_DEPTH (CLASS_DEPTH),
+    .CLASS_CNT_W (CLASS_CNT_W)
 ) u_snd_pipe_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .amo_valid        (amo_valid),
     .amo_ready        (amo_ready),
+    .amo_class        (amo_class),
+    .amo_pop          (amo_pop),
     .rd_ready         (rd_ready),
     .wr_ready         (wr_ready),
     .scrub_ready      (scrub_ready),
@@ -37,6 +44,7 @@ bind snd_pipe snd_pipe_chk #(
     .acc_valid        (acc_valid),
     .acc_kind         (acc_kind),
     .acc_ref          (acc_ref),
+    .acc_class        (acc_class),
     .sch_rd_cmd_valid (sch_rd_cmd_valid),
     .sch_rd_cmd_addr  (sch_rd_cmd_addr),
     .sch_rd_cmd_id    (sch_rd_cmd_id),
@@ -92,5 +100,15 @@ bind snd_pipe snd_pipe_chk #(
     .err_patrol       (err_patrol),
     .src_elig         (ar_elig),
     .src_scrub_wait   (ar_scrub_wait_q),
-    .src_grant        (ar_grant)
+    .src_grant        (ar_grant),
+    .cls_valid        (cl_valid),
+    .cls_elig         (cl_elig),
+    .cls_grant        (cl_grant),
+    .cls_index        (cl_index_q),
+    .cls_count        (cl_count),
+    .cls_wait_lines   (cl_wait_lines_q),
+    .cls_wait_vec     (cl_wait_vec_q),
+    .lines_room       (trk_lines_room),
+    .stall_lines      (trk_stall_lines),
+    .pool_slot_valid  (pool_slot_valid)
 );

@@ -17,13 +17,20 @@ module snd_pipe_chk #(
     parameter int READS_MAX    = 128,
     parameter int WSLOT_W      = 3,
     parameter int SCRUB_WAIT   = 15,
-    parameter int SCRUB_WAIT_W = 4
+    parameter int SCRUB_WAIT_W = 4,
+    parameter int CLASSES      = 4,
+    parameter int CLASS_W      = 2,
+    parameter int CLASS_DEPTH  = 4,
+    parameter int CLASS_CNT_W  = 3
 ) (
     input logic                        clk,
     input logic                        rst_n,
 
     // Ports
+    input logic                        amo_valid,
     input logic                        amo_ready,
+    input logic [         CLASS_W-1:0] amo_class,
+    input logic [         CLASSES-1:0] amo_pop,
     input logic                        rd_ready,
     input logic                        wr_ready,
     input logic                        scrub_ready,
@@ -39,6 +46,7 @@ module snd_pipe_chk #(
     input logic                        acc_valid,
     input logic [                 2:0] acc_kind,
     input logic [           TAG_W-1:0] acc_ref,
+    input logic [         CLASS_W-1:0] acc_class,
     input logic                        sch_rd_cmd_valid,
     input logic [          LINE_W-1:0] sch_rd_cmd_addr,
     input logic [        SCH_ID_W-1:0] sch_rd_cmd_id,
@@ -102,7 +110,19 @@ module snd_pipe_chk #(
     // Source choice
     input logic [                 3:0] src_elig,
     input logic [    SCRUB_WAIT_W-1:0] src_scrub_wait,
-    input logic [                 3:0] src_grant
+    input logic [                 3:0] src_grant,
+
+    // Class intakes and the LINES wait
+    input logic [         CLASSES-1:0] cls_valid,
+    input logic [         CLASSES-1:0] cls_elig,
+    input logic [         CLASSES-1:0] cls_grant,
+    input logic [         CLASS_W-1:0] cls_index,
+    input logic [CLASSES*CLASS_CNT_W-1:0] cls_count,
+    input logic [         CLASSES-1:0] cls_wait_lines,
+    input logic [         CLASSES-1:0] cls_wait_vec,
+    input logic [         CLASSES-1:0] lines_room,
+    input logic                        stall_lines,
+    input logic                        pool_slot_valid
 );
 
   localparam int KIND_READ = 0;
@@ -125,8 +145,11 @@ module snd_pipe_chk #(
       rsp_valid && !rsp_ready |=> rsp_valid && $stable(rsp_tag) && $stable(rsp_data) && $stable(rsp_status))
   else $error("snd_pipe_chk %m: response changed before it was taken");
 
+  // The atomic ready is the room of the class on amo_class, so it is known
+  // only with a request
   a_known : assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({amo_ready, rd_ready, wr_ready, scrub_ready, rsp_valid, rob_wr_valid, err_valid, acc_valid, wr_accept}))
+      !$isunknown({amo_valid, rd_ready, wr_ready, scrub_ready, rsp_valid, rob_wr_valid, err_valid, acc_valid, wr_accept})
+      && (!amo_valid || !$isunknown({amo_class, amo_ready})))
   else $error("snd_pipe_chk %m: unknown ready or valid");
 
   a_wr_accept : assert property (@(posedge clk) disable iff (!rst_n)
@@ -185,6 +208,93 @@ module snd_pipe_chk #(
   a_src_grant : assert property (@(posedge clk) disable iff (!rst_n) src_grant == rr_choice(src_last_q, src_req))
   else $error("snd_pipe_chk %m: source grant %b, round robin after %0d over %b gives %b", $sampled(src_grant),
               $sampled(src_last_q), $sampled(src_req), rr_choice($sampled(src_last_q), $sampled(src_req)));
+
+  // --------------------------------------------------------------------------
+  // Class intakes
+  // --------------------------------------------------------------------------
+
+  localparam int SRC_AMO = 0;
+
+  // The port counts the places of each class, taken at a request and given
+  // back by amo_pop, and never offers a request to a class without one. The
+  // count must equal the intake's occupancy plus the place being given back.
+  a_class_room : assert property (@(posedge clk) disable iff (!rst_n) amo_valid |-> amo_ready)
+  else $error("snd_pipe_chk %m: atomic of class %0d offered to a full class intake", $sampled(amo_class));
+
+  int  cls_places[CLASSES];
+  logic [CLASSES-1:0] cls_accepted_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (cls_places[c]) cls_places[c] = 0;
+      cls_accepted_q <= '0;
+    end else begin
+      for (int c = 0; c < CLASSES; c++) begin
+        if (cls_places[c] != int'(cls_count[c*CLASS_CNT_W+:CLASS_CNT_W]) + int'(amo_pop[c])) begin
+          $error("snd_pipe_chk %m: class %0d holds %0d places, its intake %0d requests and %0d given back", c,
+                 cls_places[c], cls_count[c*CLASS_CNT_W+:CLASS_CNT_W], amo_pop[c]);
+        end
+        if (cls_places[c] > CLASS_DEPTH) $error("snd_pipe_chk %m: class %0d over its %0d places", c, CLASS_DEPTH);
+        cls_places[c] += int'(amo_valid && amo_ready && (amo_class == c)) - int'(amo_pop[c]);
+      end
+      cls_accepted_q <= (acc_valid && (acc_kind == KIND_AMO)) ? (CLASSES'(1) << acc_class) : '0;
+    end
+  end
+
+  // A place is given back in the cycle after its atomic was accepted
+  a_class_pop : assert property (@(posedge clk) disable iff (!rst_n) amo_pop == cls_accepted_q)
+  else $error("snd_pipe_chk %m: places given back %b, atomics of classes %b accepted in the cycle before",
+              $sampled(amo_pop), $sampled(cls_accepted_q));
+
+  // The class grant is registered from next values like the source grant.
+  // Whenever the atomic source is shown it must be the round-robin choice,
+  // after the class shown last, among the classes eligible now.
+  logic [CLASS_W-1:0] cls_last_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cls_last_q <= CLASS_W'(CLASSES - 1);
+    else if (src_grant[SRC_AMO]) cls_last_q <= cls_index;
+  end
+
+  function automatic logic [CLASSES-1:0] rr_class(input logic [CLASS_W-1:0] last, input logic [CLASSES-1:0] req);
+    for (int k = 1; k <= CLASSES; k++) begin
+      if (req[CLASS_W'(last+k)]) return CLASSES'(1) << CLASS_W'(last + k);
+    end
+    return '0;
+  endfunction
+
+  a_class_grant : assert property (@(posedge clk) disable iff (!rst_n)
+      src_grant[SRC_AMO] |-> (cls_grant == rr_class(cls_last_q, cls_elig)) && (cls_grant == (CLASSES'(1) << cls_index)))
+  else $error("snd_pipe_chk %m: class grant %b index %0d, round robin after %0d over %b gives %b", $sampled(cls_grant),
+              $sampled(cls_index), $sampled(cls_last_q), $sampled(cls_elig), rr_class($sampled(cls_last_q),
+              $sampled(cls_elig)));
+
+  // The atomic source is eligible exactly when one of its classes is, so a
+  // class that waits holds back no other
+  a_class_elig : assert property (@(posedge clk) disable iff (!rst_n)
+      src_elig[SRC_AMO] == ((cls_elig != '0) && pool_slot_valid))
+  else $error("snd_pipe_chk %m: classes eligible %b, pool slot %b, atomic source eligible %b", $sampled(cls_elig),
+              $sampled(pool_slot_valid), $sampled(src_elig[SRC_AMO]));
+
+  // A class refused at its LINES limit waits from the next cycle on, and
+  // goes back in the cycle after its class has room
+  a_lines_refused : assert property (@(posedge clk) disable iff (!rst_n) stall_lines |-> !acc_valid && src_grant[SRC_AMO])
+  else $error("snd_pipe_chk %m: request accepted although refused at the LINES limit");
+
+  a_lines_wait : assert property (@(posedge clk) disable iff (!rst_n)
+      stall_lines |=> cls_wait_lines[$past(cls_index)])
+  else $error("snd_pipe_chk %m: class %0d refused at its LINES limit does not wait", $past(cls_index));
+
+  for (genvar g = 0; g < CLASSES; g++) begin : g_lines_release
+    a_lines_release : assert property (@(posedge clk) disable iff (!rst_n)
+        cls_wait_lines[g] |-> ##1 (cls_wait_lines[g] == !$past(lines_room[g])))
+    else $error("snd_pipe_chk %m: class %0d LINES wait %b with room %b in the cycle before", g,
+                $sampled(cls_wait_lines[g]), $past(lines_room[g]));
+
+    // A vector op refused at the store limit holds back its own class only
+    a_vec_own_class : assert property (@(posedge clk) disable iff (!rst_n)
+        cls_wait_vec[g] |-> !(src_grant[SRC_AMO] && cls_grant[g]))
+    else $error("snd_pipe_chk %m: class %0d shown while its vector op waits for the store", g);
+  end
 
   a_rspq_room : assert property (@(posedge clk) disable iff (!rst_n) rspq_count <= RSPQ_DEPTH)
   else $error("snd_pipe_chk %m: response queue overflow, %0d entries", rspq_count);

@@ -74,7 +74,7 @@ bind snd_pipe snd_pipe_cov #(
     .fp_ctx            (u_seq.sq_fa3_ctx),
     .ctx_end_req       (u_seq.ctx_end_req),
     .vec_count         (u_tracker.u_vec_count.vc_count_q),
-    .vec_source_held   (ar_wait_vec_q),
+    .vec_source_held   (cl_wait_vec_q != '0),
     .s1_vec            (u_seq.sq_s1_vec),
     .vec_forward       (u_seq.sq_vec_fwd),
     .sif_rd_valid      (u_sched_if.rd_valid),
