@@ -159,9 +159,9 @@ module snd_seq_context (
 
   // Strict mode takes one op per fill. In folding mode a context yields once
   // it has taken YIELD_OPS ops while another line waits for a context. The
-  // count is compared with the register value in every cycle, so a lowered
-  // value ends a longer turn at once. A count of zero is never at the limit,
-  // which makes a YIELD_OPS of 0 act as 1.
+  // register value is compared in every cycle, so a turn already past a
+  // lowered value stops taking ops at once. A count of zero is never at the
+  // limit, which makes a YIELD_OPS of 0 act as 1.
   wire cx_taken_any = (cx_taken_q != {TAKEN_W{1'b0}});
   wire cx_at_limit = cx_taken_any && (cx_taken_q >= cfg_yield_ops);
   wire cx_stop = cx_yield_q || (cx_strict_q && cx_taken_any) || (cx_at_limit && ready_any);
