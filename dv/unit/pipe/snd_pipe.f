@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/pipe
 rtl/common/snd_fifo.v
 rtl/common/snd_rr_arbiter.v
 rtl/common/snd_ram_1r1w.v

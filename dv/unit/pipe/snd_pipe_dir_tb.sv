@@ -55,6 +55,8 @@ module snd_pipe_dir_tb;
   logic         cfg_retain_enable = 1'b0;
   logic [  7:0] cfg_retain_min_ops = 8'd2;
   logic [  6:0] cfg_yield_ops = 7'd64;
+  logic         cfg_admit_enable = 1'b0;
+  logic [ 31:0] cfg_limit_lines = '1;
 
   logic         amo_valid = 1'b0;
   logic         amo_ready;
@@ -67,6 +69,9 @@ module snd_pipe_dir_tb;
   logic [127:0] amo_operand1;
   logic [127:0] amo_operand2;
   logic [127:0] amo_operand3;
+  logic [  7:0] amo_src;
+  logic [  1:0] amo_class;
+  logic [  3:0] amo_pop;
   logic         rd_valid = 1'b0;
   logic         rd_ready;
   logic [ 32:0] rd_line;
@@ -111,6 +116,8 @@ module snd_pipe_dir_tb;
   logic [127:0] acc_operand3;
   logic [511:0] acc_wdata;
   logic [ 63:0] acc_wstrb;
+  logic [  7:0] acc_src;
+  logic [  1:0] acc_class;
   logic         ret_lookup_valid;
   logic         ret_hit_valid;
   logic [ 32:0] ret_line;
@@ -145,6 +152,8 @@ module snd_pipe_dir_tb;
       .cfg_mark_device  (cfg_mark_device),
       .cfg_retain_enable (cfg_retain_enable),
       .cfg_retain_min_ops(cfg_retain_min_ops),
+      .cfg_admit_enable (cfg_admit_enable),
+      .cfg_limit_lines  (cfg_limit_lines),
       .cfg_yield_ops    (cfg_yield_ops),
       .amo_valid        (amo_valid),
       .amo_ready        (amo_ready),
@@ -157,6 +166,9 @@ module snd_pipe_dir_tb;
       .amo_operand1     (amo_operand1),
       .amo_operand2     (amo_operand2),
       .amo_operand3     (amo_operand3),
+      .amo_src          (amo_src),
+      .amo_class        (amo_class),
+      .amo_pop          (amo_pop),
       .rd_valid         (rd_valid),
       .rd_ready         (rd_ready),
       .rd_line          (rd_line),
@@ -201,6 +213,8 @@ module snd_pipe_dir_tb;
       .acc_operand3     (acc_operand3),
       .acc_wdata        (acc_wdata),
       .acc_wstrb        (acc_wstrb),
+      .acc_src          (acc_src),
+      .acc_class        (acc_class),
       .ret_lookup_valid (ret_lookup_valid),
       .ret_hit_valid    (ret_hit_valid),
       .ret_line         (ret_line),
@@ -260,15 +274,22 @@ module snd_pipe_dir_tb;
   int         amo_handshake[int];
   int         amo_accepted [int];
 
+  // Places of each class intake, counted as the atomic port counts them:
+  // taken at a handshake and given back by amo_pop
+  localparam int CLASS_PLACES = 4;
+  int amo_places[4];
+
   // Each source presents its head every cycle, no gaps
   always @(posedge clk) begin
     if (!rst_n) begin
       amo_valid   <= 1'b0;
+      foreach (amo_places[c]) amo_places[c] = CLASS_PLACES;
       rd_valid    <= 1'b0;
       wr_valid    <= 1'b0;
       scrub_valid <= 1'b0;
     end else begin
       if (amo_valid && amo_ready) begin
+        amo_places[amo_class]--;
         amo_sent.push_back(amo_q.pop_front());
         amo_handshake[amo_tag] = cyc;
       end
@@ -276,7 +297,8 @@ module snd_pipe_dir_tb;
       if (wr_valid && wr_ready) wr_sent.push_back(wr_q.pop_front());
       if (scrub_valid && scrub_ready) scrub_sent.push_back(scrub_q.pop_front());
 
-      amo_valid <= (amo_q.size() != 0);
+      for (int c = 0; c < 4; c++) if (amo_pop[c]) amo_places[c]++;
+      amo_valid <= (amo_q.size() != 0) && (amo_places[amo_q[0].cls] > 0);
       if (amo_q.size() != 0) begin
         amo_line     <= amo_q[0].line;
         amo_offset   <= amo_q[0].offset;
@@ -287,6 +309,8 @@ module snd_pipe_dir_tb;
         amo_operand1 <= amo_q[0].operand1;
         amo_operand2 <= amo_q[0].operand2;
         amo_operand3 <= amo_q[0].operand3;
+        amo_src      <= amo_q[0].src;
+        amo_class    <= amo_q[0].cls;
       end
       rd_valid <= (rd_q.size() != 0);
       if (rd_q.size() != 0) begin

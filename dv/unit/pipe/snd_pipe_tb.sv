@@ -57,6 +57,8 @@ module snd_pipe_tb;
   logic         cfg_retain_enable = 1'b0;
   logic [  7:0] cfg_retain_min_ops = 8'd2;
   logic [  6:0] cfg_yield_ops = 7'd64;
+  logic         cfg_admit_enable = 1'b0;
+  logic [ 31:0] cfg_limit_lines = '1;
 
   logic         amo_valid = 1'b0;
   logic         amo_ready;
@@ -69,6 +71,9 @@ module snd_pipe_tb;
   logic [127:0] amo_operand1;
   logic [127:0] amo_operand2;
   logic [127:0] amo_operand3;
+  logic [  7:0] amo_src;
+  logic [  1:0] amo_class;
+  logic [  3:0] amo_pop;
   logic         rd_valid = 1'b0;
   logic         rd_ready;
   logic [ 32:0] rd_line;
@@ -113,6 +118,8 @@ module snd_pipe_tb;
   logic [127:0] acc_operand3;
   logic [511:0] acc_wdata;
   logic [ 63:0] acc_wstrb;
+  logic [  7:0] acc_src;
+  logic [  1:0] acc_class;
   logic         ret_lookup_valid;
   logic         ret_hit_valid;
   logic [ 32:0] ret_line;
@@ -147,6 +154,8 @@ module snd_pipe_tb;
       .cfg_mark_device  (cfg_mark_device),
       .cfg_retain_enable (cfg_retain_enable),
       .cfg_retain_min_ops(cfg_retain_min_ops),
+      .cfg_admit_enable (cfg_admit_enable),
+      .cfg_limit_lines  (cfg_limit_lines),
       .cfg_yield_ops    (cfg_yield_ops),
       .amo_valid        (amo_valid),
       .amo_ready        (amo_ready),
@@ -159,6 +168,9 @@ module snd_pipe_tb;
       .amo_operand1     (amo_operand1),
       .amo_operand2     (amo_operand2),
       .amo_operand3     (amo_operand3),
+      .amo_src          (amo_src),
+      .amo_class        (amo_class),
+      .amo_pop          (amo_pop),
       .rd_valid         (rd_valid),
       .rd_ready         (rd_ready),
       .rd_line          (rd_line),
@@ -203,6 +215,8 @@ module snd_pipe_tb;
       .acc_operand3     (acc_operand3),
       .acc_wdata        (acc_wdata),
       .acc_wstrb        (acc_wstrb),
+      .acc_src          (acc_src),
+      .acc_class        (acc_class),
       .ret_lookup_valid (ret_lookup_valid),
       .ret_hit_valid    (ret_hit_valid),
       .ret_line         (ret_line),
@@ -263,14 +277,30 @@ module snd_pipe_tb;
   int  gap_pct = 0;
   int  amo_sent_cycle[int];
 
+  // Requester of an atomic, taken from its tag so that the stimulus draws no
+  // more random numbers than before. One class for every atomic, so that
+  // they keep one order at the tracker.
+  bit [1:0] amo_cls = 2'd0;
+
+  function automatic bit [7:0] request_src(bit [9:0] tag);
+    return tag[7:0] ^ {6'd0, tag[9:8]};
+  endfunction
+
+  // Places of each class intake, counted as the atomic port counts them:
+  // taken at a handshake and given back by amo_pop
+  localparam int CLASS_PLACES = 4;
+  int amo_places[4];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       amo_valid   <= 1'b0;
+      foreach (amo_places[c]) amo_places[c] = CLASS_PLACES;
       rd_valid    <= 1'b0;
       wr_valid    <= 1'b0;
       scrub_valid <= 1'b0;
     end else begin
       if (amo_valid && amo_ready) begin
+        amo_places[amo_class]--;
         amo_sent.push_back(amo_q.pop_front());
         amo_sent_cycle[amo_tag] = cyc;
       end
@@ -278,7 +308,8 @@ module snd_pipe_tb;
       if (wr_valid && wr_ready) wr_sent.push_back(wr_q.pop_front());
       if (scrub_valid && scrub_ready) scrub_sent.push_back(scrub_q.pop_front());
 
-      amo_valid <= (amo_q.size() != 0) && ($urandom_range(99) >= gap_pct);
+      for (int c = 0; c < 4; c++) if (amo_pop[c]) amo_places[c]++;
+      amo_valid <= (amo_q.size() != 0) && ($urandom_range(99) >= gap_pct) && (amo_places[amo_q[0].cls] > 0);
       if (amo_q.size() != 0) begin
         amo_line     <= amo_q[0].line;
         amo_offset   <= amo_q[0].offset;
@@ -289,6 +320,8 @@ module snd_pipe_tb;
         amo_operand1 <= amo_q[0].operand1;
         amo_operand2 <= amo_q[0].operand2;
         amo_operand3 <= amo_q[0].operand3;
+        amo_src      <= amo_q[0].src;
+        amo_class    <= amo_q[0].cls;
       end
       rd_valid <= (rd_q.size() != 0) && ($urandom_range(99) >= gap_pct);
       if (rd_q.size() != 0) begin
@@ -341,6 +374,8 @@ module snd_pipe_tb;
     r.op       = op[3:0];
     r.size     = size[2:0];
     r.tag      = tag;
+    r.src      = request_src(tag);
+    r.cls      = amo_cls;
     r.operand0 = o0;
     r.operand1 = o1;
     amo_q.push_back(r);
@@ -781,6 +816,8 @@ module snd_pipe_tb;
     r.op       = bf16 ? OP_VFADDBF16[3:0] : OP_VFADD32[3:0];
     r.size     = SIZE_LINE[2:0];
     r.tag      = tag;
+    r.src      = request_src(tag);
+    r.cls      = amo_cls;
     r.operand0 = opnd[0+:128];
     r.operand1 = opnd[128+:128];
     r.operand2 = opnd[256+:128];
@@ -1780,6 +1817,7 @@ module snd_pipe_tb;
     if ($value$plusargs("min_ops=%d", seed)) cfg_retain_min_ops <= 8'(seed);
     if ($value$plusargs("wb_delay=%d", seed)) cfg_wb_delay <= 16'(seed);
     if ($value$plusargs("yield_ops=%d", seed)) cfg_yield_ops <= 7'(seed);
+    if ($value$plusargs("amo_class=%d", seed)) amo_cls = 2'(seed);
     if ($value$plusargs("ce=%d", seed)) u_dram.ce_pct = seed;
     if ($value$plusargs("lat=%d", seed)) begin
       u_dram.rd_lat_min = seed;
