@@ -54,6 +54,8 @@ module snd_pipe_dir_tb;
   logic [  3:0] cfg_mark_device = 4'd0;
   logic         cfg_retain_enable = 1'b0;
   logic [  7:0] cfg_retain_min_ops = 8'd2;
+  logic         cfg_admit_enable = 1'b0;
+  logic [ 31:0] cfg_limit_lines = '1;
 
   logic         amo_valid = 1'b0;
   logic         amo_ready;
@@ -66,6 +68,9 @@ module snd_pipe_dir_tb;
   logic [127:0] amo_operand1;
   logic [127:0] amo_operand2;
   logic [127:0] amo_operand3;
+  logic [  7:0] amo_src;
+  logic [  1:0] amo_class;
+  logic [  3:0] amo_pop;
   logic         rd_valid = 1'b0;
   logic         rd_ready;
   logic [ 32:0] rd_line;
@@ -108,6 +113,8 @@ module snd_pipe_dir_tb;
   logic [127:0] acc_operand3;
   logic [511:0] acc_wdata;
   logic [ 63:0] acc_wstrb;
+  logic [  7:0] acc_src;
+  logic [  1:0] acc_class;
   logic         ret_lookup_valid;
   logic         ret_hit_valid;
   logic [ 32:0] ret_line;
@@ -142,6 +149,8 @@ module snd_pipe_dir_tb;
       .cfg_mark_device  (cfg_mark_device),
       .cfg_retain_enable (cfg_retain_enable),
       .cfg_retain_min_ops(cfg_retain_min_ops),
+      .cfg_admit_enable (cfg_admit_enable),
+      .cfg_limit_lines  (cfg_limit_lines),
       .amo_valid        (amo_valid),
       .amo_ready        (amo_ready),
       .amo_line         (amo_line),
@@ -153,6 +162,9 @@ module snd_pipe_dir_tb;
       .amo_operand1     (amo_operand1),
       .amo_operand2     (amo_operand2),
       .amo_operand3     (amo_operand3),
+      .amo_src          (amo_src),
+      .amo_class        (amo_class),
+      .amo_pop          (amo_pop),
       .rd_valid         (rd_valid),
       .rd_ready         (rd_ready),
       .rd_line          (rd_line),
@@ -195,6 +207,8 @@ module snd_pipe_dir_tb;
       .acc_operand3     (acc_operand3),
       .acc_wdata        (acc_wdata),
       .acc_wstrb        (acc_wstrb),
+      .acc_src          (acc_src),
+      .acc_class        (acc_class),
       .ret_lookup_valid (ret_lookup_valid),
       .ret_hit_valid    (ret_hit_valid),
       .ret_line         (ret_line),
@@ -254,23 +268,34 @@ module snd_pipe_dir_tb;
   int         amo_handshake[int];
   int         amo_accepted [int];
 
-  // Each source presents its head every cycle, no gaps
+  // Each source presents its head every cycle, no gaps. Atomics are of
+  // class 0, and the driver counts the places of its intake as the port
+  // does: taken at the handshake, given back by amo_pop.
+  localparam int CLASS_PLACES = 4;
+  int amo_places = 0;
+
+  assign amo_src   = 8'd0;
+  assign amo_class = 2'd0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       amo_valid   <= 1'b0;
       rd_valid    <= 1'b0;
       wr_valid    <= 1'b0;
       scrub_valid <= 1'b0;
+      amo_places = 0;
     end else begin
       if (amo_valid && amo_ready) begin
         amo_sent.push_back(amo_q.pop_front());
         amo_handshake[amo_tag] = cyc;
+        amo_places++;
       end
+      if (amo_pop[0]) amo_places--;
       if (rd_valid && rd_ready) rd_sent.push_back(rd_q.pop_front());
       if (wr_valid && wr_ready) wr_sent.push_back(wr_q.pop_front());
       if (scrub_valid && scrub_ready) scrub_sent.push_back(scrub_q.pop_front());
 
-      amo_valid <= (amo_q.size() != 0);
+      amo_valid <= (amo_q.size() != 0) && (amo_places < CLASS_PLACES);
       if (amo_q.size() != 0) begin
         amo_line     <= amo_q[0].line;
         amo_offset   <= amo_q[0].offset;

@@ -56,6 +56,8 @@ module snd_pipe_tb;
   logic [  3:0] cfg_mark_device = 4'd0;
   logic         cfg_retain_enable = 1'b0;
   logic [  7:0] cfg_retain_min_ops = 8'd2;
+  logic         cfg_admit_enable = 1'b0;
+  logic [ 31:0] cfg_limit_lines = '1;
 
   logic         amo_valid = 1'b0;
   logic         amo_ready;
@@ -68,6 +70,9 @@ module snd_pipe_tb;
   logic [127:0] amo_operand1;
   logic [127:0] amo_operand2;
   logic [127:0] amo_operand3;
+  logic [  7:0] amo_src;
+  logic [  1:0] amo_class;
+  logic [  3:0] amo_pop;
   logic         rd_valid = 1'b0;
   logic         rd_ready;
   logic [ 32:0] rd_line;
@@ -110,6 +115,8 @@ module snd_pipe_tb;
   logic [127:0] acc_operand3;
   logic [511:0] acc_wdata;
   logic [ 63:0] acc_wstrb;
+  logic [  7:0] acc_src;
+  logic [  1:0] acc_class;
   logic         ret_lookup_valid;
   logic         ret_hit_valid;
   logic [ 32:0] ret_line;
@@ -144,6 +151,8 @@ module snd_pipe_tb;
       .cfg_mark_device  (cfg_mark_device),
       .cfg_retain_enable (cfg_retain_enable),
       .cfg_retain_min_ops(cfg_retain_min_ops),
+      .cfg_admit_enable (cfg_admit_enable),
+      .cfg_limit_lines  (cfg_limit_lines),
       .amo_valid        (amo_valid),
       .amo_ready        (amo_ready),
       .amo_line         (amo_line),
@@ -155,6 +164,9 @@ module snd_pipe_tb;
       .amo_operand1     (amo_operand1),
       .amo_operand2     (amo_operand2),
       .amo_operand3     (amo_operand3),
+      .amo_src          (amo_src),
+      .amo_class        (amo_class),
+      .amo_pop          (amo_pop),
       .rd_valid         (rd_valid),
       .rd_ready         (rd_ready),
       .rd_line          (rd_line),
@@ -197,6 +209,8 @@ module snd_pipe_tb;
       .acc_operand3     (acc_operand3),
       .acc_wdata        (acc_wdata),
       .acc_wstrb        (acc_wstrb),
+      .acc_src          (acc_src),
+      .acc_class        (acc_class),
       .ret_lookup_valid (ret_lookup_valid),
       .ret_hit_valid    (ret_hit_valid),
       .ret_line         (ret_line),
@@ -257,32 +271,56 @@ module snd_pipe_tb;
   int  gap_pct = 0;
   int  amo_sent_cycle[int];
 
+  // The atomic driver stands for the port: it counts the places of each
+  // class intake, taken at the handshake and given back by amo_pop, and
+  // presents the oldest request whose class has a place, so each class
+  // keeps its own order
+  localparam int CLASS_PLACES = 4;
+  int  amo_places[4];
+  int  amo_pick = -1;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       amo_valid   <= 1'b0;
       rd_valid    <= 1'b0;
       wr_valid    <= 1'b0;
       scrub_valid <= 1'b0;
+      foreach (amo_places[c]) amo_places[c] = 0;
+      amo_pick = -1;
     end else begin
       if (amo_valid && amo_ready) begin
-        amo_sent.push_back(amo_q.pop_front());
+        amo_sent.push_back(amo_q[amo_pick]);
+        amo_q.delete(amo_pick);
         amo_sent_cycle[amo_tag] = cyc;
+        amo_places[amo_class]++;
+      end
+      for (int c = 0; c < 4; c++) begin
+        if (amo_pop[c]) amo_places[c]--;
       end
       if (rd_valid && rd_ready) rd_sent.push_back(rd_q.pop_front());
       if (wr_valid && wr_ready) wr_sent.push_back(wr_q.pop_front());
       if (scrub_valid && scrub_ready) scrub_sent.push_back(scrub_q.pop_front());
 
-      amo_valid <= (amo_q.size() != 0) && ($urandom_range(99) >= gap_pct);
-      if (amo_q.size() != 0) begin
-        amo_line     <= amo_q[0].line;
-        amo_offset   <= amo_q[0].offset;
-        amo_op       <= amo_q[0].op;
-        amo_size     <= amo_q[0].size;
-        amo_tag      <= amo_q[0].tag;
-        amo_operand0 <= amo_q[0].operand0;
-        amo_operand1 <= amo_q[0].operand1;
-        amo_operand2 <= amo_q[0].operand2;
-        amo_operand3 <= amo_q[0].operand3;
+      amo_pick = -1;
+      foreach (amo_q[i]) begin
+        if (amo_places[amo_q[i].cls] < CLASS_PLACES) begin
+          amo_pick = i;
+          break;
+        end
+      end
+      amo_valid <= (amo_pick >= 0) && ($urandom_range(99) >= gap_pct);
+      if (amo_pick >= 0) begin
+        amo_line     <= amo_q[amo_pick].line;
+        amo_offset   <= amo_q[amo_pick].offset;
+        amo_op       <= amo_q[amo_pick].op;
+        amo_size     <= amo_q[amo_pick].size;
+        amo_tag      <= amo_q[amo_pick].tag;
+        amo_operand0 <= amo_q[amo_pick].operand0;
+        amo_operand1 <= amo_q[amo_pick].operand1;
+        amo_operand2 <= amo_q[amo_pick].operand2;
+        amo_operand3 <= amo_q[amo_pick].operand3;
+        amo_src      <= amo_q[amo_pick].src;
+        amo_class    <= amo_q[amo_pick].cls;
       end
       rd_valid <= (rd_q.size() != 0) && ($urandom_range(99) >= gap_pct);
       if (rd_q.size() != 0) begin
@@ -326,10 +364,16 @@ module snd_pipe_tb;
     rob = r[6:0];
   endtask
 
+  // Requester and class of the atomics sent next
+  bit [7:0] amo_next_src = 8'd0;
+  bit [1:0] amo_next_cls = 2'd0;
+
   task automatic send_amo(line_addr_t line, int offset, int op, int size, opnd_t o0, opnd_t o1,
                           output bit [9:0] tag);
     amo_req_t r;
     get_tag(tag);
+    r.src      = amo_next_src;
+    r.cls      = amo_next_cls;
     r.line     = line;
     r.offset   = offset[5:0];
     r.op       = op[3:0];
@@ -511,14 +555,26 @@ module snd_pipe_tb;
           bit wr;
           exp_rsp_t e;
           int n;
+          int first;
           n = (acc_size == SIZE_LINE) ? 0 : 1 << acc_size;
-          if (amo_sent.size() == 0) fail("atomic accepted that was never sent");
+          // The oldest atomic sent of the accepted class
+          first = -1;
+          foreach (amo_sent[i]) begin
+            if (amo_sent[i].cls == acc_class) begin
+              first = i;
+              break;
+            end
+          end
+          if (first < 0) fail($sformatf("atomic of class %0d accepted that was never sent", acc_class));
           else begin
-            r = amo_sent.pop_front();
+            r = amo_sent[first];
+            amo_sent.delete(first);
             if (r.line != acc_line || r.offset != acc_offset || r.op != acc_op || r.size != acc_size ||
                 r.tag != acc_ref || r.operand0 != acc_operand0 || r.operand1 != acc_operand1 ||
+                r.src != acc_src || r.cls != acc_class ||
                 (acc_size == SIZE_LINE && (r.operand2 != acc_operand2 || r.operand3 != acc_operand3))) begin
-              fail($sformatf("atomic accepted out of order: tag %0d, expected tag %0d", acc_ref, r.tag));
+              fail($sformatf("atomic of class %0d accepted out of order: tag %0d, expected tag %0d", acc_class,
+                             acc_ref, r.tag));
             end
           end
           old = opnd_t'(ref_data[line] >> (8 * acc_offset)) & size_mask(acc_size);
@@ -762,6 +818,8 @@ module snd_pipe_tb;
   task automatic send_vec(line_addr_t line, bit bf16, line_t opnd, output bit [9:0] tag);
     amo_req_t r;
     get_tag(tag);
+    r.src      = amo_next_src;
+    r.cls      = amo_next_cls;
     r.line     = line;
     r.offset   = 6'd0;
     r.op       = bf16 ? OP_VFADDBF16[3:0] : OP_VFADD32[3:0];
@@ -831,6 +889,10 @@ module snd_pipe_tb;
       line_addr_t line = base + (($urandom_range(3) != 0) ? $urandom_range(lines_hot - 1) :
           lines_hot + $urandom_range(lines_cold - 1));
       int pick = $urandom_range(amo_w + rd_w + wr_w + scrub_w - 1);
+      if (n_classes > 1) begin
+        amo_next_cls = 2'($urandom_range(n_classes - 1));
+        amo_next_src = {amo_next_cls, 6'($urandom())};
+      end
       if (pick < amo_w) rand_amo(line);
       else if (pick < amo_w + rd_w) send_read(line);
       else if (pick < amo_w + rd_w + wr_w) begin
@@ -1749,6 +1811,274 @@ module snd_pipe_tb;
   endtask
 
   // ==========================================================================
+  // Class intakes and the LINES limit
+  // ==========================================================================
+
+  // An atomic of a given class and requester, whatever the defaults are
+  task automatic send_amo_class(int cls, int src, line_addr_t line, int offset, int op, int size, opnd_t o0,
+                                output bit [9:0] tag);
+    amo_req_t r;
+    get_tag(tag);
+    r.src      = src[7:0];
+    r.cls      = cls[1:0];
+    r.line     = line;
+    r.offset   = offset[5:0];
+    r.op       = op[3:0];
+    r.size     = size[2:0];
+    r.tag      = tag;
+    r.operand0 = o0;
+    amo_q.push_back(r);
+  endtask
+
+  task automatic set_lines(int cls, int limit);
+    cfg_limit_lines[8*cls+:8] <= limit[7:0];
+  endtask
+
+  function automatic int class_entries(int cls);
+    return int'(u_dut.u_tracker.tk_class_count[8*cls+:8]);
+  endfunction
+
+  // LINES refusals, waits and entry peaks of each class
+  int lines_refused[4];
+  int lines_peak[4];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.trk_stall_lines) lines_refused[u_dut.rq_class]++;
+      for (int c = 0; c < 4; c++) begin
+        if (class_entries(c) > lines_peak[c]) lines_peak[c] = class_entries(c);
+      end
+    end
+  end
+
+  // Writes of a set of lines since the start of the test
+  function automatic int writes_of(line_addr_t base, int n);
+    int w = 0;
+    for (int i = 0; i < n; i++) if (u_dram.wr_seen.exists(base + i)) w += u_dram.wr_seen[base+i];
+    return w;
+  endfunction
+
+  // Victim atomics of one class to its own resident lines, one every few
+  // cycles, with the worst latency from handshake to response. The pipeline
+  // bound is the 16 cycles at the ports less the port register and the
+  // response return.
+  localparam int VICTIM_BOUND = 14;
+
+  task automatic victims(int cls, line_addr_t base, int lines, int count, int spacing, inout int worst);
+    bit [9:0] tags[$];
+    for (int k = 0; k < count; k++) begin
+      bit [9:0] tag;
+      send_amo_class(cls, 16 + k % 16, base + k % lines, 8 * (k % 8), OP_ADD, 3, k + 1, tag);
+      tags.push_back(tag);
+      repeat (spacing) @(posedge clk);
+    end
+    foreach (tags[i]) begin
+      while (tag_busy[tags[i]]) @(posedge clk);
+      if ($test$plusargs("trace_victims")) begin
+        $display("victim tag %0d: handshake %0d, accepted %0d, response %0d", tags[i], amo_sent_cycle[tags[i]],
+                 amo_acc_cycle[tags[i]], rsp_cycle[tags[i]]);
+      end
+      if (rsp_cycle[tags[i]] - amo_sent_cycle[tags[i]] > worst) worst = rsp_cycle[tags[i]] - amo_sent_cycle[tags[i]];
+    end
+  endtask
+
+  task automatic make_resident(int cls, line_addr_t base, int lines);
+    bit [9:0] tag;
+    for (int i = 0; i < lines; i++) send_amo_class(cls, 16, base + i, 0, OP_ADD, 3, 1, tag);
+    drain_responses();
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Class 0 misses on distinct lines at its LINES limit of 32 while class 1
+  // hits its own buffered lines. The victims go on, and none of their lines
+  // is written back early.
+  task automatic test_class_lines();
+    line_addr_t victim = 33'h0_0020_0000;
+    line_addr_t aggressor = 33'h0_0021_0000;
+    bit [9:0] tag;
+    int worst = 0;
+    int victim_writes;
+    cfg_wb_delay <= 16'd200;
+    cfg_admit_enable <= 1'b1;
+    set_lines(0, 32);
+    make_resident(1, victim, 8);
+    victim_writes = writes_of(victim, 8);
+    u_dram.rd_lat_min = 300;
+    u_dram.rd_lat_max = 300;
+    for (int i = 0; i < 128; i++) send_amo_class(0, 3, aggressor + i, 0, OP_ADD, 3, i, tag);
+    repeat (40) @(posedge clk);
+    victims(1, victim, 8, 150, 8, worst);
+    $display("MEASURE class_lines: worst victim %0d cycles (bound %0d), class 0 peak %0d entries, %0d LINES refusals, %0d victim line writes",
+             worst, VICTIM_BOUND, lines_peak[0], lines_refused[0], writes_of(victim, 8) - victim_writes);
+    if (worst > VICTIM_BOUND) fail("victim atomics held back by a class at its LINES limit");
+    if (lines_peak[0] > 32) fail("class 0 above its LINES limit");
+    if (lines_refused[0] == 0) fail("class 0 never reached its LINES limit, the test does not do what it intends");
+    if (writes_of(victim, 8) != victim_writes) fail("a victim line was written back early");
+    drain();
+    cfg_admit_enable <= 1'b0;
+    set_lines(0, 255);
+  endtask
+
+  // Refusal at LINES and its release by a freed entry, a raised limit and
+  // the enable cleared. A request joining a held entry is never refused.
+  task automatic wait_refused(int cls, int bound, string what);
+    int t0 = cyc;
+    int seen = lines_refused[cls];
+    while (lines_refused[cls] == seen && cyc - t0 < bound) @(posedge clk);
+    if (lines_refused[cls] == seen) fail($sformatf("%s: class %0d never refused at LINES", what, cls));
+  endtask
+
+  task automatic test_lines_release();
+    line_addr_t base = 33'h0_0022_0000;
+    bit [9:0] tag;
+    bit [9:0] join_tag;
+    int t0;
+    int acc_before;
+    cfg_wb_delay <= 16'd0;
+    cfg_admit_enable <= 1'b1;
+    set_lines(2, 4);
+    u_dram.rd_lat_min = 150;
+    u_dram.rd_lat_max = 150;
+    repeat (2) @(posedge clk);
+
+    // Freed entries: 12 misses through a limit of 4
+    for (int i = 0; i < 12; i++) send_amo_class(2, 9, base + i, 0, OP_ADD, 3, i, tag);
+    wait_refused(2, 200, "freed entries");
+    if (class_entries(2) != 4) fail($sformatf("class 2 holds %0d entries at its limit of 4", class_entries(2)));
+
+    // A class at its limit of 0 joins a line held by another class
+    set_lines(3, 0);
+    @(posedge clk);
+    send_amo_class(3, 10, base, 8, OP_ADD, 3, 77, join_tag);
+    drain_responses();
+    if (tag_busy[join_tag]) fail("join of a held line by a class at its LINES limit not answered");
+    if (lines_refused[3] != 0 || lines_peak[3] != 0) fail("join of a held line refused at LINES or took an entry");
+    if (lines_peak[2] > 4) fail($sformatf("class 2 peaked at %0d entries, limit 4", lines_peak[2]));
+    set_lines(3, 255);
+
+    // A raised limit lets a waiting class go within a few cycles
+    set_lines(2, 2);
+    repeat (2) @(posedge clk);
+    for (int i = 0; i < 6; i++) send_amo_class(2, 9, base + 32 + i, 0, OP_ADD, 3, i, tag);
+    wait_refused(2, 200, "raised limit");
+    acc_before = n_acc;
+    set_lines(2, 6);
+    t0 = cyc;
+    while (n_acc == acc_before && cyc - t0 < 20) @(posedge clk);
+    $display("MEASURE lines_release: accepted %0d cycles after the limit was raised", cyc - t0);
+    if (n_acc == acc_before || cyc - t0 > 4) fail("class waiting at LINES not released by a raised limit");
+    drain_responses();
+
+    // The enable cleared releases it too
+    set_lines(2, 1);
+    repeat (2) @(posedge clk);
+    for (int i = 0; i < 4; i++) send_amo_class(2, 9, base + 64 + i, 0, OP_ADD, 3, i, tag);
+    wait_refused(2, 200, "enable cleared");
+    acc_before = n_acc;
+    cfg_admit_enable <= 1'b0;
+    t0 = cyc;
+    while (n_acc == acc_before && cyc - t0 < 20) @(posedge clk);
+    $display("MEASURE lines_release: accepted %0d cycles after the enable was cleared", cyc - t0);
+    if (n_acc == acc_before || cyc - t0 > 4) fail("class waiting at LINES not released by the enable");
+    drain();
+    set_lines(2, 255);
+  endtask
+
+  // A vector op of class 0 at the store limit holds only class 0, the ops
+  // behind it in its class included, while class 1 goes on
+  task automatic test_class_vec();
+    line_addr_t hot = 33'h0_0023_0000;
+    line_addr_t victim = 33'h0_0024_0000;
+    line_addr_t own = 33'h0_0025_0000;
+    bit [9:0] tag;
+    bit [9:0] own_tag;
+    int t0;
+    int worst = 0;
+    int held_cycles = 0;
+    bit still_held = 0;
+    cfg_wb_delay <= 16'd5000;
+    make_resident(1, victim, 4);
+    make_resident(0, own, 1);
+    u_dram.rd_lat_min = 600;
+    u_dram.rd_lat_max = 600;
+    amo_next_cls = 0;
+    for (int k = 0; k < 100; k++) send_vec(hot, k % 2, rand_vec_line(k % 2), tag);
+    send_amo_class(0, 4, own, 8, OP_ADD, 3, 5, own_tag);
+    t0 = cyc;
+    while (!u_dut.cl_wait_vec_q[0] && cyc - t0 < 400) @(posedge clk);
+    if (!u_dut.cl_wait_vec_q[0]) fail("class 0 never waited at the vector store limit");
+    fork
+      begin
+        while (u_dut.cl_wait_vec_q[0]) begin
+          @(posedge clk);
+          held_cycles++;
+          if (u_dut.cl_wait_vec_q[0] && acc_valid && acc_class == 2'd0) fail("class 0 accepted while it waits");
+        end
+      end
+      begin
+        victims(1, victim, 4, 40, 5, worst);
+        still_held = u_dut.cl_wait_vec_q[0];
+      end
+    join
+    $display("MEASURE class_vec: worst victim %0d cycles (bound %0d), class 0 held %0d cycles at the store limit",
+             worst, VICTIM_BOUND, held_cycles);
+    if (worst > VICTIM_BOUND) fail("victims held back by a vector op of another class");
+    if (!still_held) fail("class 0 stopped waiting before the victims were done, the test does not do what it intends");
+    drain();
+    if (!u_dram.wr_seen.exists(hot)) fail("the vector line was never written back");
+    cfg_wb_delay <= 16'd64;
+  endtask
+
+  // Random traffic over four classes and many requesters, with small
+  // LINES limits that change at random. Each class must keep its order.
+  int n_classes = 1;
+
+  task automatic lines_toggle(int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      if ($urandom_range(150) == 0) set_lines($urandom_range(3), 1 + $urandom_range(8));
+      if ($test$plusargs("enable_toggle") && $urandom_range(300) == 0) cfg_admit_enable <= !cfg_admit_enable;
+    end
+  endtask
+
+  // Every class intake full, then reset; a request in the first cycle after
+  // reset is accepted
+  task automatic test_class_reset();
+    line_addr_t base = 33'h0_0026_0000;
+    for (int round = 0; round < 2; round++) begin
+      bit [9:0] tag;
+      int t0;
+      cfg_admit_enable <= 1'b1;
+      cfg_limit_lines  <= '0;
+      repeat (2) @(posedge clk);
+      for (int i = 0; i < 24; i++) send_amo_class(i % 4, i, base + 64 * round + i, 0, OP_ADD, 3, i, tag);
+      t0 = cyc;
+      while (u_dut.cl_count != {4{3'd4}} && cyc - t0 < 100) @(posedge clk);
+      if (u_dut.cl_count != {4{3'd4}}) fail($sformatf("class intakes not full: %h", u_dut.cl_count));
+      #1 rst_n = 1'b0;
+      @(posedge clk);
+      amo_q.delete();
+      amo_sent.delete();
+      exp_rsp.delete();
+      foreach (tag_busy[i]) tag_busy[i] = 0;
+      tags_out = 0;
+      cfg_limit_lines <= '1;
+      cfg_admit_enable <= round[0];
+      repeat (3) @(posedge clk);
+      if (u_dut.cl_valid != '0 || u_dut.amo_pop != '0) fail("class intakes not cleared by reset");
+      for (int c = 0; c < 4; c++) if (class_entries(c) != 0) fail("class entry count not cleared by reset");
+      t0 = n_acc;
+      #1 rst_n = 1'b1;
+      for (int c = 0; c < 4; c++) send_amo_class(c, 40 + c, base + 200 + 8 * round + c, 0, OP_ADD, 3, c, tag);
+      // Handshake in the first cycle after the release, acceptance in the
+      // next, counted by the monitor at the edge after it
+      repeat (4) @(posedge clk);
+      if (n_acc == t0) fail("nothing accepted in the cycle after the first access");
+      drain();
+    end
+    cfg_admit_enable <= 1'b0;
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -1761,6 +2091,17 @@ module snd_pipe_tb;
     void'($value$plusargs("watchdog=%d", watchdog));
     if ($test$plusargs("strict")) cfg_strict <= 1;
     if ($test$plusargs("retain")) cfg_retain_enable <= 1;
+    if ($test$plusargs("admit")) cfg_admit_enable <= 1;
+    void'($value$plusargs("classes=%d", n_classes));
+    if ($value$plusargs("lines=%d", seed)) begin
+      cfg_admit_enable <= 1;
+      cfg_limit_lines  <= {4{8'(seed)}};
+    end
+    if ($test$plusargs("lines_toggle")) begin
+      fork
+        lines_toggle(200000);
+      join_none
+    end
     if ($value$plusargs("min_ops=%d", seed)) cfg_retain_min_ops <= 8'(seed);
     if ($value$plusargs("wb_delay=%d", seed)) cfg_wb_delay <= 16'(seed);
     if ($value$plusargs("ce=%d", seed)) u_dram.ce_pct = seed;
@@ -1812,6 +2153,10 @@ module snd_pipe_tb;
       "vec_contexts":   test_vec_contexts();
       "vec_rmw":        test_vec_rmw();
       "vec_limit":      test_vec_limit();
+      "class_lines":    test_class_lines();
+      "lines_release":  test_lines_release();
+      "class_vec":      test_class_vec();
+      "class_reset":    test_class_reset();
       default:          fail({"unknown test ", test_name});
     endcase
 
@@ -1822,6 +2167,11 @@ module snd_pipe_tb;
     if (u_dram.errors != 0) errors += u_dram.errors;
     if (cfg_retain_enable || n_lookup != 0) begin
       $display("MEASURE retain: %0d lookups, %0d hits, %0d DRAM reads", n_lookup, n_hit, u_dram.reads);
+    end
+    if (n_classes > 1 || lines_refused.sum() != 0) begin
+      $display("classes: LINES refusals %0d %0d %0d %0d, peak entries %0d %0d %0d %0d", lines_refused[0],
+               lines_refused[1], lines_refused[2], lines_refused[3], lines_peak[0], lines_peak[1], lines_peak[2],
+               lines_peak[3]);
     end
     if ($value$plusargs("min_hits=%d", seed) && n_hit < seed) begin
       fail($sformatf("%0d cache hits, the test expects at least %0d", n_hit, seed));

@@ -45,6 +45,8 @@ package snd_pipe_tb_pkg;
     opnd_t      operand1;
     opnd_t      operand2;
     opnd_t      operand3;
+    bit [7:0]   src;
+    bit [1:0]   cls;
   } amo_req_t;
 
   typedef struct {
