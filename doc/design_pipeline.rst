@@ -63,19 +63,20 @@ data select of a repaired patrol fill (section 14.4).
 2.1 Sources and arbitration
 ---------------------------
 
-Each source (atomics, AXI reads, AXI writes, scrub) enters a two-deep intake
-FIFO, so every source can present one request per cycle. A round-robin arbiter
-presents one FIFO head per cycle to the tracker. A write beat whose 64 strobes
-are all set is presented as a full write, any other as a partial write.
+Each source (atomics, AXI reads, AXI writes, scrub) enters intake FIFOs, so
+every source can present one request per cycle. AXI reads, AXI writes and
+scrub requests have a two-deep FIFO each, and atomics have one FIFO per class
+(section 2.3). A round-robin arbiter presents one FIFO head per cycle to the
+tracker. A write beat whose 64 strobes are all set is presented as a full
+write, any other as a partial write.
 
 A source is left out of arbitration while its next request cannot be taken.
 
 * Every source waits while no pool slot is free.
 * The write source alone waits while the write data store is full, so atomics
   and reads go on.
-* The atomic source waits after a vector op at its head was refused for lack
-  of room below VEC_STORE_MAX or of a free store entry, until a vector op
-  retires or an entry is returned.
+* The atomic source is eligible while any of its class intakes is. Each
+  class intake keeps the waits of section 2.3 on its own.
 * A source whose request stalled for lack of a tracker entry sits out until
   one is freed. A source that stalled for lack of a buffer sits out until a
   buffer is free, and is back in that cycle, so that a buffer freed under
@@ -118,11 +119,106 @@ Signal            Width   Meaning
 ``acc_operand3``  128     Fourth atomic operand, vector bytes 48 to 63
 ``acc_wdata``     512     Write data, byte n in bits 8n+7 to 8n
 ``acc_wstrb``     64      Write strobes
+``acc_src``       8       Requester of an atomic, else 0
+``acc_class``     2       Class of an atomic, its intake, else 0
 ================  ======  ===================================================
 
 ``wr_accept`` pulses in the cycle a write beat is accepted, when its data is
 already in the buffer or the write data store. Each source keeps its own
-order, and the order between sources is free.
+order, and the order between sources is free. Atomics keep their order
+within each class.
+
+2.3 Class intakes and the LINES limit
+-------------------------------------
+
+Atomics enter one intake FIFO per class, four FIFOs of four places each. A
+request goes to the intake of ``amo_class`` with its requester
+(``amo_src``), and both travel with it to the accept interface. The port
+counts the places of each class and offers a request only to an intake with
+room, so ``amo_ready`` is the room of the intake of ``amo_class`` and never
+holds a handshake. The checker of the pipeline asserts that. In the cycle
+after the tracker accepts an atomic, ``amo_pop`` pulses for its class and the
+port gets the place back. The ports added for the classes are listed below.
+
+======================  =====  ===  ==============================================
+Port                    Width  Dir  Meaning
+======================  =====  ===  ==============================================
+``amo_src``             8      in   Requester of the atomic on ``amo_valid``
+``amo_class``           2      in   Class intake it enters
+``amo_pop``             4      out  Registered, bit c: a place of class c is
+                                    given back
+``cfg_admit_enable``    1      in   ADMIT_CTRL.ENABLE
+``cfg_limit_lines``     32     in   ADMIT_LIMITc.LINES of class c in bits
+                                    8c+7 to 8c
+``acc_src``             8      out  Requester of the accepted atomic
+``acc_class``           2      out  Class of the accepted atomic
+======================  =====  ===  ==============================================
+
+The atomic source takes the class intakes in round-robin order. The class
+grant is a register, chosen beside the source grant from the next values of
+the same registers, and the head of the granted intake is selected by the
+one-hot grant. Its pointer moves only in a cycle in which the atomic source
+is presented, so the classes take turns however often the atomic source wins
+the source choice. An atomic taken in cycle t is presented in cycle t+1 when
+its class and the atomic source are granted, as with the single atomic
+intake of release 1.3.
+
+Each class intake has the wait flags listed below. A class with a flag set
+is left out of the class choice. A missing pool slot still holds every
+source, because the pool is shared.
+
+=========  ==========================================  ==========================
+Wait       Set when the head of the class is refused   Cleared when
+           for
+=========  ==========================================  ==========================
+Entry      A free tracker entry                        An entry is free
+Buffer     A free line buffer                          A buffer is free, and the
+                                                       class is back in that
+                                                       cycle
+Vector     Room below VEC_STORE_MAX or a free store    The vector op can take an
+           entry                                       entry
+LINES      The LINES limit of its class                The class holds fewer
+                                                       entries than its limit,
+                                                       or ENABLE is clear
+=========  ==========================================  ==========================
+
+A vector op at the store limit is therefore presented once, and from the
+next cycle on only its own class intake is left out (Interface Specification,
+section 15.5 as amended in section 17.5).
+
+Each tracker entry records whether an atomic allocated it, and the class of
+that atomic, until the entry is freed. Entries allocated by AXI reads, AXI
+writes and scrub requests have no class. The entry table counts the entries
+of each class. An allocating accept raises the count, and each of the four
+events that free an entry lowers it: a fill leaving the decoder that leaves
+the entry free, a context end to FREE, the write-back of an IDLE line and a
+write completion with an empty queue. Each event frees one entry at most, so
+a count falls by four at most in a cycle. The counts are exact in every
+cycle, and the checker of the entry table compares them with the live
+entries of each class.
+
+With ``cfg_admit_enable`` set, an atomic that misses the CAM while its class
+holds at least its LINES limit of entries is refused as if no entry were
+free. A request that joins a held entry allocates nothing and is never
+refused. The refusal is formed from the count and limit registers without
+the CAM hit, which then selects it like the free-entry flag, so the accept
+decision gains no logic depth. The register values are used directly, so a
+write is seen from the cycle after the access. At its reset value of 255 a
+LINES limit is never reached, because a pipeline has 128 entries.
+
+The measuring tests of the pipeline (hit latency, folding, FP chains, vector
+ops and RMW rates) print the same figures as before the class intakes, with
+ENABLE clear and, in their ``_admit`` runs, with ENABLE set at the reset
+values of the limits (``make test``).
+
+The classes share everything behind the accept decision, the READY picker
+and the four contexts included. When the misses of a class fill in a burst,
+their READY lines take the contexts in turn with the READY line of another
+class. In the test ``pipe_class_lines`` of ``make test`` (class 0 at a
+LINES limit of 32, misses with a 300-cycle read) a victim atomic of class 1
+was accepted in the cycle after its handshake and answered up to 25 cycles
+after it, against 14 cycles at the pipeline for the figure of 16 at the
+ports. The test is a known issue.
 
 3. Stage map
 ============
