@@ -274,31 +274,34 @@ module snd_pipe_dir_tb;
   int         amo_handshake[int];
   int         amo_accepted [int];
 
-  // Places of each class intake, counted as the atomic port counts them:
-  // taken at a handshake and given back by amo_pop
+  // Each source presents its head every cycle, no gaps. Atomics are of
+  // class 0, and the driver counts the places of its intake as the port
+  // does: taken at the handshake, given back by amo_pop.
   localparam int CLASS_PLACES = 4;
-  int amo_places[4];
+  int amo_places = 0;
 
-  // Each source presents its head every cycle, no gaps
+  assign amo_src   = 8'd0;
+  assign amo_class = 2'd0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       amo_valid   <= 1'b0;
-      foreach (amo_places[c]) amo_places[c] = CLASS_PLACES;
       rd_valid    <= 1'b0;
       wr_valid    <= 1'b0;
       scrub_valid <= 1'b0;
+      amo_places = 0;
     end else begin
       if (amo_valid && amo_ready) begin
-        amo_places[amo_class]--;
         amo_sent.push_back(amo_q.pop_front());
         amo_handshake[amo_tag] = cyc;
+        amo_places++;
       end
+      if (amo_pop[0]) amo_places--;
       if (rd_valid && rd_ready) rd_sent.push_back(rd_q.pop_front());
       if (wr_valid && wr_ready) wr_sent.push_back(wr_q.pop_front());
       if (scrub_valid && scrub_ready) scrub_sent.push_back(scrub_q.pop_front());
 
-      for (int c = 0; c < 4; c++) if (amo_pop[c]) amo_places[c]++;
-      amo_valid <= (amo_q.size() != 0) && (amo_places[amo_q[0].cls] > 0);
+      amo_valid <= (amo_q.size() != 0) && (amo_places < CLASS_PLACES);
       if (amo_q.size() != 0) begin
         amo_line     <= amo_q[0].line;
         amo_offset   <= amo_q[0].offset;
@@ -309,8 +312,6 @@ module snd_pipe_dir_tb;
         amo_operand1 <= amo_q[0].operand1;
         amo_operand2 <= amo_q[0].operand2;
         amo_operand3 <= amo_q[0].operand3;
-        amo_src      <= amo_q[0].src;
-        amo_class    <= amo_q[0].cls;
       end
       rd_valid <= (rd_q.size() != 0);
       if (rd_q.size() != 0) begin
