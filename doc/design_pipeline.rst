@@ -636,14 +636,19 @@ end of the turn. A count of zero never stops a turn, which makes a value of
 The count is of ops taken, not issued. Up to three taken ops wait in the op
 queue, and they issue before the turn ends. A turn that has a line waiting
 from its start therefore issues exactly YIELD_OPS ops. A turn that has taken
-more ops than a new, lower value stops taking ops in the cycle after the
-write and ends once the ops in its op queue and in the execute stages have
-retired, at most three ops later.
+at least as many ops as a new, lower value stops taking ops in the cycle
+after the write and ends once the ops in its op queue and in the execute
+stages have retired, at most three ops later.
 
-The compare has two flops as inputs, the register field and the counter. Its
-result meets the READY flag of the entry table, which comes from a 128-bit
-OR and is the later of the two, before the fetch request and the forward
-flag. The limit of release 1.3 was one bit of the counter.
+The compare has two flops as inputs, the register field and the counter,
+and its result meets the READY flag of the entry table before the fetch
+request and the forward flag. The limit of release 1.3 was one bit of the
+counter. Synthesis of the context alone (``make synth-unit
+UNIT=snd_seq_context``) meets 320 MHz with 155 ps of slack on its worst
+path, from ``issue_pop`` into the op queue, against 204 ps before the
+change, because the op queue words are 10 bits wider. The worst path to
+``fetch_req`` starts at ``fetch_land`` and has 763 ps. The engine as a whole
+was not synthesized with the change.
 
 The rest of the yield path is that of release 1.3. FP adds and vector ops in
 flight at a yield retire into their own line before the end, and a line that
@@ -676,7 +681,7 @@ Test                     Hot ops    YIELD_OPS    Worst  Bound
 ``pipe_yield_fp_0``      FP add     0            11     21
 =======================  =========  ===========  =====  =====
 
-In ``pipe_yield_lower`` the value is lowered from 100 to 1 to 4 while a
+In ``pipe_yield_lower`` the value is lowered from 100 to a value of 1 to 4 while a
 victim waits behind turns of about 30 ops, and the victim responds 9 cycles
 after the write in every round, against a bound of 34 to 40.
 
@@ -704,10 +709,19 @@ class             2      Class under which the atomic was admitted, 0 for
 
 The requester and class of an atomic come with it from its class intake and
 stay with it to its response. The sequencer's response queue holds them
-beside the tag, data and status, and the pipeline presents them on
-``rsp_src`` and ``rsp_class`` with ``rsp_valid``, for every atomic
-including vector ops and POISON or SLVERR answers. A lone read queued ahead
-of the request that joins its entry carries zero in both fields.
+beside the tag, data and status, and the pipeline presents them with
+``rsp_valid``, for every atomic including vector ops and POISON or SLVERR
+answers. A lone read queued ahead of the request that joins its entry
+carries zero in both fields. The ports added for the responses and the
+yield count are listed below.
+
+=================  =====  ===  ==================================================
+Port               Width  Dir  Meaning
+=================  =====  ===  ==================================================
+``rsp_src``        8      out  Requester of the response on ``rsp_valid``
+``rsp_class``      2      out  Class under which its request was admitted
+``cfg_yield_ops``  7      in   ADMIT_CTRL.YIELD_OPS (5.6)
+=================  =====  ===  ==================================================
 
 Slots and store entries come from count-up free lists: indices are handed out
 in order after reset, and returned indices pass through a RAM queue with a
@@ -1082,6 +1096,24 @@ repaired line, reads served from the cache and from DRAM afterwards, and a
 patrol read of a line the cache did not hold, which is not repaired. The
 same test with the repair taken out of a copy of the tracker failed on the
 first responses queued behind a repaired scrub.
+
+For the requester fields and the yield count, ``snd_replay_seq_chk``
+checks that ops of other kinds than atomics carry requester and class 0 and
+that each response leaves with the tag, requester and class its op pushed
+in the execute stage. The pipeline checker holds both fields stable while a
+response waits for ``rsp_ready``, and the testbench compares them with the
+request as sent. ``snd_seq_context_chk``, bound into every context, checks
+that a context at or past YIELD_OPS (0 taken as 1) with a READY line waiting
+neither requests nor takes an op and yields in the next cycle, that the yield
+flag holds and blocks takes to the end of the turn, that the taken count
+steps only with a take and saturates, and that a strict turn takes one op.
+Two deliberate test bugs were applied by hand to copies of the design, and
+neither is part of a make target. A compare of the count against one more
+than YIELD_OPS failed ``a_yield_stop``, ``a_yield_take`` and ``a_yield_set``
+in the FP yield test (``+test=yield_fp``) at a YIELD_OPS of 4, and a
+requester changed in the response queue word of vector ops failed the
+response checks of the checker and of the testbench in a run of
+``pipe_rsp_class_hot``.
 
 14. Retained line cache
 =======================
