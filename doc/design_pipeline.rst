@@ -681,9 +681,9 @@ Test                     Hot ops    YIELD_OPS    Worst  Bound
 ``pipe_yield_fp_0``      FP add     0            11     21
 =======================  =========  ===========  =====  =====
 
-In ``pipe_yield_lower`` the value is lowered from 100 to a value of 1 to 4 while a
-victim waits behind turns of about 30 ops, and the victim responds 9 cycles
-after the write in every round, against a bound of 34 to 40.
+In ``pipe_yield_lower`` the value is lowered from 100 to a value of 1 to 4
+while a victim waits behind turns of about 30 ops, and the victim responds 9
+cycles after the write in every round, against a bound of 34 to 40.
 
 6. Op pool
 ==========
