@@ -659,7 +659,7 @@ With YIELD_OPS below RETAIN_CTRL.MIN_OPS, a turn cut short by a waiting line
 issues too few ops to make its residency hot, so such a line is retained only
 through a turn taken while no line waits. In the hot random traffic of
 ``pipe_hot_retain2_yield64`` and ``pipe_hot_retain2_yield1`` (one seed,
-MIN_OPS 2) the cache served 168 hits at a YIELD_OPS of 64 and 38 at 1, and
+MIN_OPS 2) the cache served 123 hits at a YIELD_OPS of 64 and 19 at 1, and
 the second test is listed as a known issue because it expects 50.
 
 The victim latencies measured by the yield tests of the pipeline testbench
@@ -673,12 +673,12 @@ contexts, one cycle less than at the ports. Each figure comes from
 =======================  =========  ===========  =====  =====
 Test                     Hot ops    YIELD_OPS    Worst  Bound
 =======================  =========  ===========  =====  =====
-``pipe_yield_64``        Integer    64           243    399
-``pipe_yield_fp_64``     FP add     64           246    399
-``pipe_yield_fp_8``      FP add     8            21     63
+``pipe_yield_64``        Integer    64           245    399
+``pipe_yield_fp_64``     FP add     64           247    399
+``pipe_yield_fp_8``      FP add     8            22     63
 ``pipe_yield_1``         Integer    1            8      21
-``pipe_yield_fp_1``      FP add     1            11     21
-``pipe_yield_fp_0``      FP add     0            11     21
+``pipe_yield_fp_1``      FP add     1            13     21
+``pipe_yield_fp_0``      FP add     0            13     21
 =======================  =========  ===========  =====  =====
 
 In ``pipe_yield_lower`` the value is lowered from 100 to a value of 1 to 4
