@@ -47,7 +47,6 @@ localparam [2:0] KIND_AMO    = 3'd3;
 localparam [2:0] KIND_SCRUB  = 3'd4;
 
 // Tracker sources, in arbiter order
-localparam       SRC_W       = 2;
 localparam [1:0] SRC_AMO     = 2'd0;
 localparam [1:0] SRC_READ    = 2'd1;
 localparam [1:0] SRC_WRITE   = 2'd2;
