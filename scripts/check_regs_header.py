@@ -89,7 +89,7 @@ def main():
     }
     for field in ("MODE_STRICT", "MODE_UE_ERROR", "MODE_DEMAND_SCRUB", "MODE_ECC_X8", "MARK_VALID", "IRQ_CE_THRESHOLD",
                   "IRQ_UE", "PATROL_CTRL_ENABLE", "RETAIN_CTRL_ENABLE", "LOG_DATA1_UE", "LOG_DATA1_PATROL", "LOG_DATA1_X8",
-                  "LOG_DATA1_VALID"):
+                  "LOG_DATA1_VALID", "ADMIT_CTRL_ENABLE"):
         rules[f"SND_{field}_MASK"] = 1 << regs[field]
     count_mask = (1 << params["CE_COUNT_W"]) - 1
     hi_mask = (1 << regs["PATROL_HI_W"]) - 1
@@ -105,6 +105,44 @@ def main():
         "SND_LOG_DATA1_DEVICE_MASK": ((1 << math.ceil(math.log2(devices))) - 1) << regs["LOG_DATA1_DEVICE_LSB"],
         "SND_RETAIN_CTRL_MIN_OPS_MASK": ((1 << params["RETAIN_OPS_W"]) - 1) << regs["RETAIN_CTRL_MIN_OPS_LSB"],
     })
+
+    # Requester admission
+    count_w = params["ADMIT_CNT_W"]
+    lines_w = params["LINES_LIM_W"]
+    class_w = params["CLASS_W"]
+    per_word = regs["APB_DATA_W"] // class_w
+    limit_fields = [("REQ", count_w), ("CLASS", count_w), ("LINES", lines_w)]
+    query_fields = [("REQUESTER", params["SRC_W"]), ("CLASS", class_w), ("COUNT", count_w)]
+    rules.update({
+        "SND_ADMIT_CLASSES": params["CLASSES"],
+        "SND_ADMIT_REQUESTERS": params["REQUESTERS"],
+        "SND_ADMIT_CTRL_YIELD_OPS_MASK": ((1 << params["YIELD_W"]) - 1) << regs["ADMIT_CTRL_YIELD_OPS_LSB"],
+        "SND_ADMIT_COUNT_MASK": (1 << count_w) - 1,
+        "SND_ADMIT_CLASS_W": class_w,
+        "SND_ADMIT_CLASS_MASK": (1 << class_w) - 1,
+    })
+    for prefix, fields in (("ADMIT_LIMIT", limit_fields), ("ADMIT_QUERY", query_fields)):
+        end = 0
+        for field, width in fields:
+            lsb = regs[f"{prefix}_{field}_LSB"]
+            if lsb < end or lsb + width > regs["APB_DATA_W"]:
+                raise SystemExit(f"header-check: {prefix}.{field} overlaps a field or leaves the register")
+            rules[f"SND_{prefix}_{field}_MASK"] = ((1 << width) - 1) << lsb
+            end = lsb + width
+    limit_all = sum(rules[f"SND_ADMIT_LIMIT_{field}_MASK"] for field, _ in limit_fields)
+    if regs["ADMIT_LIMIT_RESET"] != limit_all:
+        raise SystemExit("header-check: ADMIT_LIMIT_RESET is not the largest value of every limit")
+    if 1 << class_w != params["CLASSES"]:
+        raise SystemExit("header-check: CLASS_W does not number the classes")
+    if regs["REG_ADMIT_CLASS"] + 4 * (params["REQUESTERS"] // per_word) > 1 << regs["APB_ADDR_W"]:
+        raise SystemExit("header-check: the class table does not fit the register space")
+    for block in ("LIMIT", "COUNT", "HELD"):
+        for number in (0, params["CLASSES"] - 1):
+            rules[f"SND_REG_ADMIT_{block}_OF({number})"] = regs[f"REG_ADMIT_{block}"] + 4 * number
+    for requester in (0, per_word - 1, per_word, params["REQUESTERS"] - 1):
+        rules[f"SND_REG_ADMIT_CLASS_OF({requester})"] = regs["REG_ADMIT_CLASS"] + 4 * (requester // per_word)
+        rules[f"SND_ADMIT_CLASS_LSB_OF({requester})"] = class_w * (requester % per_word)
+
     if params["CH_LINE_W"] != 32 + regs["PATROL_HI_W"]:
         raise SystemExit("header-check: PATROL_HI_W does not cover the channel line index")
     if (1 << regs["LOG_STATUS_COUNT_W"]) <= params["LOG_DEPTH"]:

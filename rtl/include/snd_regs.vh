@@ -43,6 +43,15 @@ localparam [11:0] REG_RETAIN_HIT0    = 12'h078;
 localparam [11:0] REG_RETAIN_LOOKUP1 = 12'h07c;
 localparam [11:0] REG_RETAIN_HIT1    = 12'h080;
 
+// Requester admission: class n at ADMIT_LIMIT, ADMIT_COUNT and ADMIT_HELD
+// + 4n, requester 16n+i in bits 2i+1:2i of ADMIT_CLASS + 4n
+localparam [11:0] REG_ADMIT_CTRL     = 12'h090;
+localparam [11:0] REG_ADMIT_QUERY    = 12'h094;
+localparam [11:0] REG_ADMIT_LIMIT    = 12'h0a0;
+localparam [11:0] REG_ADMIT_COUNT    = 12'h0b0;
+localparam [11:0] REG_ADMIT_HELD     = 12'h0c0;
+localparam [11:0] REG_ADMIT_CLASS    = 12'h1c0;
+
 // Counters: CE of subchannel s device d at REG_CE_COUNT + 4*(10*s+d)
 localparam [11:0] REG_CE_COUNT       = 12'h100;
 localparam [11:0] REG_UE_COUNT0      = 12'h180;
@@ -88,3 +97,17 @@ localparam LOG_DATA1_VALID           = 31;
 localparam RETAIN_CTRL_ENABLE        = 0;
 localparam RETAIN_CTRL_MIN_OPS_LSB   = 8;
 localparam RETAIN_CTRL_RESET         = 32'h0000_0200;
+
+// Requester admission
+localparam ADMIT_CTRL_ENABLE         = 0;
+localparam ADMIT_CTRL_YIELD_OPS_LSB  = 8;
+localparam ADMIT_CTRL_RESET          = 32'h0000_4000;
+localparam ADMIT_QUERY_REQUESTER_LSB = 0;
+localparam ADMIT_QUERY_CLASS_LSB     = 8;
+localparam ADMIT_QUERY_COUNT_LSB     = 16;
+localparam ADMIT_QUERY_RESET         = 32'h0000_0000;
+localparam ADMIT_LIMIT_REQ_LSB       = 0;
+localparam ADMIT_LIMIT_CLASS_LSB     = 11;
+localparam ADMIT_LIMIT_LINES_LSB     = 22;
+localparam ADMIT_LIMIT_RESET         = 32'h3fff_ffff;
+localparam ADMIT_CLASS_RESET         = 32'h0000_0000;
