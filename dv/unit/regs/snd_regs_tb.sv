@@ -17,6 +17,9 @@ module snd_regs_tb;
   int          error_responses = 0;
   int          x8_record_reads = 0;
   int          x8_mode_changes = 0;
+  int          query_reads = 0;
+  int          held_clears = 0;
+  int          held_saturated = 0;
 
   logic        apb_psel;
   logic        apb_penable;
@@ -68,6 +71,19 @@ module snd_regs_tb;
   logic         log_head_patrol;
   logic         log_head_x8;
 
+  logic           cfg_admit_enable;
+  logic [    6:0] cfg_yield_ops;
+  logic [   43:0] cfg_limit_req;
+  logic [   43:0] cfg_limit_class;
+  logic [   31:0] cfg_limit_lines;
+  logic [  511:0] cfg_class;
+  logic [    3:0] admit_held_clear;
+  logic [    7:0] admit_query_src;
+  logic [   43:0] admit_class_count;
+  logic [  127:0] admit_held_count;
+  logic [   10:0] admit_query_count;
+  logic [    1:0] admit_query_class;
+
   snd_regs u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -118,7 +134,19 @@ module snd_regs_tb;
       .log_head_device    (log_head_device),
       .log_head_ue        (log_head_ue),
       .log_head_patrol    (log_head_patrol),
-      .log_head_x8        (log_head_x8)
+      .log_head_x8        (log_head_x8),
+      .cfg_admit_enable   (cfg_admit_enable),
+      .cfg_yield_ops      (cfg_yield_ops),
+      .cfg_limit_req      (cfg_limit_req),
+      .cfg_limit_class    (cfg_limit_class),
+      .cfg_limit_lines    (cfg_limit_lines),
+      .cfg_class          (cfg_class),
+      .admit_held_clear   (admit_held_clear),
+      .admit_query_src    (admit_query_src),
+      .admit_class_count  (admit_class_count),
+      .admit_held_count   (admit_held_count),
+      .admit_query_count  (admit_query_count),
+      .admit_query_class  (admit_query_class)
   );
 
   always #5 clk = ~clk;
@@ -154,6 +182,10 @@ module snd_regs_tb;
   logic [ 1:0] model_pos_hi;
   logic [31:0] model_retain_ctrl;
   logic [31:0] model_retain_count[4];
+  logic [31:0] model_admit_ctrl;
+  logic [31:0] model_query;
+  logic [31:0] model_limit_word[4];
+  logic [31:0] model_class_word[16];
 
   function automatic void model_reset();
     model_mode       = 32'h0000_0004;
@@ -169,6 +201,16 @@ module snd_regs_tb;
     model_pos_hi     = 2'h0;
     model_retain_ctrl = 32'h0000_0200;
     foreach (model_retain_count[i]) model_retain_count[i] = 32'h0;
+    model_admit_ctrl = 32'h0000_4000;
+    model_query      = 32'h0;
+    foreach (model_limit_word[i]) model_limit_word[i] = 32'h3fff_ffff;
+    foreach (model_class_word[i]) model_class_word[i] = 32'h0;
+  endfunction
+
+  // Word index of an address in a block of words, or -1
+  function automatic int block_slot(logic [11:0] addr, logic [11:0] base, int words);
+    if (addr >= base && addr < base + 12'(4 * words) && addr[1:0] == 2'b00) return int'(addr - base) / 4;
+    return -1;
   endfunction
 
   function automatic int ce_slot(logic [11:0] addr);
@@ -183,7 +225,20 @@ module snd_regs_tb;
       REG_PATROL_BASE_HI, REG_PATROL_LIM_LO, REG_PATROL_LIM_HI, REG_PATROL_POS_LO, REG_PATROL_POS_HI,
       REG_PATROL_PASSES, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CE_THRESHOLD, REG_LOG_STATUS, REG_LOG_POP,
       REG_LOG_DATA0, REG_LOG_DATA1, REG_UE_COUNT0, REG_UE_COUNT1, REG_RETAIN_CTRL, REG_RETAIN_LOOKUP0,
-      REG_RETAIN_HIT0, REG_RETAIN_LOOKUP1, REG_RETAIN_HIT1
+      REG_RETAIN_HIT0, REG_RETAIN_LOOKUP1, REG_RETAIN_HIT1, REG_ADMIT_CTRL, REG_ADMIT_QUERY,
+      REG_ADMIT_LIMIT, REG_ADMIT_LIMIT + 12'h4, REG_ADMIT_LIMIT + 12'h8, REG_ADMIT_LIMIT + 12'hc,
+      REG_ADMIT_COUNT, REG_ADMIT_COUNT + 12'h4, REG_ADMIT_COUNT + 12'h8, REG_ADMIT_COUNT + 12'hc,
+      REG_ADMIT_HELD, REG_ADMIT_HELD + 12'h4, REG_ADMIT_HELD + 12'h8, REG_ADMIT_HELD + 12'hc,
+      REG_ADMIT_CLASS, REG_ADMIT_CLASS + 12'h04, REG_ADMIT_CLASS + 12'h08, REG_ADMIT_CLASS + 12'h0c,
+      REG_ADMIT_CLASS + 12'h10, REG_ADMIT_CLASS + 12'h14, REG_ADMIT_CLASS + 12'h18, REG_ADMIT_CLASS + 12'h1c,
+      REG_ADMIT_CLASS + 12'h20, REG_ADMIT_CLASS + 12'h24, REG_ADMIT_CLASS + 12'h28, REG_ADMIT_CLASS + 12'h2c,
+      REG_ADMIT_CLASS + 12'h30, REG_ADMIT_CLASS + 12'h34, REG_ADMIT_CLASS + 12'h38, REG_ADMIT_CLASS + 12'h3c
+  };
+
+  // Words around the admission registers that must stay unmapped
+  logic [11:0] admit_neighbours[] = '{
+      12'h084, 12'h088, 12'h08c, 12'h098, 12'h09c, 12'h0d0, 12'h0d4, 12'h0fc, 12'h150, 12'h188, 12'h1bc, 12'h200,
+      12'h204, 12'h2c0, 12'h3c0, 12'h5c0, 12'h9c0, 12'h890, 12'h4a0
   };
 
   function automatic bit model_mapped(logic [11:0] addr);
@@ -191,8 +246,22 @@ module snd_regs_tb;
     return ce_slot(addr) >= 0;
   endfunction
 
+  // Counts and effective classes of the requesters, as the admission unit
+  // would show them for the requester of ADMIT_QUERY
+  logic [10:0] query_count_of[256];
+  logic [ 1:0] query_class_of[256];
+
   function automatic logic [31:0] model_read(logic [11:0] addr);
+    int slot;
     if (ce_slot(addr) >= 0) return {16'h0, log_ce_count[16*ce_slot(addr)+:16]};
+    slot = block_slot(addr, REG_ADMIT_LIMIT, 4);
+    if (slot >= 0) return model_limit_word[slot];
+    slot = block_slot(addr, REG_ADMIT_COUNT, 4);
+    if (slot >= 0) return {21'h0, admit_class_count[11*slot+:11]};
+    slot = block_slot(addr, REG_ADMIT_HELD, 4);
+    if (slot >= 0) return admit_held_count[32*slot+:32];
+    slot = block_slot(addr, REG_ADMIT_CLASS, 16);
+    if (slot >= 0) return model_class_word[slot];
     case (addr)
       REG_ID:             return 32'h534e_4401;
       REG_MODE:           return model_mode;
@@ -233,6 +302,10 @@ module snd_regs_tb;
       REG_RETAIN_HIT0:    return model_retain_count[1];
       REG_RETAIN_LOOKUP1: return model_retain_count[2];
       REG_RETAIN_HIT1:    return model_retain_count[3];
+      REG_ADMIT_CTRL:     return model_admit_ctrl;
+      REG_ADMIT_QUERY: begin
+        return {5'h0, query_count_of[model_query[7:0]], 6'h0, query_class_of[model_query[7:0]], model_query[7:0]};
+      end
       default:            return 32'h0;
     endcase
   endfunction
@@ -244,6 +317,11 @@ module snd_regs_tb;
   endfunction
 
   function automatic void model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    int slot;
+    slot = block_slot(addr, REG_ADMIT_LIMIT, 4);
+    if (slot >= 0) model_limit_word[slot] = merge(model_limit_word[slot], data, strb, 32'h3fff_ffff);
+    slot = block_slot(addr, REG_ADMIT_CLASS, 16);
+    if (slot >= 0) model_class_word[slot] = merge(model_class_word[slot], data, strb, 32'hffff_ffff);
     case (addr)
       REG_MODE:           model_mode = merge(model_mode, data, strb, 32'h0000_000f);
       REG_WB_DELAY:       model_wb_delay = merge(model_wb_delay, data, strb, 32'h0000_ffff);
@@ -258,6 +336,8 @@ module snd_regs_tb;
       REG_IRQ_ENABLE:     model_irq_enable = merge(model_irq_enable, data, strb, 32'h0000_0003);
       REG_CE_THRESHOLD:   model_threshold = merge(model_threshold, data, strb, 32'h0000_ffff);
       REG_RETAIN_CTRL:    model_retain_ctrl = merge(model_retain_ctrl, data, strb, 32'h0000_ff01);
+      REG_ADMIT_CTRL:     model_admit_ctrl = merge(model_admit_ctrl, data, strb, 32'h0000_7f01);
+      REG_ADMIT_QUERY:    model_query = merge(model_query, data, strb, 32'h0000_00ff);
       default:            ;
     endcase
   endfunction
@@ -271,6 +351,7 @@ module snd_regs_tb;
     logic [1:0]  ue_clear;
     logic        pop;
     logic        overflow_clear;
+    logic [3:0]  held_clear;
   } actions_t;
 
   actions_t expect_actions = '0;
@@ -288,13 +369,14 @@ module snd_regs_tb;
     act.ue_clear[1] = any && addr == REG_UE_COUNT1;
     act.pop = any && addr == REG_LOG_POP;
     act.overflow_clear = any && addr == REG_LOG_STATUS;
+    if (any && block_slot(addr, REG_ADMIT_HELD, 4) >= 0) act.held_clear[block_slot(addr, REG_ADMIT_HELD, 4)] = 1'b1;
     return act;
   endfunction
 
   always @(posedge clk) begin
     actions_t seen;
     seen = '{cmd_patrol_restart, cmd_passes_clear, cmd_irq_clear, cmd_ce_clear, cmd_ue_clear, cmd_log_pop,
-             cmd_overflow_clear};
+             cmd_overflow_clear, admit_held_clear};
     if (rst_n && seen !== expect_actions) fail($sformatf("actions %h, expected %h", seen, expect_actions));
     if (rst_n && seen != '0) action_pulses++;
   end
@@ -327,6 +409,72 @@ module snd_regs_tb;
       fail($sformatf("retain outputs %b %0d, register %h", cfg_retain_enable, cfg_retain_min_ops,
                      model_retain_ctrl));
     end
+    if (cfg_admit_enable !== model_admit_ctrl[0] || cfg_yield_ops !== model_admit_ctrl[14:8] ||
+        admit_query_src !== model_query[7:0]) begin
+      fail($sformatf("admission outputs %b %0d %0d, ADMIT_CTRL %h ADMIT_QUERY %h", cfg_admit_enable, cfg_yield_ops,
+                     admit_query_src, model_admit_ctrl, model_query));
+    end
+    for (int c = 0; c < 4; c++) begin
+      if (cfg_limit_req[11*c+:11] !== model_limit_word[c][10:0] ||
+          cfg_limit_class[11*c+:11] !== model_limit_word[c][21:11] ||
+          cfg_limit_lines[8*c+:8] !== model_limit_word[c][29:22]) begin
+        fail($sformatf("limits of class %0d: %0d %0d %0d, ADMIT_LIMIT%0d %h", c, cfg_limit_req[11*c+:11],
+                       cfg_limit_class[11*c+:11], cfg_limit_lines[8*c+:8], c, model_limit_word[c]));
+      end
+    end
+    for (int r = 0; r < 256; r++) begin
+      if (cfg_class[2*r+:2] !== model_class_word[r/16][2*(r%16)+:2]) begin
+        fail($sformatf("class of requester %0d is %0d, ADMIT_CLASS%0d %h", r, cfg_class[2*r+:2], r / 16,
+                       model_class_word[r/16]));
+        break;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Admission state
+  // ==========================================================================
+
+  assign admit_query_count = query_count_of[admit_query_src];
+  assign admit_query_class = query_class_of[admit_query_src];
+
+  // Cycles held, counted and cleared as in the admission unit: a random step
+  // per class and cycle, saturating, and cleared by the clear pulse
+  logic [3:0] held_step;
+
+  always @(negedge clk) held_step <= 4'($urandom);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_held_count <= '0;
+    end else begin
+      for (int c = 0; c < 4; c++) begin
+        if (admit_held_clear[c]) begin
+          admit_held_count[32*c+:32] <= 32'h0;
+          held_clears++;
+        end else if (held_step[c] && admit_held_count[32*c+:32] != 32'hffff_ffff) begin
+          admit_held_count[32*c+:32] <= admit_held_count[32*c+:32] + 32'h1;
+        end
+        if (admit_held_count[32*c+:32] == 32'hffff_ffff) held_saturated++;
+      end
+    end
+  end
+
+  // Moves the cycle counts close to saturation
+  task automatic held_near_full();
+    @(negedge clk);
+    for (int c = 0; c < 4; c++) admit_held_count[32*c+:32] = 32'hffff_fff8 - 32'(c);
+  endtask
+
+  task automatic shuffle_admit();
+    for (int i = 0; i < 8; i++) begin
+      int r = $urandom % 256;
+      query_count_of[r] = 11'($urandom);
+      query_class_of[r] = 2'($urandom);
+    end
+    query_count_of[admit_query_src] = 11'($urandom);
+    query_class_of[admit_query_src] = 2'($urandom);
+    admit_class_count = {4{11'($urandom)}} ^ {11'($urandom), 11'($urandom), 11'($urandom), 11'($urandom)};
   endtask
 
   // ==========================================================================
@@ -391,6 +539,7 @@ module snd_regs_tb;
     log_head_ue     = 1'($urandom);
     log_head_patrol = 1'($urandom);
     log_head_x8     = 1'($urandom);
+    shuffle_admit();
   endtask
 
   // ==========================================================================
@@ -405,6 +554,10 @@ module snd_regs_tb;
     apb_pwdata  = '0;
     apb_pstrb   = '0;
     model_reset();
+    for (int r = 0; r < 256; r++) begin
+      query_count_of[r] = 11'($urandom);
+      query_class_of[r] = 2'($urandom);
+    end
     shuffle_state();
   end
 
@@ -426,6 +579,7 @@ module snd_regs_tb;
     expect_data  = (write || expect_error) ? 32'h0 : model_read(addr);
     if (!write && addr == REG_PATROL_POS_LO) model_pos_hi = scr_pos[33:32];
     if (!write && addr == REG_LOG_DATA1 && expect_data[LOG_DATA1_X8]) x8_record_reads++;
+    if (!write && addr == REG_ADMIT_QUERY) query_reads++;
     @(negedge clk);
     apb_penable = 1'b1;
     if (write && !expect_error) expect_actions = model_actions(addr, data, strb);
@@ -461,10 +615,12 @@ module snd_regs_tb;
   endtask
 
   function automatic logic [11:0] random_address();
-    case ($urandom % 5)
+    case ($urandom % 7)
       0, 1:    return mapped_list[$urandom%mapped_list.size()];
       2:       return REG_CE_COUNT + 12'(4 * ($urandom % 24));
       3:       return 12'($urandom) & 12'hffc;
+      4:       return REG_ADMIT_CTRL + 12'(4 * ($urandom % 20));
+      5:       return (REG_ADMIT_CLASS - 12'h8) + 12'($urandom % 80);
       default: return 12'($urandom);
     endcase
   endfunction
@@ -577,6 +733,76 @@ module snd_regs_tb;
       write_full(REG_RETAIN_LOOKUP0 + 12'(4 * (n % 4)), 32'h0);
     end
 
+    // Admission registers: every byte lane of each word on its own, with a
+    // value that differs per lane
+    for (int b = 0; b < 4; b++) begin
+      for (int i = 0; i < mapped_list.size(); i++) begin
+        if (mapped_list[i] < REG_ADMIT_CTRL || mapped_list[i] > REG_ADMIT_CLASS + 12'h3c) continue;
+        transfer(1'b1, mapped_list[i], 32'h5a3c_96e1 ^ {4{8'(i)}}, 4'h1 << b, 1'b0);
+        read_check(mapped_list[i]);
+      end
+    end
+
+    // Byte addresses inside the admission registers, and the unmapped words
+    // around them, none of which may change a register
+    foreach (mapped_list[i]) begin
+      if (mapped_list[i] < REG_ADMIT_CTRL || mapped_list[i] > REG_ADMIT_CLASS + 12'h3c) continue;
+      for (int a = 1; a < 4; a++) begin
+        transfer(1'b1, mapped_list[i] + 12'(a), 32'hffff_ffff, 4'hf, 1'b0);
+        read_check(mapped_list[i] + 12'(a));
+      end
+    end
+    foreach (admit_neighbours[i]) begin
+      transfer(1'b1, admit_neighbours[i], 32'h0, 4'hf, 1'b0);
+      read_check(admit_neighbours[i]);
+    end
+    foreach (mapped_list[i]) read_check(mapped_list[i]);
+
+    // YIELD_OPS reads back 0 as written, and every value of it
+    for (int y = 0; y < 128; y += 9) begin
+      transfer(1'b1, REG_ADMIT_CTRL, 32'(y) << 8 | 32'(y % 2), 4'h3, 1'b0);
+      read_check(REG_ADMIT_CTRL);
+    end
+    transfer(1'b1, REG_ADMIT_CTRL, 32'h0, 4'h2, 1'b0);
+    read_check(REG_ADMIT_CTRL);
+    write_full(REG_ADMIT_CTRL, 32'h0000_4000);
+
+    // ADMIT_QUERY written and read back to back, for every requester, with
+    // the read in the cycle after the write
+    for (int r = 0; r < 256; r++) begin
+      transfer(1'b1, REG_ADMIT_QUERY, 32'hffff_ff00 | r, 4'($urandom) | 4'h1, 1'b1);
+      read_check(REG_ADMIT_QUERY);
+    end
+    transfer(1'b1, REG_ADMIT_QUERY, 32'h0000_0011, 4'he, 1'b0);
+    read_check(REG_ADMIT_QUERY);
+
+    // Each class of each requester on its own
+    for (int r = 0; r < 256; r += 7) begin
+      write_full(REG_ADMIT_CLASS + 12'(4 * (r / 16)), 32'(r % 4) << (2 * (r % 16)));
+      read_check(REG_ADMIT_CLASS + 12'(4 * (r / 16)));
+    end
+    for (int n = 0; n < 16; n++) write_full(REG_ADMIT_CLASS + 12'(4 * n), 32'h0);
+
+    // Every limit field at 0, and back to its largest value
+    for (int c = 0; c < 4; c++) begin
+      write_full(REG_ADMIT_LIMIT + 12'(4 * c), 32'h0);
+      read_check(REG_ADMIT_LIMIT + 12'(4 * c));
+      write_full(REG_ADMIT_LIMIT + 12'(4 * c), 32'hffff_ffff);
+      read_check(REG_ADMIT_LIMIT + 12'(4 * c));
+    end
+
+    // Cycle counts cleared by a write on any one byte lane, none by a write
+    // without strobes, and held at all ones
+    for (int n = 0; n < 16; n++) begin
+      read_check(REG_ADMIT_HELD + 12'(4 * (n % 4)));
+      transfer(1'b1, REG_ADMIT_HELD + 12'(4 * (n % 4)), $urandom, 4'h1 << (n / 4), 1'b1);
+      read_check(REG_ADMIT_HELD + 12'(4 * (n % 4)));
+      transfer(1'b1, REG_ADMIT_HELD + 12'(4 * (n % 4)), $urandom, 4'h0, 1'b0);
+    end
+    held_near_full();
+    for (int n = 0; n < 40; n++) read_check(REG_ADMIT_HELD + 12'(4 * (n % 4)));
+    for (int c = 0; c < 4; c++) write_full(REG_ADMIT_HELD + 12'(4 * c), 32'h0);
+
     // Random transfers, back to back and with idle gaps, and resets in between
     for (int round = 0; round < 4; round++) begin
       for (int n = 0; n < 1500; n++) begin
@@ -596,14 +822,17 @@ module snd_regs_tb;
     end
 
     if (!retain_saturated) fail("no retain counter reached saturation");
+    if (held_saturated == 0) fail("no cycle count of a class reached saturation");
     if (errors == 0 && error_responses > 1000 && action_pulses > 500 && x8_record_reads > 10 &&
-        x8_mode_changes > 4) begin
+        x8_mode_changes > 4 && query_reads > 300 && held_clears > 50) begin
       $display(
-          "TEST PASSED: %0d transfers, %0d error responses, %0d action pulses, %0d counter pulses, %0d x8 record reads, %0d ECC_X8 changes",
-          transfers, error_responses, action_pulses, retain_pulses, x8_record_reads, x8_mode_changes);
+          "TEST PASSED: %0d transfers, %0d error responses, %0d action pulses, %0d counter pulses, %0d x8 record reads, %0d ECC_X8 changes, %0d query reads, %0d held clears",
+          transfers, error_responses, action_pulses, retain_pulses, x8_record_reads, x8_mode_changes, query_reads,
+          held_clears);
     end else begin
-      $display("TEST FAILED: %0d errors in %0d transfers, %0d x8 record reads, %0d ECC_X8 changes", errors, transfers,
-               x8_record_reads, x8_mode_changes);
+      $display(
+          "TEST FAILED: %0d errors in %0d transfers, %0d x8 record reads, %0d ECC_X8 changes, %0d query reads, %0d held clears",
+          errors, transfers, x8_record_reads, x8_mode_changes, query_reads, held_clears);
     end
     $finish;
   end
