@@ -8,6 +8,15 @@
 
 // Offsets and writable bits. The contents expected from every read come from
 // the register model of the monitor, which checks each read itself.
+localparam bit [11:0] MAP_ADMIT_CTRL  = 12'h090;
+localparam bit [11:0] MAP_ADMIT_QUERY = 12'h094;
+localparam bit [11:0] MAP_ADMIT_LIMIT = 12'h0a0;
+localparam bit [11:0] MAP_ADMIT_COUNT = 12'h0b0;
+localparam bit [11:0] MAP_ADMIT_HELD  = 12'h0c0;
+localparam bit [11:0] MAP_ADMIT_CLASS = 12'h1c0;
+localparam bit [31:0] MAP_ADMIT_CTRL_RESET  = 32'h0000_4000;
+localparam bit [31:0] MAP_ADMIT_LIMIT_RESET = 32'h3fff_ffff;
+
 typedef struct {
   bit [11:0] addr;
   string     name;
@@ -48,6 +57,15 @@ function automatic void reg_map_build();
     reg_map.push_back('{REG_CE_COUNT + 12'(4 * i), $sformatf("CE_COUNT%0d_%0d", i / 10, i % 10), 32'h0});
   reg_map.push_back('{REG_UE_COUNT0, "UE_COUNT0", 32'h0});
   reg_map.push_back('{REG_UE_COUNT1, "UE_COUNT1", 32'h0});
+  reg_map.push_back('{MAP_ADMIT_CTRL, "ADMIT_CTRL", 32'h7f01});
+  reg_map.push_back('{MAP_ADMIT_QUERY, "ADMIT_QUERY", 32'hff});
+  for (int c = 0; c < 4; c++) begin
+    reg_map.push_back('{MAP_ADMIT_LIMIT + 12'(4 * c), $sformatf("ADMIT_LIMIT%0d", c), 32'h3fff_ffff});
+    reg_map.push_back('{MAP_ADMIT_COUNT + 12'(4 * c), $sformatf("ADMIT_COUNT%0d", c), 32'h0});
+    reg_map.push_back('{MAP_ADMIT_HELD + 12'(4 * c), $sformatf("ADMIT_HELD%0d", c), 32'h0});
+  end
+  for (int n = 0; n < 16; n++)
+    reg_map.push_back('{MAP_ADMIT_CLASS + 12'(4 * n), $sformatf("ADMIT_CLASS%0d", n), 32'hffff_ffff});
 endfunction
 
 function automatic int reg_index(bit [11:0] addr);
@@ -66,6 +84,8 @@ task automatic check_reset_values(string when);
   want[REG_PATROL_IVL]   = 32'h1000;
   want[REG_CE_THRESHOLD] = 32'hffff;
   want[REG_RETAIN_CTRL]  = RETAIN_CTRL_RESET;
+  want[MAP_ADMIT_CTRL]   = MAP_ADMIT_CTRL_RESET;
+  for (int c = 0; c < 4; c++) want[MAP_ADMIT_LIMIT+12'(4*c)] = MAP_ADMIT_LIMIT_RESET;
   foreach (reg_map[i]) begin
     bit [31:0] w = want.exists(reg_map[i].addr) ? want[reg_map[i].addr] : 32'd0;
     apb_read(reg_map[i].addr, d, e);
@@ -118,6 +138,8 @@ task automatic t_regs_map();
   foreach (reg_map[i]) begin
     apb_access(1, reg_map[i].addr, 32'hffff_ffff, 4'hf, d, e);
     apb_read(reg_map[i].addr, d, e);
+    // ADMIT_QUERY also shows the class and count of the requester written
+    if (reg_map[i].addr == MAP_ADMIT_QUERY) d &= reg_map[i].writable;
     if (reg_map[i].writable != 0 && d != reg_map[i].writable && reg_map[i].addr != REG_PATROL_CTRL)
       fail($sformatf("%s reads %h after writing ones", reg_map[i].name, d));
     apb_access(1, reg_map[i].addr, 32'h0000_0000, 4'hf, d, e);
@@ -128,6 +150,22 @@ task automatic t_regs_map();
     end
     // The walk must stay off
     if (reg_map[i].addr == REG_PATROL_CTRL) apb_write(REG_PATROL_CTRL, 0);
+  end
+
+  // Each byte of ADMIT_LIMIT0 and ADMIT_CLASS0 on its own strobe
+  apb_access(1, MAP_ADMIT_LIMIT, 32'hffff_ffff, 4'hf, d, e);
+  apb_access(1, MAP_ADMIT_CLASS, 32'h0, 4'hf, d, e);
+  for (int b = 0; b < 4; b++) begin
+    apb_access(1, MAP_ADMIT_LIMIT, 32'h0, 4'h1 << b, d, e);
+    apb_read(MAP_ADMIT_LIMIT, d, e);
+    if (d != (MAP_ADMIT_LIMIT_RESET & ~(32'hff << (8 * b))))
+      fail($sformatf("ADMIT_LIMIT0 reads %h after clearing byte %0d", d, b));
+    apb_access(1, MAP_ADMIT_LIMIT, 32'hffff_ffff, 4'hf, d, e);
+    apb_access(1, MAP_ADMIT_CLASS, 32'ha5c3_96f0, 4'h1 << b, d, e);
+    apb_read(MAP_ADMIT_CLASS, d, e);
+    if (d != (32'ha5c3_96f0 & (32'hff << (8 * b))))
+      fail($sformatf("ADMIT_CLASS0 reads %h after a write of byte %0d", d, b));
+    apb_access(1, MAP_ADMIT_CLASS, 32'h0, 4'hf, d, e);
   end
   foreach (reg_map[i]) apb_read(reg_map[i].addr, d, e);
 
@@ -162,6 +200,25 @@ endtask
 // Registers through a reset in mid-traffic
 // ============================================================================
 
+// Admission settings back at their reset values. The counts and cycle counts
+// move with the traffic that follows the reset, so only the settings are read.
+task automatic check_admit_reset();
+  bit [31:0] d;
+  bit        e;
+  apb_read(MAP_ADMIT_CTRL, d, e);
+  if (e || d != MAP_ADMIT_CTRL_RESET) fail($sformatf("ADMIT_CTRL reads %h PSLVERR %b after reset", d, e));
+  apb_read(MAP_ADMIT_QUERY, d, e);
+  if (e || d[7:0] != 8'd0) fail($sformatf("ADMIT_QUERY reads %h PSLVERR %b after reset", d, e));
+  for (int c = 0; c < 4; c++) begin
+    apb_read(MAP_ADMIT_LIMIT + 12'(4 * c), d, e);
+    if (e || d != MAP_ADMIT_LIMIT_RESET) fail($sformatf("ADMIT_LIMIT%0d reads %h PSLVERR %b after reset", c, d, e));
+  end
+  for (int n = 0; n < 16; n++) begin
+    apb_read(MAP_ADMIT_CLASS + 12'(4 * n), d, e);
+    if (e || d != 32'd0) fail($sformatf("ADMIT_CLASS%0d reads %h PSLVERR %b after reset", n, d, e));
+  end
+endtask
+
 task automatic t_regs_reset();
   line_pool  p = mixed_pool(6, 24);
   bit        done = 0;
@@ -180,6 +237,11 @@ task automatic t_regs_reset();
     apb_write(REG_PATROL_BASE_LO, 32'(p.lines[0][37:6]));
     apb_write(REG_PATROL_LIM_LO, 32'(p.lines[0][37:6]) + 32'd60);
     apb_write(REG_PATROL_CTRL, 32'h1);
+    // Admission on at the largest limits, which hold nothing back, and
+    // requester 0 moved to class 1 in odd rounds
+    apb_write(MAP_ADMIT_CTRL, 32'h1 | (32'(40 + round) << 8));
+    apb_write(MAP_ADMIT_CLASS, (round % 2) ? 32'h5555_5555 : 32'h0);
+    apb_write(MAP_ADMIT_QUERY, 32'(round + 1));
     set_errors(20, 60, 20);
     done = 0;
     fork
@@ -207,6 +269,7 @@ task automatic t_regs_reset();
 
     if (apb_first_write) wb_delay_now = 300;
     read_all_regs();
+    check_admit_reset();
     if (irq_seen) fail("irq high after reset with no new event");
     while (!done) @(cycle_done);
     wait_idle();
