@@ -111,7 +111,8 @@ Every ready output comes from a flop that reset clears.
    * - Registers
      - ``regs``
      - shared
-     - APB register file: modes, marks, patrol settings, error log access
+     - APB register file: modes, marks, patrol settings, error log access,
+       admission settings
    * - Patrol scrubber
      - ``scrubber``
      - shared
@@ -629,6 +630,39 @@ Signal                    Width  Dir  Meaning
 ========================  =====  ===  ========================================
 ``ret_lookup``            2      in   Lookup of pipeline n in bit n
 ``ret_hit``               2      in   Hit of pipeline n in bit n
+========================  =====  ===  ========================================
+
+The admission settings go from ``snd_regs`` to ``snd_admit`` and to both
+pipelines, and the counts come back from ``snd_admit``. Each setting is the
+register value, so a write in the access phase of cycle c is on the output
+in cycle c+1. ADMIT_HELDn is counted in ``snd_admit``, and the register file
+only sends its clear. The class and count of ADMIT_QUERY come
+combinationally from ``snd_admit`` for the requester on ``admit_query_src``
+and are taken into the read data flop in the setup phase, as the CE counters
+are. The links are listed below, with the direction seen from the register
+file.
+
+========================  =====  ===  ========================================
+Signal                    Width  Dir  Meaning
+========================  =====  ===  ========================================
+``cfg_admit_enable``      1      out  ADMIT_CTRL.ENABLE
+``cfg_yield_ops``         7      out  ADMIT_CTRL.YIELD_OPS as written, to
+                                      both pipelines
+``cfg_limit_req``         44     out  ADMIT_LIMITc.REQ in bits
+                                      [11c + 10 : 11c]
+``cfg_limit_class``       44     out  ADMIT_LIMITc.CLASS in bits
+                                      [11c + 10 : 11c]
+``cfg_limit_lines``       32     out  ADMIT_LIMITc.LINES in bits
+                                      [8c + 7 : 8c], to both pipelines
+``cfg_class``             512    out  ADMIT_CLASS entry of requester r in
+                                      bits [2r + 1 : 2r]
+``admit_query_src``       8      out  ADMIT_QUERY.REQUESTER
+``admit_query_count``     11     in   Count of that requester
+``admit_query_class``     2      in   Its effective class
+``admit_class_count``     44     in   ADMIT_COUNTc in bits [11c + 10 : 11c]
+``admit_held_count``      128    in   ADMIT_HELDc in bits [32c + 31 : 32c]
+``admit_held_clear``      4      out  Write to ADMIT_HELDc in bit c, a
+                                      pulse in the access phase
 ========================  =====  ===  ========================================
 
 2.15 Retained line cache
