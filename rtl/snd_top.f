@@ -12,6 +12,7 @@ rtl/amo/snd_vec_fp_lzc.v
 rtl/amo/snd_vec_fp_adder.v
 rtl/amo/snd_vec_fp_lane.v
 rtl/amo/snd_vec_fp_add.v
+rtl/amo/snd_admit.v
 rtl/amo/snd_amo_port.v
 rtl/amo/snd_resp_return.v
 rtl/axi/snd_axi_burst.v
