@@ -1,11 +1,13 @@
 // ============================================================================
-// snd_resp_return_chk.sv : channel handshake checks bound into the merge
+// snd_resp_return_chk.sv : channel and release checks bound into the merge
 // ============================================================================
 
 module snd_resp_return_chk #(
     parameter int TAG_W    = 10,
     parameter int OPND_W   = 128,
-    parameter int STATUS_W = 2
+    parameter int STATUS_W = 2,
+    parameter int SRC_W    = 8,
+    parameter int CLASS_W  = 2
 ) (
     input wire                clk,
     input wire                rst_n,
@@ -16,11 +18,17 @@ module snd_resp_return_chk #(
     input wire                decerr_valid,
     input wire                decerr_ready,
     input wire [   TAG_W-1:0] decerr_tag,
+    input wire [   SRC_W-1:0] decerr_src,
+    input wire [ CLASS_W-1:0] decerr_class,
+    input wire                decerr_counted,
     input wire                amo_rsp_valid,
     input wire                amo_rsp_ready,
     input wire [   TAG_W-1:0] amo_rsp_tag,
     input wire [  OPND_W-1:0] amo_rsp_data,
-    input wire [STATUS_W-1:0] amo_rsp_status
+    input wire [STATUS_W-1:0] amo_rsp_status,
+    input wire                done_valid,
+    input wire [   SRC_W-1:0] done_src,
+    input wire [ CLASS_W-1:0] done_class
 );
 
   localparam logic [STATUS_W-1:0] ST_DECERR = STATUS_W'(3);
@@ -31,7 +39,7 @@ module snd_resp_return_chk #(
 
   a_flags_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({rsp0_ready, rsp1_ready, decerr_ready, amo_rsp_valid}))
+      !$isunknown({rsp0_ready, rsp1_ready, decerr_ready, amo_rsp_valid, done_valid}))
   else $error("response merge ready or valid unknown");
 
   a_channel_hold :
@@ -63,5 +71,30 @@ module snd_resp_return_chk #(
   a_pipe1_next :
   assert property (@(posedge clk) disable iff (!rst_n) rsp1_valid && rsp1_ready |=> amo_rsp_valid)
   else $error("channel idle in the cycle after a pipeline 1 response");
+
+  // ==========================================================================
+  // Release of the outstanding counts
+  // ==========================================================================
+
+  a_done_on_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> amo_rsp_valid && amo_rsp_ready)
+  else $error("count released without a response handshake");
+
+  a_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !$isunknown({done_src, done_class}))
+  else $error("released requester or class unknown");
+
+  // Every pipeline response was counted, and a decode error was counted
+  // unless it was fenced
+  a_done_pipeline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_rsp_valid && amo_rsp_ready && amo_rsp_status != ST_DECERR |-> done_valid)
+  else $error("pipeline response taken without releasing its count");
+
+  a_done_decerr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decerr_valid && decerr_ready |->
+      done_valid == decerr_counted && (!decerr_counted || (done_src == decerr_src && done_class == decerr_class)))
+  else $error("decode error released the wrong count");
 
 endmodule

@@ -10,19 +10,29 @@ module snd_resp_return (
     rsp0_tag,
     rsp0_data,
     rsp0_status,
+    pipe0_rsp_src,
+    pipe0_rsp_class,
     rsp1_valid,
     rsp1_ready,
     rsp1_tag,
     rsp1_data,
     rsp1_status,
+    pipe1_rsp_src,
+    pipe1_rsp_class,
     decerr_valid,
     decerr_ready,
     decerr_tag,
+    decerr_src,
+    decerr_class,
+    decerr_counted,
     amo_rsp_valid,
     amo_rsp_ready,
     amo_rsp_tag,
     amo_rsp_data,
-    amo_rsp_status
+    amo_rsp_status,
+    done_valid,
+    done_src,
+    done_class
 );
 
   // The shared include files hold more constants than this module uses
@@ -40,6 +50,8 @@ module snd_resp_return (
   input wire [TAG_W-1:0] rsp0_tag;
   input wire [OPND_W-1:0] rsp0_data;
   input wire [STATUS_W-1:0] rsp0_status;
+  input wire [SRC_W-1:0] pipe0_rsp_src;
+  input wire [CLASS_W-1:0] pipe0_rsp_class;
 
   // Pipeline 1 responses
   input wire rsp1_valid;
@@ -47,11 +59,16 @@ module snd_resp_return (
   input wire [TAG_W-1:0] rsp1_tag;
   input wire [OPND_W-1:0] rsp1_data;
   input wire [STATUS_W-1:0] rsp1_status;
+  input wire [SRC_W-1:0] pipe1_rsp_src;
+  input wire [CLASS_W-1:0] pipe1_rsp_class;
 
   // Decode errors from the port
   input wire decerr_valid;
   output wire decerr_ready;
   input wire [TAG_W-1:0] decerr_tag;
+  input wire [SRC_W-1:0] decerr_src;
+  input wire [CLASS_W-1:0] decerr_class;
+  input wire decerr_counted;
 
   // Atomic response channel
   output wire amo_rsp_valid;
@@ -60,9 +77,18 @@ module snd_resp_return (
   output wire [OPND_W-1:0] amo_rsp_data;
   output wire [STATUS_W-1:0] amo_rsp_status;
 
+  // Response handshake of a counted request
+  output wire done_valid;
+  output wire [SRC_W-1:0] done_src;
+  output wire [CLASS_W-1:0] done_class;
+
   localparam RSP_DEPTH = 4;
   localparam COUNT_W = $clog2(RSP_DEPTH + 1);
-  localparam RSP_W = TAG_W + OPND_W + STATUS_W;
+  localparam CHANNEL_W = TAG_W + OPND_W + STATUS_W;
+
+  // Every response carries the requester and class it was counted under,
+  // and whether it was counted at all
+  localparam RSP_W = CHANNEL_W + SRC_W + CLASS_W + 1;
   localparam SOURCES = 3;
   localparam SRC_PIPE0 = 0;
   localparam SRC_PIPE1 = 1;
@@ -109,7 +135,7 @@ module snd_resp_return (
       .rst_n    (rst_n),
       .in_valid (rsp0_valid && rtn_live_q),
       .in_ready (rtn_room0),
-      .in_data  ({rsp0_tag, rsp0_data, rsp0_status}),
+      .in_data  ({rsp0_tag, rsp0_data, rsp0_status, pipe0_rsp_src, pipe0_rsp_class, 1'b1}),
       .out_valid(rtn_head_valid[SRC_PIPE0]),
       .out_ready(rtn_pop[SRC_PIPE0]),
       .out_data (rtn_head0),
@@ -124,7 +150,7 @@ module snd_resp_return (
       .rst_n    (rst_n),
       .in_valid (rsp1_valid && rtn_live_q),
       .in_ready (rtn_room1),
-      .in_data  ({rsp1_tag, rsp1_data, rsp1_status}),
+      .in_data  ({rsp1_tag, rsp1_data, rsp1_status, pipe1_rsp_src, pipe1_rsp_class, 1'b1}),
       .out_valid(rtn_head_valid[SRC_PIPE1]),
       .out_ready(rtn_pop[SRC_PIPE1]),
       .out_data (rtn_head1),
@@ -133,7 +159,7 @@ module snd_resp_return (
 
   // Decode errors already wait in the port's queue
   assign rtn_head_valid[SRC_DECERR] = decerr_valid;
-  assign rtn_head_decerr            = {decerr_tag, {OPND_W{1'b0}}, ST_DECERR};
+  assign rtn_head_decerr            = {decerr_tag, {OPND_W{1'b0}}, ST_DECERR, decerr_src, decerr_class, decerr_counted};
   assign decerr_ready               = rtn_pop[SRC_DECERR];
 
   // ==========================================================================
@@ -178,7 +204,13 @@ module snd_resp_return (
                                   ({RSP_W{rtn_grant[SRC_PIPE1]}} & rtn_head1) |
                                   ({RSP_W{rtn_grant[SRC_DECERR]}} & rtn_head_decerr);
 
+  wire rtn_counted = rtn_response[0];
+
   assign amo_rsp_valid                               = |rtn_request;
-  assign {amo_rsp_tag, amo_rsp_data, amo_rsp_status} = rtn_response;
+  assign {amo_rsp_tag, amo_rsp_data, amo_rsp_status} = rtn_response[RSP_W-1-:CHANNEL_W];
+
+  // A counted response releases its requester and class as it is taken
+  assign {done_src, done_class}                      = rtn_response[SRC_W+CLASS_W:1];
+  assign done_valid                                  = rtn_fire && rtn_counted;
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_resp_return.sv : order, fairness and stall test of the response merge
+// tb_resp_return.sv : order, fairness, stall and release test of the merge
 // ============================================================================
 
 module tb_resp_return;
@@ -38,38 +38,54 @@ module tb_resp_return;
   // Device under test
   // ==========================================================================
 
-  logic         src_valid  [SOURCES];
-  wire          src_ready  [SOURCES];
-  logic [  9:0] src_tag    [SOURCES];
-  logic [127:0] src_data   [SOURCES];
-  logic [  1:0] src_status [SOURCES];
+  logic         src_valid     [SOURCES];
+  wire          src_ready     [SOURCES];
+  logic [  9:0] src_tag       [SOURCES];
+  logic [127:0] src_data      [SOURCES];
+  logic [  1:0] src_status    [SOURCES];
+  logic [  7:0] src_requester [SOURCES];
+  logic [  1:0] src_class     [SOURCES];
+  logic         src_counted   [SOURCES];
   wire          amo_rsp_valid;
   logic         amo_rsp_ready;
   wire  [  9:0] amo_rsp_tag;
   wire  [127:0] amo_rsp_data;
   wire  [  1:0] amo_rsp_status;
+  wire          done_valid;
+  wire  [  7:0] done_src;
+  wire  [  1:0] done_class;
 
   snd_resp_return u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rsp0_valid    (src_valid[0]),
-      .rsp0_ready    (src_ready[0]),
-      .rsp0_tag      (src_tag[0]),
-      .rsp0_data     (src_data[0]),
-      .rsp0_status   (src_status[0]),
-      .rsp1_valid    (src_valid[1]),
-      .rsp1_ready    (src_ready[1]),
-      .rsp1_tag      (src_tag[1]),
-      .rsp1_data     (src_data[1]),
-      .rsp1_status   (src_status[1]),
-      .decerr_valid  (src_valid[SRC_DECERR]),
-      .decerr_ready  (src_ready[SRC_DECERR]),
-      .decerr_tag    (src_tag[SRC_DECERR]),
-      .amo_rsp_valid (amo_rsp_valid),
-      .amo_rsp_ready (amo_rsp_ready),
-      .amo_rsp_tag   (amo_rsp_tag),
-      .amo_rsp_data  (amo_rsp_data),
-      .amo_rsp_status(amo_rsp_status)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rsp0_valid     (src_valid[0]),
+      .rsp0_ready     (src_ready[0]),
+      .rsp0_tag       (src_tag[0]),
+      .rsp0_data      (src_data[0]),
+      .rsp0_status    (src_status[0]),
+      .pipe0_rsp_src  (src_requester[0]),
+      .pipe0_rsp_class(src_class[0]),
+      .rsp1_valid     (src_valid[1]),
+      .rsp1_ready     (src_ready[1]),
+      .rsp1_tag       (src_tag[1]),
+      .rsp1_data      (src_data[1]),
+      .rsp1_status    (src_status[1]),
+      .pipe1_rsp_src  (src_requester[1]),
+      .pipe1_rsp_class(src_class[1]),
+      .decerr_valid   (src_valid[SRC_DECERR]),
+      .decerr_ready   (src_ready[SRC_DECERR]),
+      .decerr_tag     (src_tag[SRC_DECERR]),
+      .decerr_src     (src_requester[SRC_DECERR]),
+      .decerr_class   (src_class[SRC_DECERR]),
+      .decerr_counted (src_counted[SRC_DECERR]),
+      .amo_rsp_valid  (amo_rsp_valid),
+      .amo_rsp_ready  (amo_rsp_ready),
+      .amo_rsp_tag    (amo_rsp_tag),
+      .amo_rsp_data   (amo_rsp_data),
+      .amo_rsp_status (amo_rsp_status),
+      .done_valid     (done_valid),
+      .done_src       (done_src),
+      .done_class     (done_class)
   );
 
   // ==========================================================================
@@ -80,6 +96,9 @@ module tb_resp_return;
     logic [9:0]   tag;
     logic [127:0] data;
     logic [1:0]   status;
+    logic [7:0]   requester;
+    logic [1:0]   class_of;
+    bit           counted;
     int           sent;
   } response_t;
 
@@ -89,6 +108,8 @@ module tb_resp_return;
   int        held                [SOURCES];
   int        latency_checked = 0;
   int        rotation_checked = 0;
+  int        released = 0;
+  int        uncounted = 0;
   response_t expected            [SOURCES] [$];
   int        last_sources        [$];
 
@@ -134,10 +155,13 @@ module tb_resp_return;
       // A decode error is taken in the cycle it is on the channel
       if (src_valid[SRC_DECERR] && src_ready[SRC_DECERR]) begin
         response_t r;
-        r.tag  = src_tag[SRC_DECERR];
-        r.data = '0;
-        r.status = ST_DECERR;
-        r.sent = cycles;
+        r.tag       = src_tag[SRC_DECERR];
+        r.data      = '0;
+        r.status    = ST_DECERR;
+        r.requester = src_requester[SRC_DECERR];
+        r.class_of  = src_class[SRC_DECERR];
+        r.counted   = src_counted[SRC_DECERR];
+        r.sent      = cycles;
         expected[SRC_DECERR].push_back(r);
       end
 
@@ -156,6 +180,15 @@ module tb_resp_return;
             fail($sformatf("source %0d: expected tag %h status %0d data %h, seen tag %h status %0d data %h", s, r.tag,
                            r.status, r.data, amo_rsp_tag, amo_rsp_status, amo_rsp_data));
           end
+          // A counted response releases its requester and class as it is taken
+          if (done_valid !== r.counted) begin
+            fail($sformatf("tag %h: done_valid %b, counted %b", r.tag, done_valid, r.counted));
+          end else if (r.counted && (done_src !== r.requester || done_class !== r.class_of)) begin
+            fail($sformatf("tag %h: released requester %0d class %0d, expected %0d class %0d", r.tag, done_src,
+                           done_class, r.requester, r.class_of));
+          end
+          if (r.counted) released++;
+          else uncounted++;
           if (s != SRC_DECERR) begin
             if (cycles < r.sent + 1) fail("response on the channel in the cycle it was sent");
             if (phase == PHASE_LATENCY) begin
@@ -185,13 +218,18 @@ module tb_resp_return;
         end
       end
 
+      if (!(amo_rsp_valid && amo_rsp_ready) && done_valid !== 1'b0) fail("done_valid high without a response handshake");
+
       for (int s = 0; s < SRC_DECERR; s++) begin
         if (src_valid[s] && src_ready[s]) begin
           response_t r;
-          r.tag    = src_tag[s];
-          r.data   = src_data[s];
-          r.status = src_status[s];
-          r.sent   = cycles;
+          r.tag       = src_tag[s];
+          r.data      = src_data[s];
+          r.status    = src_status[s];
+          r.requester = src_requester[s];
+          r.class_of  = src_class[s];
+          r.counted   = 1'b1;
+          r.sent      = cycles;
           expected[s].push_back(r);
           held[s]++;
         end
@@ -213,18 +251,24 @@ module tb_resp_return;
   end
 
   task automatic new_response(input int s);
-    src_valid[s]  = 1'b1;
-    src_tag[s]    = {2'(s), sequence_number[s]};
-    src_data[s]   = {$urandom, $urandom, $urandom, $urandom};
-    src_status[s] = 2'($urandom_range(0, 2));
+    src_valid[s]     = 1'b1;
+    src_tag[s]       = {2'(s), sequence_number[s]};
+    src_data[s]      = {$urandom, $urandom, $urandom, $urandom};
+    src_status[s]    = 2'($urandom_range(0, 2));
+    src_requester[s] = 8'($urandom);
+    src_class[s]     = 2'($urandom);
+    src_counted[s]   = (s != SRC_DECERR) || ($urandom_range(0, 3) != 0);
     sequence_number[s]++;
   endtask
 
   task automatic idle_source(input int s);
-    src_valid[s]  = 1'b0;
-    src_tag[s]    = 10'($urandom);
-    src_data[s]   = {$urandom, $urandom, $urandom, $urandom};
-    src_status[s] = 2'($urandom);
+    src_valid[s]     = 1'b0;
+    src_tag[s]       = 10'($urandom);
+    src_data[s]      = {$urandom, $urandom, $urandom, $urandom};
+    src_status[s]    = 2'($urandom);
+    src_requester[s] = 8'($urandom);
+    src_class[s]     = 2'($urandom);
+    src_counted[s]   = 1'($urandom);
   endtask
 
   function automatic int offer_pct(input int s);
@@ -331,8 +375,10 @@ module tb_resp_return;
     end
     if (latency_checked == 0) fail("no latency check ran");
     if (rotation_checked == 0) fail("no round-robin check ran");
+    if (released == 0 || uncounted == 0) fail("no counted or no uncounted response");
     $display("%0d, %0d and %0d responses from pipeline 0, pipeline 1 and decode errors, %0d latency and %0d rotation checks",
              delivered[0], delivered[1], delivered[SRC_DECERR], latency_checked, rotation_checked);
+    $display("%0d responses released their counts, %0d fenced decode errors released nothing", released, uncounted);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
