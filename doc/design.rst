@@ -229,6 +229,116 @@ Signal         Width  Dir  Meaning
 A vector op carries line bytes 0 to 15 of its operand on ``operand0``. Scalar
 ops carry ``operand2`` and ``operand3`` as received, and nothing reads them.
 
+2.1.1 Requester admission
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The port admits atomic requests against the outstanding counts that
+``snd_admit``, a shared unit beside it, keeps for every requester and class.
+At a handshake the port looks up the requester on ``amo_req_src`` and takes
+the registered admit bit of that requester as the whole decision. A request
+with its bit high is counted and pushed into its pipeline queue, or into the
+DECERR queue when it is illegal, in the handshake cycle. It therefore reaches
+the pipeline in the next cycle, as it did before the limits were added. A
+request with its bit low whose class is fenced goes to the DECERR queue
+uncounted. Any other request is stored in the input register.
+
+The input register holds the whole request with its decode results and its
+requester. In every cycle ``snd_admit`` returns the admit bit and the fence
+of the held requester under its effective class of that cycle, and the
+request leaves as soon as either is set, the fence first. Its queue always
+has room, because the handshake needed room in every queue and nothing else
+is pushed while the register is full. ``amo_req_ready`` is formed from the
+reset flag, the register flag and the queue occupancies, which are all
+flops, and is low while the register is full.
+
+The port shows every admission and fenced request on ``adm_*`` in the cycle
+it happens, and ``snd_admit`` updates its counts and intake places from
+these outputs at the end of that cycle. The requester and class go with the
+request through the pipeline queue (``amo0_src``, ``amo0_class`` and the
+``amo1_`` pair) and through the DECERR queue, which also carries whether the
+request was counted. ``snd_resp_return`` carries both fields beside each
+response in its queues and reports every counted response handshake on
+``done_*``, which lowers the counts. A fenced DECERR response releases
+nothing.
+
+``snd_admit`` holds the state listed below. The sizes are those of the
+module parameters ``N_REQ``, ``N_CNT_W`` and ``N_DEPTH`` at their defaults,
+which a proof can lower.
+
+=======================  ============  ========================================
+State                    Reset         Held per
+=======================  ============  ========================================
+Outstanding count        0             Requester (256 of 11 bits) and class
+                                       (4 of 11 bits)
+Effective class          0             Requester, 2 bits
+Admit bit                1             Requester, the ``admit`` output
+Intake places            0             Class and pipeline, 0 to 4
+Intake room              1             Class, the ``room`` output
+Fence                    0             Class, ENABLE set and REQ or CLASS 0
+Held cycles              0             Class, 32 bits, saturating
+=======================  ============  ========================================
+
+Every admit bit is computed in the cycle before it is used, from the
+next-state values of the counts, places and effective classes and from the
+register values of that cycle, so a register write of access cycle c
+reaches the admit bits in cycle c+2. A requester whose next count is zero
+takes its ADMIT_CLASS entry as its next effective class, and any other keeps
+its class. The event decode of ``adm_src`` and ``done_src`` is done once. To
+keep it off the compares, each requester compares its count, its count plus
+one and its count minus one with the REQ limit of its class from flops, and
+the increment and decrement bits select one of the three results. The class
+counts are compared the same way. Each class forms one flag from its next
+room and its class compare, and each requester selects the flag of its next
+effective class and combines it with its own compare.
+
+The unit's ports are listed below.
+
+=======================  ========  ===  =======================================
+Signal                   Width     Dir  Meaning
+=======================  ========  ===  =======================================
+``cfg_enable``           1         in   ADMIT_CTRL.ENABLE
+``cfg_limit_req``        4 x 11    in   ADMIT_LIMITc.REQ, class c at bits 11c
+``cfg_limit_class``      4 x 11    in   ADMIT_LIMITc.CLASS
+``cfg_class``            256 x 2   in   ADMIT_CLASS table, requester r at bits
+                                        2r
+``look_src``             8         in   Requester presented at the port
+``look_admit``           1         out  Its admit bit
+``look_class``           2         out  Its effective class
+``look_fenced``          1         out  Its effective class is fenced
+``hold_valid``           1         in   The input register holds a request
+``hold_src``             8         in   Its requester
+``hold_admit``           1         out  Admit bit of ``hold_src``
+``hold_class``           2         out  Its effective class
+``hold_fenced``          1         out  Its effective class is fenced
+``adm_valid``            1         in   Admission or fenced request
+``adm_src``              8         in   Its requester
+``adm_class``            2         in   Its effective class
+``adm_counted``          1         in   Admitted and counted
+``adm_legal``            1         in   Sent to a class intake
+``adm_pipe``             1         in   Pipeline of that intake, addr[6]
+``pop0``, ``pop1``       4         in   Intake place of class c given back by
+                                        pipeline 0 or 1, bit c
+``done_valid``           1         in   Counted response handshake
+``done_src``             8         in   Its requester
+``done_class``           2         in   The class it was counted under
+``admit``                256       out  ``amo_req_admit``
+``room``                 4         out  ROOM of each class
+``class_count``          4 x 11    out  ADMIT_COUNTc
+``held_count``           4 x 32    out  ADMIT_HELDc
+``held_clear``           4         in   Clear of ADMIT_HELDc. A held cycle in
+                                        the cycle of the clear is counted
+                                        after the clear
+``query_src``            8         in   ADMIT_QUERY.REQUESTER
+``query_count``          11        out  Its count
+``query_class``          2         out  Its effective class
+=======================  ========  ===  =======================================
+
+The ``look_``, ``hold_`` and ``query_`` outputs are multiplexers of flops
+selected by the requester number. The admit path of a handshake therefore
+runs from ``amo_req_src`` through the admit bit multiplexer and the port's
+decision to the next-state logic of the counts and admit bits, all in one
+cycle.
+
 2.2 DECERR path
 ---------------
 
