@@ -53,6 +53,8 @@ module snd_top (
     amo_req_operand1,
     amo_req_operand2,
     amo_req_operand3,
+    amo_req_src,
+    amo_req_admit,
     amo_rsp_valid,
     amo_rsp_ready,
     amo_rsp_tag,
@@ -165,6 +167,8 @@ module snd_top (
   input wire [OPND_W-1:0] amo_req_operand1;
   input wire [OPND_W-1:0] amo_req_operand2;
   input wire [OPND_W-1:0] amo_req_operand3;
+  input wire [SRC_W-1:0] amo_req_src;
+  output wire [REQUESTERS-1:0] amo_req_admit;
 
   // Atomic responses
   output wire amo_rsp_valid;
@@ -238,6 +242,20 @@ module snd_top (
   wire [           SUBCHANNELS-1:0] ret_lookup;
   wire [           SUBCHANNELS-1:0] ret_hit;
 
+  // Admission limits
+  wire                              cfg_admit_enable;
+  wire [               YIELD_W-1:0] cfg_yield_ops;
+  wire [   CLASSES*ADMIT_CNT_W-1:0] cfg_limit_req;
+  wire [   CLASSES*ADMIT_CNT_W-1:0] cfg_limit_class;
+  wire [   CLASSES*LINES_LIM_W-1:0] cfg_limit_lines;
+  wire [    REQUESTERS*CLASS_W-1:0] cfg_class;
+  wire [               CLASSES-1:0] admit_held_clear;
+  wire [                 SRC_W-1:0] admit_query_src;
+  wire [   CLASSES*ADMIT_CNT_W-1:0] admit_class_count;
+  wire [        CLASSES*HELD_W-1:0] admit_held_count;
+  wire [           ADMIT_CNT_W-1:0] admit_query_count;
+  wire [               CLASS_W-1:0] admit_query_class;
+
   // Patrol scrub and error log links
   wire                              cfg_patrol_enable;
   wire [          PATROL_IVL_W-1:0] cfg_patrol_interval;
@@ -291,6 +309,18 @@ module snd_top (
       .cfg_retain_min_ops (cfg_retain_min_ops),
       .ret_lookup         (ret_lookup),
       .ret_hit            (ret_hit),
+      .cfg_admit_enable   (cfg_admit_enable),
+      .cfg_yield_ops      (cfg_yield_ops),
+      .cfg_limit_req      (cfg_limit_req),
+      .cfg_limit_class    (cfg_limit_class),
+      .cfg_limit_lines    (cfg_limit_lines),
+      .cfg_class          (cfg_class),
+      .admit_held_clear   (admit_held_clear),
+      .admit_query_src    (admit_query_src),
+      .admit_class_count  (admit_class_count),
+      .admit_held_count   (admit_held_count),
+      .admit_query_count  (admit_query_count),
+      .admit_query_class  (admit_query_class),
       .cfg_patrol_enable  (cfg_patrol_enable),
       .cfg_patrol_interval(cfg_patrol_interval),
       .cfg_patrol_base    (cfg_patrol_base),
@@ -331,6 +361,9 @@ module snd_top (
   wire [    OPND_W-1:0] amo0_operand1;
   wire [    OPND_W-1:0] amo0_operand2;
   wire [    OPND_W-1:0] amo0_operand3;
+  wire [     SRC_W-1:0] amo0_src;
+  wire [   CLASS_W-1:0] amo0_class;
+  wire [   CLASSES-1:0] amo0_pop;
   wire                  rd0_valid;
   wire                  rd0_ready;
   wire [SUB_LINE_W-1:0] rd0_line;
@@ -354,6 +387,8 @@ module snd_top (
   wire [     TAG_W-1:0] rsp0_tag;
   wire [    OPND_W-1:0] rsp0_data;
   wire [  STATUS_W-1:0] rsp0_status;
+  wire [     SRC_W-1:0] rsp0_src;
+  wire [   CLASS_W-1:0] rsp0_class;
   wire                  err0_valid;
   wire [SUB_LINE_W-1:0] err0_line;
   wire [     DEC_W-1:0] err0_status;
@@ -373,6 +408,9 @@ module snd_top (
   wire [    OPND_W-1:0] amo1_operand1;
   wire [    OPND_W-1:0] amo1_operand2;
   wire [    OPND_W-1:0] amo1_operand3;
+  wire [     SRC_W-1:0] amo1_src;
+  wire [   CLASS_W-1:0] amo1_class;
+  wire [   CLASSES-1:0] amo1_pop;
   wire                  rd1_valid;
   wire                  rd1_ready;
   wire [SUB_LINE_W-1:0] rd1_line;
@@ -396,6 +434,8 @@ module snd_top (
   wire [     TAG_W-1:0] rsp1_tag;
   wire [    OPND_W-1:0] rsp1_data;
   wire [  STATUS_W-1:0] rsp1_status;
+  wire [     SRC_W-1:0] rsp1_src;
+  wire [   CLASS_W-1:0] rsp1_class;
   wire                  err1_valid;
   wire [SUB_LINE_W-1:0] err1_line;
   wire [     DEC_W-1:0] err1_status;
@@ -406,6 +446,31 @@ module snd_top (
   wire                  decerr_valid;
   wire                  decerr_ready;
   wire [     TAG_W-1:0] decerr_tag;
+  wire [     SRC_W-1:0] decerr_src;
+  wire [   CLASS_W-1:0] decerr_class;
+  wire                  decerr_counted;
+
+  // Port links of the admission unit
+  wire [     SRC_W-1:0] look_src;
+  wire                  look_admit;
+  wire [   CLASS_W-1:0] look_class;
+  wire                  look_fenced;
+  wire                  hold_valid;
+  wire [     SRC_W-1:0] hold_src;
+  wire                  hold_admit;
+  wire [   CLASS_W-1:0] hold_class;
+  wire                  hold_fenced;
+  wire                  adm_valid;
+  wire [     SRC_W-1:0] adm_src;
+  wire [   CLASS_W-1:0] adm_class;
+  wire                  adm_counted;
+  wire                  adm_legal;
+  wire                  adm_pipe;
+  wire                  adm_held;
+  wire                  done_valid;
+  wire [     SRC_W-1:0] done_src;
+  wire [   CLASS_W-1:0] done_class;
+  wire [   CLASSES-1:0] admit_room;
 
   // ==========================================================================
   // AXI front end
@@ -495,6 +560,23 @@ module snd_top (
       .amo_req_operand1(amo_req_operand1),
       .amo_req_operand2(amo_req_operand2),
       .amo_req_operand3(amo_req_operand3),
+      .amo_req_src     (amo_req_src),
+      .look_src        (look_src),
+      .look_admit      (look_admit),
+      .look_class      (look_class),
+      .look_fenced     (look_fenced),
+      .hold_valid      (hold_valid),
+      .hold_src        (hold_src),
+      .hold_admit      (hold_admit),
+      .hold_class      (hold_class),
+      .hold_fenced     (hold_fenced),
+      .adm_valid       (adm_valid),
+      .adm_src         (adm_src),
+      .adm_class       (adm_class),
+      .adm_counted     (adm_counted),
+      .adm_legal       (adm_legal),
+      .adm_pipe        (adm_pipe),
+      .adm_held        (adm_held),
       .amo0_valid      (amo0_valid),
       .amo0_ready      (amo0_ready),
       .amo0_line       (amo0_line),
@@ -506,6 +588,8 @@ module snd_top (
       .amo0_operand1   (amo0_operand1),
       .amo0_operand2   (amo0_operand2),
       .amo0_operand3   (amo0_operand3),
+      .amo0_src        (amo0_src),
+      .amo0_class      (amo0_class),
       .amo1_valid      (amo1_valid),
       .amo1_ready      (amo1_ready),
       .amo1_line       (amo1_line),
@@ -517,9 +601,55 @@ module snd_top (
       .amo1_operand1   (amo1_operand1),
       .amo1_operand2   (amo1_operand2),
       .amo1_operand3   (amo1_operand3),
+      .amo1_src        (amo1_src),
+      .amo1_class      (amo1_class),
       .decerr_valid    (decerr_valid),
       .decerr_ready    (decerr_ready),
-      .decerr_tag      (decerr_tag)
+      .decerr_tag      (decerr_tag),
+      .decerr_src      (decerr_src),
+      .decerr_class    (decerr_class),
+      .decerr_counted  (decerr_counted)
+  );
+
+  // ==========================================================================
+  // Admission
+  // ==========================================================================
+
+  snd_admit u_admit (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_enable     (cfg_admit_enable),
+      .cfg_limit_req  (cfg_limit_req),
+      .cfg_limit_class(cfg_limit_class),
+      .cfg_class      (cfg_class),
+      .look_src       (look_src),
+      .look_admit     (look_admit),
+      .look_class     (look_class),
+      .look_fenced    (look_fenced),
+      .hold_valid     (hold_valid),
+      .hold_src       (hold_src),
+      .hold_admit     (hold_admit),
+      .hold_class     (hold_class),
+      .hold_fenced    (hold_fenced),
+      .adm_valid      (adm_valid),
+      .adm_src        (adm_src),
+      .adm_class      (adm_class),
+      .adm_counted    (adm_counted),
+      .adm_legal      (adm_legal),
+      .adm_pipe       (adm_pipe),
+      .pop0           (amo0_pop),
+      .pop1           (amo1_pop),
+      .done_valid     (done_valid),
+      .done_src       (done_src),
+      .done_class     (done_class),
+      .admit          (amo_req_admit),
+      .room           (admit_room),
+      .class_count    (admit_class_count),
+      .held_count     (admit_held_count),
+      .held_clear     (admit_held_clear),
+      .query_src      (admit_query_src),
+      .query_count    (admit_query_count),
+      .query_class    (admit_query_class)
   );
 
   // ==========================================================================
@@ -551,6 +681,12 @@ module snd_top (
       .amo_operand1      (amo0_operand1),
       .amo_operand2      (amo0_operand2),
       .amo_operand3      (amo0_operand3),
+      .amo_src           (amo0_src),
+      .amo_class         (amo0_class),
+      .amo_pop           (amo0_pop),
+      .cfg_admit_enable  (cfg_admit_enable),
+      .cfg_limit_lines   (cfg_limit_lines),
+      .cfg_yield_ops     (cfg_yield_ops),
       .rd_valid          (rd0_valid),
       .rd_ready          (rd0_ready),
       .rd_line           (rd0_line),
@@ -574,6 +710,8 @@ module snd_top (
       .rsp_tag           (rsp0_tag),
       .rsp_data          (rsp0_data),
       .rsp_status        (rsp0_status),
+      .rsp_src           (rsp0_src),
+      .rsp_class         (rsp0_class),
       .err_valid         (err0_valid),
       .err_line          (err0_line),
       .err_status        (err0_status),
@@ -593,6 +731,8 @@ module snd_top (
       .acc_operand3      (),
       .acc_wdata         (),
       .acc_wstrb         (),
+      .acc_src           (),
+      .acc_class         (),
       .ret_lookup_valid  (ret_lookup[0]),
       .ret_hit_valid     (ret_hit[0]),
       .ret_line          (),
@@ -639,6 +779,12 @@ module snd_top (
       .amo_operand1      (amo1_operand1),
       .amo_operand2      (amo1_operand2),
       .amo_operand3      (amo1_operand3),
+      .amo_src           (amo1_src),
+      .amo_class         (amo1_class),
+      .amo_pop           (amo1_pop),
+      .cfg_admit_enable  (cfg_admit_enable),
+      .cfg_limit_lines   (cfg_limit_lines),
+      .cfg_yield_ops     (cfg_yield_ops),
       .rd_valid          (rd1_valid),
       .rd_ready          (rd1_ready),
       .rd_line           (rd1_line),
@@ -662,6 +808,8 @@ module snd_top (
       .rsp_tag           (rsp1_tag),
       .rsp_data          (rsp1_data),
       .rsp_status        (rsp1_status),
+      .rsp_src           (rsp1_src),
+      .rsp_class         (rsp1_class),
       .err_valid         (err1_valid),
       .err_line          (err1_line),
       .err_status        (err1_status),
@@ -681,6 +829,8 @@ module snd_top (
       .acc_operand3      (),
       .acc_wdata         (),
       .acc_wstrb         (),
+      .acc_src           (),
+      .acc_class         (),
       .ret_lookup_valid  (ret_lookup[1]),
       .ret_hit_valid     (ret_hit[1]),
       .ret_line          (),
@@ -771,26 +921,36 @@ module snd_top (
   // ==========================================================================
 
   snd_resp_return u_resp_return (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rsp0_valid    (rsp0_valid),
-      .rsp0_ready    (rsp0_ready),
-      .rsp0_tag      (rsp0_tag),
-      .rsp0_data     (rsp0_data),
-      .rsp0_status   (rsp0_status),
-      .rsp1_valid    (rsp1_valid),
-      .rsp1_ready    (rsp1_ready),
-      .rsp1_tag      (rsp1_tag),
-      .rsp1_data     (rsp1_data),
-      .rsp1_status   (rsp1_status),
-      .decerr_valid  (decerr_valid),
-      .decerr_ready  (decerr_ready),
-      .decerr_tag    (decerr_tag),
-      .amo_rsp_valid (amo_rsp_valid),
-      .amo_rsp_ready (amo_rsp_ready),
-      .amo_rsp_tag   (amo_rsp_tag),
-      .amo_rsp_data  (amo_rsp_data),
-      .amo_rsp_status(amo_rsp_status)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rsp0_valid     (rsp0_valid),
+      .rsp0_ready     (rsp0_ready),
+      .rsp0_tag       (rsp0_tag),
+      .rsp0_data      (rsp0_data),
+      .rsp0_status    (rsp0_status),
+      .pipe0_rsp_src  (rsp0_src),
+      .pipe0_rsp_class(rsp0_class),
+      .rsp1_valid     (rsp1_valid),
+      .rsp1_ready     (rsp1_ready),
+      .rsp1_tag       (rsp1_tag),
+      .rsp1_data      (rsp1_data),
+      .rsp1_status    (rsp1_status),
+      .pipe1_rsp_src  (rsp1_src),
+      .pipe1_rsp_class(rsp1_class),
+      .decerr_valid   (decerr_valid),
+      .decerr_ready   (decerr_ready),
+      .decerr_tag     (decerr_tag),
+      .decerr_src     (decerr_src),
+      .decerr_class   (decerr_class),
+      .decerr_counted (decerr_counted),
+      .amo_rsp_valid  (amo_rsp_valid),
+      .amo_rsp_ready  (amo_rsp_ready),
+      .amo_rsp_tag    (amo_rsp_tag),
+      .amo_rsp_data   (amo_rsp_data),
+      .amo_rsp_status (amo_rsp_status),
+      .done_valid     (done_valid),
+      .done_src       (done_src),
+      .done_class     (done_class)
   );
 
 endmodule
