@@ -466,11 +466,9 @@ module snd_top (
   wire                  adm_counted;
   wire                  adm_legal;
   wire                  adm_pipe;
-  wire                  adm_held;
   wire                  done_valid;
   wire [     SRC_W-1:0] done_src;
   wire [   CLASS_W-1:0] done_class;
-  wire [   CLASSES-1:0] admit_room;
 
   // ==========================================================================
   // AXI front end
@@ -576,7 +574,7 @@ module snd_top (
       .adm_counted     (adm_counted),
       .adm_legal       (adm_legal),
       .adm_pipe        (adm_pipe),
-      .adm_held        (adm_held),
+      .adm_held        (),
       .amo0_valid      (amo0_valid),
       .amo0_ready      (amo0_ready),
       .amo0_line       (amo0_line),
@@ -643,7 +641,7 @@ module snd_top (
       .done_src       (done_src),
       .done_class     (done_class),
       .admit          (amo_req_admit),
-      .room           (admit_room),
+      .room           (),
       .class_count    (admit_class_count),
       .held_count     (admit_held_count),
       .held_clear     (admit_held_clear),
