@@ -24,6 +24,11 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/snd_top.v" -match "*ret_line*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/snd_top.v" -match "*ret_id*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/snd_top.v" -match "*ret_repair_valid*"
 
+// The port's admission event and the room of the class intakes are observed
+// by the testbench, and the admission unit takes the event on other pins
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/snd_top.v" -match "*adm_held*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/snd_top.v" -match "*room*"
+
 // A codeword from the encoder has no error, so its check devices are not
 // needed to recover the line
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ecc/snd_ecc_extract.v" -match "*in_codeword*"
