@@ -317,6 +317,15 @@ package snd_ref_model_pkg;
     longint     t_acc;
     longint     t_rsp;
 
+    // Requester, and the admission of the request at the port
+    bit [7:0]   src;
+    int         adm_class;
+    bit         admitted;
+    bit         counted;
+    bit         fenced;
+    bit         held;
+    longint     t_admit;
+
     function line_t vector_operand();
       return {operand3, operand2, operand1, operand0};
     endfunction
@@ -543,6 +552,8 @@ package snd_ref_model_pkg;
     int        n_repairs;
     int        n_alternatives;
     int        n_alternatives_taken;
+    int        n_fenced_rsp;
+    int        n_acc_class_passed;
     int        n_vec_acc[2];
     int        n_vec_rsp[2];
     longint    last_progress;
@@ -660,7 +671,8 @@ package snd_ref_model_pkg;
     function void accept(int pipe, int kind, bit [33:0] line, bit [5:0] offset, bit [3:0] op,
                          bit [2:0] size, bit [9:0] ref_tag, bit [127:0] operand0,
                          bit [127:0] operand1, bit [127:0] operand2, bit [127:0] operand3,
-                         line_t wdata, bit [63:0] wstrb);
+                         line_t wdata, bit [63:0] wstrb, bit [7:0] src = 0,
+                         bit [1:0] cls = 0);
       req_rec r = new();
       r.kind  = kind;
       r.pipe  = pipe;
@@ -724,19 +736,46 @@ package snd_ref_model_pkg;
         end
         KIND_AMO: begin
           amo_exp e;
-          if (pipe == 0 ? exp_amo0.size() == 0 : exp_amo1.size() == 0) begin
-            fail($sformatf("pipe %0d accepted an atomic (tag %h) that was not requested", pipe,
+          int     at = -1;
+          if (pipe == 0) begin
+            foreach (exp_amo0[i]) if (exp_amo0[i].tag == ref_tag) begin
+              at = i;
+              break;
+            end
+          end else begin
+            foreach (exp_amo1[i]) if (exp_amo1[i].tag == ref_tag) begin
+              at = i;
+              break;
+            end
+          end
+          if (at < 0) begin
+            fail($sformatf("pipe %0d accepted an atomic (tag %h) that was not admitted for it", pipe,
                            ref_tag));
             return;
           end
-          e = (pipe == 0) ? exp_amo0.pop_front() : exp_amo1.pop_front();
+          e = (pipe == 0) ? exp_amo0[at] : exp_amo1[at];
+
+          // Each class, and so each requester, keeps its admission order
+          for (int i = 0; i < at; i++) begin
+            amo_exp ahead = (pipe == 0) ? exp_amo0[i] : exp_amo1[i];
+            if (ahead.adm_class == e.adm_class || ahead.src == e.src) begin
+              fail($sformatf({"pipe %0d atomic tag %h of requester %0d class %0d accepted ahead of ",
+                              "tag %h of requester %0d class %0d, admitted before it"}, pipe, e.tag,
+                             e.src, e.adm_class, ahead.tag, ahead.src, ahead.adm_class));
+              break;
+            end
+          end
+          if (pipe == 0) exp_amo0.delete(at);
+          else exp_amo1.delete(at);
+          if (at > 0) n_acc_class_passed++;
           r.amo = e;
-          if (e.tag != ref_tag || e.op != op || e.size != size || e.addr[5:0] != offset ||
-              e.addr[39:6] != line)
-            fail($sformatf({"pipe %0d atomic out of request order or altered: tag %h op %0d ",
-                            "size %0d line %h offset %0d, expected tag %h op %0d size %0d ",
-                            "addr %h"}, pipe, ref_tag, op, size, line, offset, e.tag, e.op,
-                           e.size, e.addr));
+          if (e.op != op || e.size != size || e.addr[5:0] != offset || e.addr[39:6] != line)
+            fail($sformatf({"pipe %0d atomic tag %h altered: op %0d size %0d line %h offset %0d, ",
+                            "expected op %0d size %0d addr %h"}, pipe, ref_tag, op, size, line,
+                           offset, e.op, e.size, e.addr));
+          if (src != e.src || int'(cls) != e.adm_class)
+            fail($sformatf("pipe %0d atomic tag %h accepted as requester %0d class %0d, admitted as requester %0d class %0d",
+                           pipe, ref_tag, src, cls, e.src, e.adm_class));
           if (is_vector_op(e.op)) begin
             if ({operand3, operand2, operand1, operand0} != e.vector_operand())
               fail($sformatf("vector op tag %h operand altered at the tracker", e.tag));
@@ -1009,11 +1048,13 @@ package snd_ref_model_pkg;
       amo_out.delete(int'(tag));
       e.t_rsp   = cycle;
       e.checked = 1;
-      if (!e.legal) begin
-        if (is_vector_op(e.op)) n_vec_illegal++;
+      if (!e.legal || e.fenced) begin
+        if (is_vector_op(e.op) && !e.legal) n_vec_illegal++;
+        if (e.fenced) n_fenced_rsp++;
         if (status != ST_DECERR || data != 0)
-          fail($sformatf("illegal atomic tag %h op %0d size %0d addr %h: status %0d data %h, expected DECERR and 0",
-                         tag, e.op, e.size, e.addr, status, data));
+          fail($sformatf("%s atomic tag %h requester %0d op %0d size %0d addr %h: status %0d data %h, expected DECERR and 0",
+                         e.fenced ? "fenced" : "illegal", tag, e.src, e.op, e.size, e.addr, status,
+                         data));
         return;
       end
       if (!e.resolved) begin
@@ -1141,17 +1182,22 @@ package snd_ref_model_pkg;
       end
     endfunction
 
+    // The handshake. A request admitted at it goes to its pipeline's
+    // expectations now, a held one when it is admitted.
     function void amo_requested(amo_exp e);
       e.t_req = cycle;
       e.legal = amo_legal(e.op, e.size, e.addr);
+      e.pipe  = e.addr[6];
       if (amo_out.exists(int'(e.tag)))
         fail($sformatf("testbench reused tag %h while outstanding", e.tag));
       amo_out[int'(e.tag)] = e;
-      if (e.legal) begin
-        e.pipe = e.addr[6];
-        if (e.addr[6]) exp_amo1.push_back(e);
-        else exp_amo0.push_back(e);
-      end
+      if (e.admitted) amo_admitted(e);
+    endfunction
+
+    function void amo_admitted(amo_exp e);
+      if (!e.legal) return;
+      if (e.pipe == 1) exp_amo1.push_back(e);
+      else exp_amo0.push_back(e);
     endfunction
 
     // ------------------------------------------------------------------------

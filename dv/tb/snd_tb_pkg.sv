@@ -770,6 +770,10 @@ package snd_tb_pkg;
     int amo_size_max = 4;
     int pct_vec = 0;
     int pct_vec_special = 20;
+
+    // Requesters of random atomics, 0 to src_max. At 0 no number is drawn,
+    // which keeps the random streams of the tests before the limits.
+    int src_max = 0;
     snd_ref_model model;
 
     function new(snd_ref_model model);
@@ -892,7 +896,7 @@ package snd_tb_pkg;
     function amo_exp amo(bit [39:0] line_addr);
       amo_exp e = new();
       int     nbytes;
-      if (pct_vec > 0 && $urandom_range(0, 99) < pct_vec) return vector(line_addr);
+      if (pct_vec > 0 && $urandom_range(0, 99) < pct_vec) return with_src(vector(line_addr));
       e.op   = 4'($urandom_range(0, 10));
       e.size = (e.op == OP_FADD) ? 3'($urandom_range(2, 3)) : 3'($urandom_range(2, amo_size_max));
       nbytes = 1 << e.size;
@@ -915,6 +919,11 @@ package snd_tb_pkg;
           end
         endcase
       end
+      return with_src(e);
+    endfunction
+
+    function amo_exp with_src(amo_exp e);
+      if (src_max > 0) e.src = 8'($urandom_range(0, src_max));
       return e;
     endfunction
 

@@ -15,6 +15,8 @@ wire  [127:0] acc_operand2[2];
 wire  [127:0] acc_operand3[2];
 wire  [511:0] acc_wdata   [2];
 wire  [ 63:0] acc_wstrb   [2];
+wire  [  7:0] acc_src     [2];
+wire  [  1:0] acc_class   [2];
 
 assign acc_valid[0]    = dut.u_pipe0.acc_valid;
 assign acc_kind[0]     = dut.u_pipe0.acc_kind;
@@ -29,6 +31,8 @@ assign acc_operand2[0] = dut.u_pipe0.acc_operand2;
 assign acc_operand3[0] = dut.u_pipe0.acc_operand3;
 assign acc_wdata[0]    = dut.u_pipe0.acc_wdata;
 assign acc_wstrb[0]    = dut.u_pipe0.acc_wstrb;
+assign acc_src[0]      = dut.u_pipe0.acc_src;
+assign acc_class[0]    = dut.u_pipe0.acc_class;
 
 assign acc_valid[1]    = dut.u_pipe1.acc_valid;
 assign acc_kind[1]     = dut.u_pipe1.acc_kind;
@@ -43,6 +47,8 @@ assign acc_operand2[1] = dut.u_pipe1.acc_operand2;
 assign acc_operand3[1] = dut.u_pipe1.acc_operand3;
 assign acc_wdata[1]    = dut.u_pipe1.acc_wdata;
 assign acc_wstrb[1]    = dut.u_pipe1.acc_wstrb;
+assign acc_src[1]      = dut.u_pipe1.acc_src;
+assign acc_class[1]    = dut.u_pipe1.acc_class;
 
 // First acceptance of each line, for hold times
 longint acc_first[bit [33:0]];
@@ -67,7 +73,7 @@ function automatic void acc_sample();
       if (acc_kind[p] == 3'(KIND_SCRUB)) walk_accepted(l);
       model.accept(p, int'(acc_kind[p]), acc_chan_line(p), acc_offset[p], acc_op[p], acc_size[p],
                    acc_ref[p], acc_operand0[p], acc_operand1[p], acc_operand2[p], acc_operand3[p],
-                   acc_wdata[p], acc_wstrb[p]);
+                   acc_wdata[p], acc_wstrb[p], acc_src[p], acc_class[p]);
     end else if (acc_valid[p] !== 1'b0) begin
       fail($sformatf("pipe %0d acc_valid is %b", p, acc_valid[p]));
     end

@@ -123,6 +123,7 @@ function automatic void mgmt_reset();
   walk_prev_limit  = 0;
   walk_prev_base   = 0;
   retain_reset();
+  admit_reset();
 endfunction
 
 function automatic bit [15:0] sat16(bit [15:0] v);
@@ -164,7 +165,7 @@ function automatic bit [31:0] rm_read(bit [11:0] addr, output bit mapped);
     end
     REG_UE_COUNT0:      return 32'(rm_ue[0]);
     REG_UE_COUNT1:      return 32'(rm_ue[1]);
-    default:            return retain_rm_read(addr, mapped);
+    default:            return admit_mapped(addr) ? admit_rm_read(addr, mapped) : retain_rm_read(addr, mapped);
   endcase
 endfunction
 
@@ -224,7 +225,10 @@ function automatic void rm_write(bit [11:0] addr, bit [31:0] data, bit [3:0] str
     REG_LOG_POP:        if (any && rm_log.size() > 0) void'(rm_log.pop_front());
     REG_UE_COUNT0:      if (any) rm_ue[0] = 0;
     REG_UE_COUNT1:      if (any) rm_ue[1] = 0;
-    default:            retain_rm_write(addr, data, strb);
+    default: begin
+      if (admit_mapped(addr)) admit_rm_write(addr, data, strb);
+      else retain_rm_write(addr, data, strb);
+    end
   endcase
 endfunction
 

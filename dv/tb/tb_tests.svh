@@ -28,6 +28,7 @@ task automatic finish_test();
   void'(model.final_check());
   if (monitor_acc) err_final();
   retain_final();
+  admit_final();
 
   // Runs meant to fill the write-pending table show 128 writes outstanding
   // on each subchannel, and never more

@@ -71,6 +71,8 @@ module tb_top;
   logic [127:0] amo_req_operand1 = 0;
   logic [127:0] amo_req_operand2 = 0;
   logic [127:0] amo_req_operand3 = 0;
+  logic [  7:0] amo_req_src = 0;
+  wire  [255:0] amo_req_admit;
   wire          amo_rsp_valid;
   logic         amo_rsp_ready = 0;
   wire  [  9:0] amo_rsp_tag;
@@ -165,6 +167,8 @@ module tb_top;
       .amo_req_operand1  (amo_req_operand1),
       .amo_req_operand2  (amo_req_operand2),
       .amo_req_operand3  (amo_req_operand3),
+      .amo_req_src       (amo_req_src),
+      .amo_req_admit     (amo_req_admit),
       .amo_rsp_valid     (amo_rsp_valid),
       .amo_rsp_ready     (amo_rsp_ready),
       .amo_rsp_tag       (amo_rsp_tag),
@@ -277,6 +281,7 @@ module tb_top;
   `include "tb_apb.svh"
   `include "tb_retain.svh"
   `include "tb_mgmt.svh"
+  `include "tb_admit.svh"
   `include "tb_sched.svh"
   `include "tb_vec.svh"
 
@@ -318,6 +323,7 @@ module tb_top;
         in_reset = 0;
         resets_done++;
         after_reset = check_reset_outputs ? 0 : -1;
+        admit_first_cycle = 0;
         first_aw_after_reset = -1;
         if (apb_first_armed) begin
           apb_first_armed = 0;
@@ -337,12 +343,15 @@ module tb_top;
       retain_sample();
       cache_sample(cycle);
       rc5_sample();
+      admit_sample();
       mgmt_sample();
       sched_sample();
       if (after_reset >= 0) check_first_cycle();
       if (apb_first_state != 0) apb_first_step();
+      if (admit_first_cycle >= 0) admit_check_first();
       axi_sample();
       amo_sample();
+      admit_commit();
       vec_sample();
 
       // A reset asked for by a test is asserted just after this edge, with
@@ -407,6 +416,7 @@ module tb_top;
 
   function automatic void check_outputs_in_reset();
     if (!check_reset_outputs) return;
+    if (amo_req_admit !== '1) fail($sformatf("amo_req_admit is %h in reset, not all ones", amo_req_admit));
     if (axi_awready || axi_wready || axi_arready || axi_bvalid || axi_rvalid || amo_req_ready ||
         amo_rsp_valid || sch_rd_cmd_valid[0] || sch_rd_cmd_valid[1] || sch_wr_cmd_valid[0] ||
         sch_wr_cmd_valid[1] || apb_pready || irq)
@@ -443,6 +453,7 @@ module tb_top;
     amo_req_size     <= 3'($urandom_range(2, 3));
     amo_req_addr     <= {$urandom(), $urandom()} & ~40'h7;
     amo_req_operand0 <= {4{$urandom()}};
+    amo_req_src      <= 8'($urandom());
     amo_rsp_ready    <= 1;
     apb_psel         <= 1;
     apb_penable      <= 1'($urandom());
@@ -659,6 +670,9 @@ module tb_top;
     $display("summary: readies checked after %0d of %0d resets", readies_checked, resets_done);
     $display("summary: most writes outstanding at the scheduler %0d and %0d, port stalls AW %0d W %0d AR %0d",
              sched[0].wr_out_most, sched[1].wr_out_most, n_aw_stall, n_w_stall, n_ar_stall);
+    $display("summary: atomics admitted at once %0d, after a wait %0d, fenced %0d and %0d held, class intakes passed %0d, fenced responses %0d",
+             n_adm_at_once, n_adm_waited, n_adm_fenced, n_adm_fenced_held, model.n_acc_class_passed,
+             model.n_fenced_rsp);
     $display("summary: vector ops %0d, on poisoned lines %0d, illegal %0d, behind a partial write %0d, an FP add %0d, a vector op %0d, most held %0d and %0d",
              model.n_vec_total, model.n_vec_poison, model.n_vec_illegal, model.n_vec_behind_pwrite,
              model.n_vec_behind_fadd, model.n_vec_behind_vec, vec_held_peak[0], vec_held_peak[1]);
