@@ -367,7 +367,8 @@ function automatic void admit_commit();
 endfunction
 
 // Cycle 0 after reset: every bit high and every class intake empty
-int admit_first_cycle = -1;
+int     admit_first_cycle = -1;
+longint admit_release_at = -1;
 int n_admit_first_checked = 0;
 
 function automatic void admit_check_first();

@@ -324,6 +324,7 @@ module tb_top;
         resets_done++;
         after_reset = check_reset_outputs ? 0 : -1;
         admit_first_cycle = 0;
+        admit_release_at  = cycle;
         first_aw_after_reset = -1;
         if (apb_first_armed) begin
           apb_first_armed = 0;
@@ -563,6 +564,7 @@ module tb_top;
   `include "tb_tests_vec_limit.svh"
   `include "tb_tests_vl1.svh"
   `include "tb_tests_x8.svh"
+  `include "tb_tests_admit.svh"
   `include "tb_dispatch.svh"
 
   // Cover points after the tests, to keep the random streams of the tests
