@@ -79,7 +79,29 @@ module snd_top_cov
     input logic [  1:0] ret_hit_valid,
     input logic [ 32:0] ret_line0,
     input logic [ 32:0] ret_line1,
-    input logic [  1:0] ret_repair_valid
+    input logic [  1:0] ret_repair_valid,
+
+    // Admission observation points, the requester numbers of responses and
+    // the settings the pipelines take
+    input logic [  9:0] amo_rsp_tag,
+    input logic         adm_valid,
+    input logic [  7:0] adm_src,
+    input logic [  1:0] adm_class,
+    input logic         adm_counted,
+    input logic         adm_held,
+    input logic         adm_legal,
+    input logic         adm_pipe,
+    input logic         done_valid,
+    input logic [  7:0] done_src,
+    input logic [  3:0] amo_pop0,
+    input logic [  3:0] amo_pop1,
+    input logic [  1:0] acc_class0,
+    input logic [  1:0] acc_class1,
+    input logic [  9:0] acc_ref0,
+    input logic [  9:0] acc_ref1,
+    input logic         cfg_admit_enable,
+    input logic [ 31:0] cfg_limit_lines,
+    input logic [  6:0] cfg_yield_ops
 );
 
   localparam logic [1:0] BURST_FIXED = 2'd0;
@@ -333,5 +355,150 @@ module snd_top_cov
   c_ret_patrol_retained : cover property (@(posedge clk) rst_n && patrol_retained_seen);
   c_ret_poison_retained : cover property (@(posedge clk) rst_n && poison_retained_seen);
   c_ret_patrol_repair : cover property (@(posedge clk) rst_n && ret_repair_valid != '0);
+
+  // --------------------------------------------------------------------------
+  // Requester admission limits
+  // --------------------------------------------------------------------------
+
+  localparam logic [11:0] REG_ADMIT_CLASS = 12'h1c0;
+  localparam logic [2:0] KIND_AMO = 3'd3;
+  localparam int INTAKE_WAIT = 16;
+
+  c_admit_at_once : cover property (@(posedge clk) rst_n && adm_valid && adm_counted && !adm_held);
+  c_admit_waited : cover property (@(posedge clk) rst_n && adm_valid && adm_counted && adm_held);
+  c_admit_fenced : cover property (@(posedge clk) rst_n && adm_valid && !adm_counted && !adm_held);
+  c_admit_fenced_held : cover property (@(posedge clk) rst_n && adm_valid && !adm_counted && adm_held);
+
+  // Outstanding counts of the requesters, from admissions and the counted
+  // response handshakes
+  int   requester_count[256];
+  logic class_write_deferred_q;
+
+  wire  class_write = apb_psel && apb_penable && apb_pwrite && apb_pstrb != 4'h0 &&
+      apb_paddr >= REG_ADMIT_CLASS && apb_paddr < REG_ADMIT_CLASS + 12'd64 && apb_paddr[1:0] == 2'd0;
+
+  // Class table as written, for the entries a write changes
+  logic [31:0] class_table[16];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (requester_count[r]) requester_count[r] = 0;
+      foreach (class_table[n]) class_table[n] = '0;
+      class_write_deferred_q <= 1'b0;
+    end else begin
+      logic [31:0] written;
+      logic [31:0] mask;
+      int          n;
+      class_write_deferred_q <= 1'b0;
+      if (class_write) begin
+        n       = int'(apb_paddr - REG_ADMIT_CLASS) / 4;
+        mask    = {{8{apb_pstrb[3]}}, {8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}};
+        written = (class_table[n] & ~mask) | (apb_pwdata & mask);
+        for (int i = 0; i < 16; i++)
+          if (written[2*i+:2] != class_table[n][2*i+:2] && requester_count[16*n+i] > 0)
+            class_write_deferred_q <= 1'b1;
+        class_table[n] = written;
+      end
+      if (adm_valid && adm_counted) requester_count[adm_src]++;
+      if (done_valid && requester_count[done_src] > 0) requester_count[done_src]--;
+    end
+  end
+
+  c_admit_class_deferred : cover property (@(posedge clk) rst_n && class_write_deferred_q);
+
+  // A LINES refusal as the ports show it: with ENABLE set and a LINES limit
+  // below its largest value, a class keeps a request in its intake of a
+  // pipeline for INTAKE_WAIT cycles with no place given back, while the
+  // tracker accepts atomics of other classes. Other resources the class
+  // lacks look the same, so the tests that aim at this point hold every
+  // other resource free.
+  int intake[2][4];
+  int intake_wait[2][4];
+  logic [1:0] lines_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (intake[p, c]) begin
+        intake[p][c]      = 0;
+        intake_wait[p][c] = 0;
+      end
+      lines_wait_q <= '0;
+    end else begin
+      logic [1:0] seen;
+      seen = '0;
+      for (int p = 0; p < 2; p++) begin
+        for (int c = 0; c < 4; c++) begin
+          logic pop;
+          logic other;
+          pop   = (p == 0) ? amo_pop0[c] : amo_pop1[c];
+          other = acc_valid[p] && ((p == 0) ? acc_kind0 : acc_kind1) == KIND_AMO &&
+              ((p == 0) ? acc_class0 : acc_class1) != 2'(c);
+          if (pop && intake[p][c] > 0) intake[p][c]--;
+          if (adm_valid && adm_counted && adm_legal && int'(adm_pipe) == p && int'(adm_class) == c)
+            intake[p][c]++;
+          if (intake[p][c] == 0 || pop || !cfg_admit_enable || cfg_limit_lines[8*c+:8] == 8'hff)
+            intake_wait[p][c] = 0;
+          else intake_wait[p][c]++;
+          if (intake_wait[p][c] >= INTAKE_WAIT && other) seen[p] = 1'b1;
+        end
+      end
+      lines_wait_q <= seen;
+    end
+  end
+
+  c_admit_lines_refused : cover property (@(posedge clk) rst_n && lines_wait_q != '0);
+
+  // A yield as the ports show it: with YIELD_OPS below its reset value, a
+  // line is answered while four other lines of its pipeline still hold
+  // atomics accepted before its own. Only a context that ended its turn with
+  // ops queued can have let it in.
+  longint      now;
+  longint      acc_at[1024];
+  logic [33:0] tag_line[1024];
+  longint      line_oldest[logic [33:0]][$];
+  logic        yield_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now = 0;
+      line_oldest.delete();
+      yield_seen_q <= 1'b0;
+    end else begin
+      now++;
+      yield_seen_q <= 1'b0;
+      if (rsp_take) begin
+        logic [33:0] key;
+        int          older;
+        key   = tag_line[amo_rsp_tag];
+        older = 0;
+        if (line_oldest.exists(key)) begin
+          foreach (line_oldest[other_line])
+            if (other_line != key && other_line[0] == key[0] && line_oldest[other_line].size() > 0 &&
+                line_oldest[other_line][0] < acc_at[amo_rsp_tag])
+              older++;
+          for (int i = 0; i < line_oldest[key].size(); i++)
+            if (line_oldest[key][i] == acc_at[amo_rsp_tag]) begin
+              line_oldest[key].delete(i);
+              break;
+            end
+          if (line_oldest[key].size() == 0) line_oldest.delete(key);
+        end
+        if (older >= 4 && cfg_yield_ops < 7'd64) yield_seen_q <= 1'b1;
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (acc_valid[p] && ((p == 0) ? acc_kind0 : acc_kind1) == KIND_AMO) begin
+          logic [9:0]  tag;
+          logic [33:0] key;
+          tag           = (p == 0) ? acc_ref0 : acc_ref1;
+          key           = {(p == 0) ? acc_line0 : acc_line1, p[0]};
+          acc_at[tag]   = now;
+          tag_line[tag] = key;
+          line_oldest[key].push_back(now);
+        end
+      end
+    end
+  end
+
+  c_admit_yield : cover property (@(posedge clk) rst_n && yield_seen_q);
 
 endmodule
