@@ -1768,3 +1768,196 @@ atomics of ``vec_stall_strict`` and ``vec_stall_limit_strict`` find their
 lines absent, and their bound adds R + 5 cycles, the difference between the
 absent and in-context rows of section 12.2.
 
+
+12 Requester Admission Limits
+=============================
+
+12.1 Reference model and checks
+-------------------------------
+
+The top-level testbench keeps the counts of the Interface Specification,
+section 17.2, for every requester and class, from the port handshakes and
+the admission observation point of ``snd_amo_port``. A request taken with its
+admit bit high is counted at its handshake, and a held one in the cycle that
+``adm_valid`` shows it leaving the input register. The counts under which a
+request was admitted are lowered at its response handshake. The effective
+class of every requester follows the class table as the register monitor
+holds it, one cycle late, and only while the requester's count is zero. The
+register monitor takes every write of ADMIT_CTRL, ADMIT_QUERY, ADMIT_LIMITn,
+ADMIT_HELDn and ADMIT_CLASSn from the APB port, whichever task issued it,
+and checks every read of the admission registers, the counts and the held
+cycles included.
+
+The checks below run in every cycle of every top-level test. The limits are
+off after reset, so the tests of the earlier sections run them with every
+requester 0 and every bit of the admit vector high.
+
+.. list-table:: Checks of the admission limits
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Admit vector
+     - Every bit of ``amo_req_admit`` equals the rule of section 17.3, with
+       ROOM taken from ``<top>.u_admit.room``, and the vector is all ones in
+       reset and in cycle 0
+   * - Admission rule
+     - With ENABLE set in the cycle before, an admission raises only counts
+       below the REQ and CLASS limits of that cycle (section 17.12)
+   * - Outcome at the handshake
+     - A bit high is admitted in the handshake cycle, with ``adm_held``
+       low. A bit low and a fenced class is answered DECERR and not counted.
+       Any other request is held, and ``amo_req_ready`` is low in every
+       cycle it is held
+   * - Held request
+     - Leaves in the first cycle in which it is fenced or its bit is high,
+       and in no other cycle. A fenced or illegal one may wait for the
+       DECERR queue within 64 cycles of a response stall
+   * - Responses
+     - A fenced request is answered DECERR with data 0 and lowers no count.
+       No response comes for a request still held
+   * - Accept order
+     - An atomic accepted in a pipeline is the oldest admitted one of its
+       class and of its requester there, and ``acc_src`` and ``acc_class``
+       are those of its admission
+   * - End of test
+     - No request is held and every count is zero
+
+The upstream of the testbench presents its queue in order and ignores the
+admit vector. With ``amo_follow_admit`` set it presents the oldest queued
+request whose bit is high in the cycle of presentation, choosing just after
+the clock edge from the vector of the new cycle, and holds it until its
+handshake as the valid/ready rules require.
+
+12.2 Tests
+----------
+
+The tests are in ``dv/lists/admit_top.list``. Each runs with every check of
+section 12.1. The tests of the design review rows are listed first.
+
+.. list-table:: Tests of the admission limits
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - Case
+     - Cover point
+   * - ``admit_al1``
+     - Class 3 fenced by REQ 0. Requester 5 moved into class 3 while its bit
+       is high and requests are outstanding, which keep class 0 until its
+       count is zero. A following upstream then holds requester 5 back while
+       others go on. Writes of classes and limits land every second cycle
+       around presentations, with an upstream that ignores the vector and
+       presents fenced requesters, which are answered DECERR
+     - ``c_admit_class_deferred``, ``c_admit_fenced``
+   * - ``admit_al2``
+     - Aggressor of class 1 at LINES 8 sending 40 misses to distinct lines
+       of pipeline 0 at R = 300, while 16 victims of class 0 send to their
+       buffered lines. Exactly 8 aggressor lines are accepted before the
+       first aggressor fill, every victim is answered within 32 cycles of
+       its presentation and no victim line is written back
+     - ``c_admit_lines_refused``
+   * - ``admit_al3``
+     - Four hot lines of pipeline 0 kept in the contexts by FADDs, and an
+       atomic to a fifth buffered line, with YIELD_OPS 2 and 1. The victim
+       is answered while every hot line still holds older ops, within
+       12Y + 18 cycles of its acceptance (section 17.7 with s = 3, c = 3)
+     - ``c_admit_yield``
+   * - ``admit_al4``
+     - Limits written below the counts with ENABLE clear, ENABLE set with
+       the counts above them, a held request admitted only once the counts
+       come down, a requester moved to a class with REQ 1, a move deferred
+       while the requester has requests outstanding, and CLASS lowered
+       below the class count
+     - ``c_admit_waited``
+   * - ``admit_al5``
+     - Reset with a request queued at a following upstream, presented in
+       cycle 0 and taken in cycle 1 with its bit high, for requesters 0
+       and 201
+     - ``c_admit_at_once``
+   * - ``admit_limit_writes``
+     - Random REQ, CLASS and LINES writes every 3 to 30 cycles, zero in 10%,
+       over eight requesters of four classes, an upstream that ignores the
+       vector
+     - ``c_admit_waited``
+   * - ``admit_class_writes``
+     - Random class writes with requests outstanding on eight hot lines
+     - ``c_admit_class_deferred``
+   * - ``admit_enable_toggle``
+     - ENABLE set and cleared in mid-traffic with low limits
+     - ``c_admit_waited``
+   * - ``admit_follow_writes``
+     - The writes of the three tests above with a following upstream
+     - ``c_admit_at_once``
+   * - ``admit_fenced``
+     - Requesters of a class with REQ 0 and of a class with CLASS 0 among
+       admitted ones, then a held request whose class is fenced under it
+     - ``c_admit_fenced``, ``c_admit_fenced_held``
+   * - ``admit_decerr_limit``
+     - Illegal requests of requesters at REQ 2 and CLASS 3, held, counted
+       and answered DECERR, with ``amo_rsp_ready`` high in 40% of cycles
+     - ``c_admit_waited``
+   * - ``admit_lines``
+     - LINES 4 of class 1 in pipeline 0 at R = 400: a request joining an
+       entry of its class is accepted at the limit, eight further misses
+       are refused while a class 0 victim goes on, all are accepted within
+       40 cycles of raising the limit, and LINES 2 refuses nothing with
+       ENABLE clear
+     - ``c_admit_lines_refused``
+   * - ``admit_rsp_backpressure``
+     - REQ 2 and CLASS 3 in every class with ``amo_rsp_ready`` high in 25%
+       of cycles, both kinds of upstream
+     - ``c_admit_waited``
+   * - ``admit_reset_waiting``
+     - Reset with a request held at REQ 1 and one outstanding, then the
+       first access after reset as in ``admit_al5``
+     - ``c_admit_at_once``
+
+``admit_al2`` and ``admit_al3`` check function. The figures of section 17.12
+are measured by the tests of ``tb_tests_admit_meas``.
+
+12.3 Cover points
+-----------------
+
+The cover points of the admission limits are in ``snd_top_cov``. They are
+taken from the admission observation points, the accept interfaces, the
+response port, the APB writes and the settings and intake pulses at the
+ports of ``snd_pipe``, so the last three are defined from what those show.
+
+.. list-table:: Cover points of the admission limits
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Event
+   * - ``c_admit_at_once``
+     - A request admitted and counted at its handshake
+   * - ``c_admit_waited``
+     - A held request admitted and counted
+   * - ``c_admit_fenced``
+     - A request fenced at its handshake
+   * - ``c_admit_fenced_held``
+     - A held request fenced
+   * - ``c_admit_class_deferred``
+     - A write of ADMIT_CLASSn that changes the entry of a requester whose
+       count is above zero
+   * - ``c_admit_lines_refused``
+     - With ENABLE set and a LINES limit below 255, a class keeps a request
+       in its intake of a pipeline for 16 cycles with no place given back
+       while that pipeline accepts atomics of another class. A class short
+       of another resource shows the same, so the tests aimed at this point
+       keep the other resources free
+   * - ``c_admit_yield``
+     - With YIELD_OPS below 64, a line is answered while four other lines
+       of its pipeline still hold atomics accepted before its own
+
+12.4 Status
+-----------
+
+At this revision the testbench, the tests and the cover points were
+compiled and run against a build of release 1.3 in which the new ports of
+``snd_top`` and the observation points were tied to the values of an engine
+with the limits off. The tests of the earlier sections passed on it. The
+tests of section 12.2 have not yet run against the RTL of the admission
+limits, and ``make coverage`` has not been run with the cover points above.
