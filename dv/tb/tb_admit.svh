@@ -270,13 +270,10 @@ function automatic void admit_sample();
     int r = int'(amo_cur.src);
     int e = adm_eff[r];
     want_class = e;
-    if (amo_req_admit[r]) begin
+    if (amo_req_admit[r] || adm_fenced(e)) begin
       ev           = amo_cur;
       must_show    = 1;
-      want_counted = 1;
-    end else if (adm_fenced(e)) begin
-      ev        = amo_cur;
-      must_show = 1;
+      want_counted = amo_req_admit[r];
     end else begin
       adm_hold       = amo_cur;
       adm_hold_since = cycle + 1;
@@ -284,20 +281,21 @@ function automatic void admit_sample();
     end
   end
 
-  // The port's report of this cycle
+  // The port's report of this cycle. A request taken with its bit high, or
+  // fenced, is counted or not at its handshake whatever the port shows, and
+  // a held one when the port shows it leaving.
   if (adm_valid_w !== 1'b1) begin
     if (adm_valid_w !== 1'b0) fail($sformatf("adm_valid is %b", adm_valid_w));
     else if (must_show) fail($sformatf("no admission shown for tag %h at its handshake", ev.tag));
   end else if (ev == null) begin
     fail($sformatf("admission shown for requester %0d with no request to admit", adm_src_w));
-  end else begin
-    if (adm_src_w != ev.src || adm_class_w != 2'(want_class) || adm_counted_w !== want_counted ||
-        adm_held_w !== want_held)
-      fail($sformatf({"admission of tag %h shows requester %0d class %0d counted %b held %b, expected ",
-                      "requester %0d class %0d counted %b held %b"}, ev.tag, adm_src_w, adm_class_w,
-                     adm_counted_w, adm_held_w, ev.src, want_class, want_counted, want_held));
-    admit_event(ev, want_class, want_counted, want_held);
+  end else if (adm_src_w != ev.src || adm_class_w != 2'(want_class) || adm_counted_w !== want_counted ||
+               adm_held_w !== want_held) begin
+    fail($sformatf({"admission of tag %h shows requester %0d class %0d counted %b held %b, expected ",
+                    "requester %0d class %0d counted %b held %b"}, ev.tag, adm_src_w, adm_class_w,
+                   adm_counted_w, adm_held_w, ev.src, want_class, want_counted, want_held));
   end
+  if (ev != null && (must_show || adm_valid_w === 1'b1)) admit_event(ev, want_class, want_counted, want_held);
 
   // A counted response lowers the counts it was admitted under
   if (rsp_ready_q && amo_rsp_valid === 1'b1 && model.amo_out.exists(int'(amo_rsp_tag))) begin

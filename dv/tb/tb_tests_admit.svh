@@ -303,45 +303,32 @@ endtask
 // AL-3: four hot lines in the contexts, a small YIELD_OPS
 // ============================================================================
 
-// FADDs on the four hot lines, topped up to depth outstanding each until
-// admit_feed_on drops
-bit     admit_feed_on = 0;
-amo_exp fed[4][$];
+task automatic t_admit_al3();
+  bit [39:0] victim_line = fresh_line(0);
+  int        yields[2] = '{2, 1};
+  set_fixed_latency(200, 60);
+  set_wb_delay(20000);
+  admit_warm(victim_line, 60);
+  foreach (yields[y]) begin
+    bit [39:0] hot[4];
+    amo_exp    fed[4][$];
+    int        bound;
+    amo_exp    v;
+    bit        all_busy = 1;
+    admit_ctrl(0, yields[y]);
 
-task automatic admit_feed(bit [39:0] hot[4], int depth, int src);
-  while (admit_feed_on) begin
-    for (int h = 0; h < 4; h++) begin
-      if (admit_unanswered(fed[h]) < depth && amo_q.size() < 8) begin
-        amo_exp e = admit_op(src, hot[h] + 40'd16, OP_FADD);
+    // Thirty dependent FADDs queued on each of four absent lines, so that
+    // the four fills bring them into the four contexts with their queues
+    foreach (hot[h]) hot[h] = fresh_line(0);
+    for (int k = 0; k < 30; k++) begin
+      foreach (hot[h]) begin
+        amo_exp e = admit_op(50, hot[h] + 40'd16, OP_FADD);
         amo_send(e);
         fed[h].push_back(e);
       end
     end
-    @(cycle_done);
-  end
-endtask
-
-task automatic t_admit_al3();
-  bit [39:0] hot[4];
-  bit [39:0] victim_line = fresh_line(0);
-  int        yields[2] = '{2, 1};
-  set_wb_delay(20000);
-  foreach (hot[h]) begin
-    hot[h] = fresh_line(0);
-    admit_warm(hot[h], 50);
-  end
-  admit_warm(victim_line, 60);
-  foreach (yields[y]) begin
-    int     bound;
-    amo_exp v;
-    bit     all_busy = 1;
-    admit_ctrl(0, yields[y]);
-    foreach (fed[h]) fed[h].delete();
-    admit_feed_on = 1;
-    fork
-      admit_feed(hot, 12, 50);
-    join_none
-    wait_cycles(150);
+    foreach (hot[h]) while (!rd_data_cycle.exists(hot[h][39:6])) @(cycle_done);
+    wait_cycles(12);
 
     // The victim line waits READY for a context while every hot line has
     // ops queued. Section 17.7 bounds its wait with s = 3 and c = 3.
@@ -350,10 +337,13 @@ task automatic t_admit_al3();
     wait_amo(v);
     foreach (fed[h]) begin
       int queued = 0;
-      for (int i = 0; i < fed[h].size(); i++) if (fed[h][i].t_acc != 0 && fed[h][i].t_acc < v.t_acc && fed[h][i].t_rsp > v.t_rsp) queued++;
+      for (int i = 0; i < fed[h].size(); i++)
+        if (fed[h][i].t_acc != 0 && fed[h][i].t_acc < v.t_acc &&
+            (fed[h][i].t_rsp == 0 || fed[h][i].t_rsp > v.t_rsp))
+          queued++;
       if (queued == 0) all_busy = 0;
+      $display("admit: hot line %0d holds %0d ops accepted before the victim and answered after it", h, queued);
     end
-    admit_feed_on = 0;
     bound = yields[y] * 12 + 8 + 4 + 4 + 2;
     $display("MEASURED al3: YIELD_OPS %0d, victim acceptance to response %0d cycles, bound %0d, hot lines all queued %0d",
              yields[y], v.t_rsp - v.t_acc, bound, all_busy);
