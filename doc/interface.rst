@@ -1569,10 +1569,36 @@ In a context, or buffered  a
 with a context free
 Read outstanding           d + 4, d the cycle of its read data return
 Absent                     d + 4, with d <= a + 1 + G_r + R
-Write-back decided         d + 4 of the re-read, with d <= (write command) +
-                           W + 1 + G_r + R, and the write command within
-                           2 + G_w of the decision
+Write-back decided         d + 4 of the re-read, with d <= (write
+                           completion) + 4 + G_r + R, the write completion W
+                           after the write command, and the write command
+                           within 5 + G_w of the decision for an IDLE line or
+                           3 + G_w for a context end
 =========================  ===================================================
+
+The re-read of a line whose write-back was decided with ops queued passes
+the stages below, with e the cycle of its write completion on
+``schN_wr_done_valid``, a read credit held and a line buffer free.
+
+=====  =====================================================================
+Cycle  Step
+=====  =====================================================================
+e      Completion matched to its write-pending slot, slot freed, entry in
+       WB_WAIT on the slot to REREAD
+e+1    REREAD pick, registered
+e+2    Line buffer taken, read joins the read pick register, entry to FILL
+e+3    Head read of the scheduler interface, read command register loaded
+e+4    ``schN_rd_cmd_valid``
+=====  =====================================================================
+
+An IDLE line whose write-back is decided in cycle x has its buffer read at
+x+1, the bank output registered at x+2 and the line in the encoder at x+3.
+The encoder output loads the write command register at x+4, so the command
+leaves at x+5. The buffer read waits while fills and loads take the read
+port of its bank. A context end goes from the working line to the encoder
+at x+1, so its command leaves at x+3. It waits while the encoder takes a
+line from a buffer or no write-out slot is free, and the slots return as
+write commands leave.
 
 W is the write completion latency, from ``schN_wr_cmd_valid`` to the
 matching ``schN_wr_done_valid``. With credits held (G_r = G_w = 0), the bound
@@ -1584,10 +1610,13 @@ Line at acceptance         ``amo_rsp_valid`` no later than
 In a context, or buffered  a + c + 5 + (k - 1) * P + 2f + (s - 1)
 with a context free
 Absent                     a + R + c + 10 + (k - 1) * P + 2f + (s - 1)
-Write-back decided         a + R + W + c + 12 + (k - 1) * P + 2f + (s - 1)
+Write-back decided         a + R + W + c + 17 + (k - 1) * P + 2f + (s - 1)
 =========================  ===================================================
 
-The write-back row also assumes a free line buffer when the write completes.
+The write-back row takes the decision at a - 1 at the latest, because an
+accept refuses the write-back of its own line in the same cycle, and the
+write command of an IDLE line, the later of the two. It also assumes a free
+line buffer when the write completes.
 The re-read waits for one like a miss, so the buffer waits of the paragraph
 on acceptance below add to it. While all 128 write-pending slots of the
 pipeline are busy, a dirty line whose ops are done keeps its context until
