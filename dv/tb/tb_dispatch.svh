@@ -189,5 +189,6 @@ endtask
 `SND_TEST("vl1_store_full_strict", t_vl1(1, 0))
 `SND_TEST("vl1_vec_limit",       t_vl1(0, 1))
 `SND_TEST("vl1_vec_limit_strict", t_vl1(1, 1))
+`SND_TEST("reread_wb",           t_reread())
 
 `undef SND_TEST

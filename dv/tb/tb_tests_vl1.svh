@@ -21,6 +21,12 @@ localparam int VL1_C_AFTER = 3;
 localparam int VL1_SOURCES = 2;
 localparam int VL1_SOURCE_TURN = 4;
 
+// Write-back row of the Interface Specification, section 12.2: read command
+// of the re-read after the write completion with G_r = 0, and the constant
+// of its bound in R and W
+localparam int REREAD_CMD_DELAY = 4;
+localparam int REREAD_RW_TERM = 17;
+
 // Re-read of the written-back line, seen from the scheduler ports
 bit     vl1_watch = 0;
 longint vl1_done_at = 0;
@@ -94,7 +100,8 @@ task automatic t_vl1(bit strict, bit at_limit);
   longint    accept_bound;
   longint    response_bound;
   longint    first_scalar[2] = '{0, 0};
-  int        reread_late;
+  longint    reread_cmd_bound;
+  longint    reread_data_bound;
   string     mode = strict ? "strict" : "folding";
   string     cause = at_limit ? "vector limit" : "full store";
 
@@ -196,18 +203,22 @@ task automatic t_vl1(bit strict, bit at_limit);
   if (vl1_credits_at_done <= 0)
     fail("no read credit held at the write completion, so G_r of the bound is unknown");
 
-  // The row's own d bound is printed and not failed. The re-read command
-  // comes 4 cycles after the completion, where the row allows 1 + G_r, also
-  // with a scalar queued and nothing in the store. The bound of the wait
-  // below is still taken from the row as stated.
-  reread_late = int'(vl1_reread_data - (vl1_done_at + 1 + VL1_READ_LATENCY));
+  // Re-read command and data against the write-back row
+  reread_cmd_bound = vl1_done_at + REREAD_CMD_DELAY;
+  reread_data_bound = reread_cmd_bound + VL1_READ_LATENCY;
+  if (vl1_reread_cmd > reread_cmd_bound)
+    fail($sformatf("re-read command %0d cycles after the write completion, the bound is %0d",
+                   vl1_reread_cmd - vl1_done_at, REREAD_CMD_DELAY));
+  if (vl1_reread_data > reread_data_bound)
+    fail($sformatf("re-read data at %0d, after the bound d <= %0d", vl1_reread_data,
+                   reread_data_bound));
 
   // End of the wait. It ends at the first entry returned, and the oldest
   // holder, at the head of the line's queue after the re-read, returns its
   // entry within its own bound (write-back decided, k = 1). A vector op
   // holder adds 2f and its operand read. Then one turn of the source
   // arbiter.
-  head_bound = vl1_done_at + 1 + VL1_READ_LATENCY + 4 + (VL1_C_WAIT + 1) + 4 + (VL1_SOURCES - 1) +
+  head_bound = reread_data_bound + 4 + (VL1_C_WAIT + 1) + 4 + (VL1_SOURCES - 1) +
       (at_limit ? 2 + 1 : 0);
   longest_bound = head_bound + (holders - 1) * (VL1_C_WAIT + 1) * VL1_SOURCES;
   accept_bound = head_bound + VL1_SOURCE_TURN;
@@ -226,7 +237,7 @@ task automatic t_vl1(bit strict, bit at_limit);
     int c = VL1_C_AFTER;
     int period = (c + 1) * VL1_SOURCES;
     if (at_limit && 3 + c > period) period = 3 + c;
-    response_bound = waiting[0].t_acc + VL1_READ_LATENCY + VL1_WRITE_LATENCY + c + 12 +
+    response_bound = waiting[0].t_acc + VL1_READ_LATENCY + VL1_WRITE_LATENCY + c + REREAD_RW_TERM +
         ahead * period + 2 + (VL1_SOURCES - 1) + 1;
   end
   if (!strict && waiting[0].t_rsp > response_bound)
@@ -241,8 +252,9 @@ task automatic t_vl1(bit strict, bit at_limit);
 
   $display("MEASURED VL-1 %s, %s: write-back command at %0d, completion released at %0d and returned at %0d, re-read command at %0d, data at %0d",
            cause, mode, write_back, released, vl1_done_at, vl1_reread_cmd, vl1_reread_data);
-  $display("MEASURED VL-1 %s, %s: re-read data %0d cycles after the bound d <= completion + 1 + G_r + R (not failed)",
-           cause, mode, reread_late);
+  $display("MEASURED VL-1 %s, %s: re-read command %0d cycles after the completion (bound %0d), data %0d cycles inside the bound d <= completion + %0d + G_r + R",
+           cause, mode, vl1_reread_cmd - vl1_done_at, REREAD_CMD_DELAY,
+           reread_data_bound - vl1_reread_data, REREAD_CMD_DELAY);
   foreach (waiting[k])
     $display("MEASURED VL-1 %s, %s: vector op %0d handshake %0d, accepted %0d, answered %0d, waited %0d cycles from handshake to response",
              cause, mode, k, waiting[k].t_req, waiting[k].t_acc, waiting[k].t_rsp,
@@ -259,3 +271,5 @@ task automatic t_vl1(bit strict, bit at_limit);
   $display("MEASURED VL-1 %s, %s: first scalar handshake %0d (pipeline 0) and %0d (pipeline 1), most vector ops accepted and not answered %0d",
            cause, mode, first_scalar[0], first_scalar[1], vec_held_peak[0]);
 endtask
+
+`include "tb_tests_reread.svh"
