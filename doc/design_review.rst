@@ -889,3 +889,48 @@ protocol models found it.
        the store full and at the limit, and pass against the reference
        model.
      - Passes
+
+11 Code Review of Release 1.3
+=============================
+
+A code review of release 1.3 found the case below. It changes no behaviour
+at the ports. The write-back row of the Interface Specification, section
+12.2, was restated to the timing of the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 7 24 25 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - CR-12
+     - A line whose write-back was decided with an op queued is re-read 4
+       cycles after its write completion, where the write-back row of
+       Interface 12.2 allows 1 + G_r, so the re-read data comes 3 cycles
+       after the row's bound on d. The ``vl1_*`` tests printed the gap and
+       passed. The same row puts the write command within 2 + G_w of the
+       decision, and it leaves 5 cycles after it for an IDLE line and 3
+       for a context end.
+     - low
+     - The RTL is kept. Between the completion and the command lie the
+       entry's move to REREAD, the registered REREAD pick, the buffer
+       allocation into the tracker's read pick register and the read
+       command register. Interface 12.2 lists these stages and those of
+       the write command, bounds d by the completion + 4 + G_r + R, and
+       gives a + R + W + c + 17 for the row in R and W. A cycle could be
+       saved by loading the REREAD pick register from the completion's own
+       match in the entry table. That change was not made and its timing
+       is not known.
+     - ``reread_wb`` and ``reread_wb_strict``: one ADD queued behind the
+       write-back of its line, re-read command 4 cycles after the
+       completion, ADD answered 3 cycles inside the bound from the
+       completion and 11 inside the bound from its acceptance. The eight
+       ``vl1_*`` rows check the same bounds of the re-read and pass. Both
+       ``reread_wb`` rows and two ``vl1`` rows failed on the old row's
+       bound and on a copy of the RTL with a deliberate one-cycle delay of
+       the completion.
+     - Passes
