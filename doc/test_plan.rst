@@ -1418,6 +1418,14 @@ write-back is compared with the reference model. The tests are listed below.
        ``vl1_vec_limit_ri``, ``vl1_vec_limit_strict_ri``
      - The four tests above from a random start state of ``snd_top``
      -
+   * - ``reread_wb``, ``reread_wb_strict``
+     - An ADD misses on a line of pipeline 0 and leaves it dirty, and the
+       line's write-back is sent with its completion held. A second ADD to
+       the line is queued on the write-pending line, and the completion is
+       released 50 cycles after that ADD is accepted. The strict row sets
+       MODE.STRICT, so the line is written back at its context end and not
+       by the idle timer
+     -
    * - ``vec_rand_shared_pwrite``
      - ``vec_rand_shared`` at seed 102, the seed of 20 whose vector ops
        most often came straight behind a partial write of their line
@@ -1627,8 +1635,8 @@ and 64 read and 64 write credits are granted, so G_r = 0. The test fails if
 no read credit is held at the completion.
 
 The bound is built from section 12.2 (write-back decided) with w the cycle
-of the write completion. The re-read has d <= w + 1 + R, and the line is
-available at T = d + 4. The wait ends with the first entry returned, so the
+of the write completion. The re-read command must be sent by w + 4 and its
+data must return by d = w + 4 + R, and the line is available at T = d + 4. The wait ends with the first entry returned, so the
 oldest holder, at the head of the line's queue, bounds it by
 T + (c + 1) + 4 + (s - 1) with c = 0 and s = 2, plus 2f and one cycle for the
 operand read when that holder is a vector op. One turn of the source arbiter
@@ -1640,22 +1648,17 @@ all n holders ahead of it, c = 3, s = 2, f = 1 and one cycle for the operand
 read. In strict mode every queued op takes a residency of its own, for which
 section 12.2 gives no period, so the response is printed and not bounded.
 
-Three points are not checked. That ``amo_req_ready`` falls is not checked,
+Two points are not checked. That ``amo_req_ready`` falls is not checked,
 because the depth of the atomic intake is not specified. The tests print the
 first handshake of the scalars of each pipeline, which came after the first
-vector op was accepted in every run. The row's own bound on d is printed and
-not failed. In all eight runs the read command of the re-read came 4 cycles
-after the write completion, where the row allows 1 + G_r, so d was 3 cycles
-late. A run outside the lists with a scalar ADD queued on the line and the
-store not filled showed the same gap, so it does not come from the vector
-op. It is an open discrepancy between the design and section 12.2, and the
-acceptance bound above keeps the stated d bound. The deadlock itself was not
-shown, because no copy of the design without the rule was run.
+vector op was accepted in every run. The deadlock itself was not shown,
+because no copy of the design without the rule was run.
 
 The runs of ``make test`` with the eight ``vl1`` rows at their list seeds
 are listed below. All eight passed, and each ``_ri`` row printed the same
-figures as the row it repeats. The wait is that of the first vector op, from
-its handshake to its response.
+figures as the row it repeats. In every run the re-read command came 4
+cycles after the write completion and its data at the bound on d. The wait
+is that of the first vector op, from its handshake to its response.
 
 .. list-table:: Vector op refused beside a write-back in flight
    :header-rows: 1
@@ -1669,23 +1672,68 @@ its handshake to its response.
    * - ``vl1_store_full``
      - 451
      - 408
-     - 4 cycles
-     - 1,008 cycles
+     - 7 cycles
+     - 1,013 cycles
    * - ``vl1_store_full_strict``
      - 452
      - 14,677
-     - 4 cycles
+     - 7 cycles
      - Not bounded
    * - ``vl1_vec_limit``
      - 453
      - 563
-     - 9 cycles
-     - 595 cycles
+     - 12 cycles
+     - 600 cycles
    * - ``vl1_vec_limit_strict``
      - 454
      - 11,381
-     - 9 cycles
+     - 12 cycles
      - Not bounded
+
+The ``reread_wb`` rows measure the same re-read without the store or the
+limit in the way. The scheduler has R = 60 and W = 40, WB_DELAY is 8, and
+64 read and 64 write credits are granted. With w the cycle of the write
+completion, the test fails if the re-read command comes after w + 4, its
+data after w + 4 + R, or the queued ADD answers after T + (c + 1) + 4 +
+(s - 1) with T = w + 8 + R, c = 0 and s = 1. It also fails if the ADD
+answers after the write-back decided row in R and W from its acceptance,
+a + R + W + c + 17, with W taken at the ports as the span from the write
+command to the held completion. The decision itself is not seen at the
+ports, so the cycles from the decision to the write command are not
+checked.
+
+The runs of ``make test`` with both rows at their list seeds are listed
+below. Both passed.
+
+.. list-table:: One ADD queued behind a write-back
+   :header-rows: 1
+   :widths: 26 8 22 22 22
+
+   * - Test
+     - Seed
+     - Completion to re-read command
+     - Answered inside the bound from the completion
+     - Answered inside the bound from acceptance
+   * - ``reread_wb``
+     - 461
+     - 4 cycles
+     - 3 cycles
+     - 11 cycles
+   * - ``reread_wb_strict``
+     - 462
+     - 4 cycles
+     - 3 cycles
+     - 11 cycles
+
+The response bound from the completion is met with 3 cycles to spare,
+because T = d + 4 counts 3 cycles more than a fill takes to its first
+response, so a re-read up to 3 cycles late is seen only by the checks of
+the read command and of d. Both rows, ``vl1_store_full`` and
+``vl1_vec_limit_strict`` were also run with the bound of the old row
+(1 + G_r and a + R + W + c + 12), and on a copy of the RTL with a
+deliberate one-cycle delay of the write completion in the scheduler
+interface. All eight runs failed on the re-read command and on d, and none
+on the response.
 
 11.3 Figures
 ------------
