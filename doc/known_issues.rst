@@ -404,17 +404,23 @@ The checks below cover less than the plan of the vector ops asks for.
        Specification, section 15.5, and the random tests of the other
        lists still stay below the limit. Poisoned lines and served reads do
        not meet the limit in any random test.
-   * - Re-read after a write completion
-     - The ``vl1_*`` tests measure the re-read of a line whose write-back
-       was decided with an op queued on it. Its read command is sent 4
-       cycles after the write completion, where the write-back row of the
-       Interface Specification, section 12.2, allows 1 + G_r, so the re-read
-       data may come 3 cycles later than the bound of that row. The same
-       gap was seen with one scalar ADD queued and the store empty, so it
-       is not caused by the vector ops. The tests print the figure and do
-       not fail on it, and neither the RTL nor the specification has been
-       changed. The bounds of the responses that those tests check are
-       met.
+   * - Read commands in the worst-case latency
+     - The write-back row of the Interface Specification, section 12.2,
+       gives the 4 cycles from a write completion to the re-read command
+       that the RTL takes, and the ``vl1_*`` and ``reread_wb`` tests fail
+       when the command or its data comes later. The cycles from a
+       write-back decision to its write command, 5 for an IDLE line and 3
+       for a context end, were read from internal signals in one run of
+       each ``reread_wb`` row outside the lists. No test checks them,
+       because the decision is not seen at the ports. The absent row of the
+       same section bounds d by a + 1 + G_r + R, and the RTL sends the read
+       command of a miss 2 cycles after acceptance, so d comes one cycle
+       after that bound (``reread_wb`` accepted its first ADD in cycle 20,
+       sent the read at 22 and took the data at 82 with R = 60). The
+       response bounds of both rows hold, because T = d + 4 counts 3
+       cycles more than a fill takes to its first response. The absent
+       row has not been restated, and the tests built on it keep its
+       figures.
 
 
 5 ECC Mode for x8 RDIMMs
