@@ -21,9 +21,9 @@ localparam int VL1_C_AFTER = 3;
 localparam int VL1_SOURCES = 2;
 localparam int VL1_SOURCE_TURN = 4;
 
-// Write-back row of the Interface Specification, section 12.2: read command
-// of the re-read after the write completion with G_r = 0, and the constant
-// of its bound in R and W
+// Re-read command after the write completion with G_r = 0, and the
+// constant of the bound in R and W, from the write-back row of the
+// Interface Specification, section 12.2
 localparam int REREAD_CMD_DELAY = 4;
 localparam int REREAD_RW_TERM = 17;
 
@@ -272,4 +272,5 @@ task automatic t_vl1(bit strict, bit at_limit);
            cause, mode, first_scalar[0], first_scalar[1], vec_held_peak[0]);
 endtask
 
+// The re-read test uses the constants of the write-back row above
 `include "tb_tests_reread.svh"
