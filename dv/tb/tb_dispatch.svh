@@ -203,5 +203,6 @@ endtask
 `SND_TEST("admit_lines",          t_admit_lines())
 `SND_TEST("admit_rsp_backpressure", t_admit_rsp_backpressure())
 `SND_TEST("admit_reset_waiting",  t_admit_reset_waiting())
+`SND_TEST("reread_wb",            t_reread())
 
 `undef SND_TEST
