@@ -7,6 +7,10 @@ dv/tb/snd_tb_pkg.sv
 dv/tb/tb_top.sv
 dv/checkers/snd_amo_port_chk.sv
 dv/checkers/snd_amo_port_bind.sv
+dv/checkers/snd_admit_chk.sv
+dv/checkers/snd_admit_bind.sv
+dv/checkers/snd_admit_cov.sv
+dv/checkers/snd_admit_cov_bind.sv
 dv/checkers/snd_ecc_decoder_chk.sv
 dv/checkers/snd_ecc_decoder_bind.sv
 dv/checkers/snd_ecc_decoder_cov.sv
