@@ -1768,3 +1768,199 @@ atomics of ``vec_stall_strict`` and ``vec_stall_limit_strict`` find their
 lines absent, and their bound adds R + 5 cycles, the difference between the
 absent and in-context rows of section 12.2.
 
+
+12 Admission Unit Test
+======================
+
+``tb_admit`` tests ``snd_admit`` on its own against a model written from
+the Interface Specification, section 17. The testbench takes the places of
+the atomic port, both pipelines, the response merge and the register file,
+and drives the unit only as they would. At most one request is admitted or
+fenced in a cycle, a legal request names its pipeline, a place is given back
+in the cycle after the tracker takes its request, at most one place per
+pipeline and cycle, and a response comes only for a request that was counted.
+
+12.1 Model
+----------
+
+The model keeps the count of every requester and class, the effective class
+of every requester, the places of each class intake in each pipeline, the
+held cycle counters and the register values of the cycle before. It advances
+at each rising edge from the inputs of the cycle, in the order of the
+specification: a held cycle is counted under the effective class of its
+cycle after a clear of the same cycle, then the admission and the response
+change the counts, the places follow the admission and the pops, and every
+requester whose count is then zero takes its ADMIT_CLASS entry. The admit
+bits are computed from the formula of section 17.3.
+
+The port model presents a request, looks up its admit bit and fenced flag in
+the model, and admits it, fences it or holds it in its input register by the
+table of section 17.4. A held request is checked again in every cycle. A
+fenced or illegal held request leaves the input register only when the
+DECERR queue has a place, which is free in ``+decerr_pct`` percent of the
+cycles. Register writes made between two cycles are the register values of
+the second, as the register file gives them from the cycle after the access
+phase. Reset returns the registers to their reset values, and no request is
+presented before cycle 1.
+
+12.2 Checks
+-----------
+
+In every cycle, and in every cycle of reset, the testbench compares with the
+model all 256 bits of ``admit``, ``room``, the four class counts, the four
+held counters, the query result for a requester drawn each cycle, and the
+look-up results for the presented and the held requester. ``admit`` must be
+all ones in reset and in cycle 0. The checker ``snd_admit_chk`` and the cover
+points of ``snd_admit_cov`` are bound in the unit build. The checker keeps
+shadow counts of its own and checks the admission rule, the counts against
+admissions less responses, the admit vector, room and places, the held
+counters, the look-ups and the obligations of the neighbours. Both are also
+listed in the top-level build (``dv/tb/tb.f``).
+
+12.3 Tests
+----------
+
+The tests of ``dv/lists/admit.list`` are listed below. The random tests run
+16 to 30 bursts of 500 cycles with new rates of presentation, acceptance and
+response, and one register write on average every ``+write_gap`` cycles:
+ENABLE toggled, REQ or CLASS limits of 0 to 14, limits set to their largest
+value, or a class table entry of one of 12 requesters changed.
+
+.. list-table:: Tests of the admission unit
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Seed
+     - Stimulus
+   * - ``admit_counts``
+     - 1
+     - Six admissions and an illegal one of one requester counted and
+       answered, then one requester and two requesters of one class
+       admitted and answered in the same cycles
+   * - ``admit_class_defer``
+     - 2
+     - A class write with three requests outstanding, which takes effect
+       only when the count is zero. Review case AL-1: requester 5 moved into
+       the fenced class 3 while its bit is high, admitted in class 0, then
+       fenced at four handshakes and never counted or held
+   * - ``admit_room``
+     - 3
+     - Four places of class 1 taken in pipeline 0, so that a request of the
+       class for pipeline 1 is held. The place given back in the cycle after
+       an acceptance, and room in the cycle after that. Then random traffic
+       in all classes, with acceptance slower than the requests
+   * - ``admit_lower``
+     - 4
+     - Review case AL-4: limits lowered below a class count of 12, a request
+       admitted by the old limits in the first cycle of the new ones, the
+       next held until the count falls, then traffic against limits moved
+       up and down
+   * - ``admit_fence``
+     - 5
+     - Requests of classes with REQ 0 and with CLASS 0 fenced, a held
+       request fenced in the second cycle of a fence of its class, and
+       admission with ENABLE clear
+   * - ``admit_enable``
+     - 6
+     - ENABLE toggled 30 times in random traffic of 16 requesters with REQ
+       limits of 1 to 3 and CLASS limits of 2 to 8
+   * - ``admit_held``
+     - 7
+     - Held cycles counted from the cycle after the handshake, a clear in a
+       held cycle, clears in random cycles, and a clear of every counter
+   * - ``admit_random_1``, ``admit_random_2``
+     - 11, 12
+     - 30,000 cycles of random traffic, a write every 40 and every 10
+       cycles
+   * - ``admit_random_reset``
+     - 13
+     - The same with eight resets in mid-traffic. After each, review case
+       AL-5: all ones in reset and cycle 0, and a request of cycle 1 admitted
+   * - ``admit_random_init``
+     - 14
+     - 20,000 cycles with two resets, every flop of ``snd_admit`` started
+       from a random state
+
+12.4 Cover points
+-----------------
+
+The cover points of the admission unit are in ``snd_admit_cov``, bound into
+``snd_admit``. They are taken from the ports of the unit and the register
+values of the cycle before, so a request that leaves the input register is
+one admitted or fenced while ``hold_valid`` is high. The points and a test
+that hits each are listed below.
+
+.. list-table:: Cover points of the admission unit
+   :header-rows: 1
+   :widths: 30 48 22
+
+   * - Cover point
+     - Case
+     - Test
+   * - ``c_admit_at_once``
+     - A request admitted and counted at its handshake
+     - ``admit_counts``
+   * - ``c_admit_after_hold``
+     - A held request admitted
+     - ``admit_room``
+   * - ``c_admit_fenced``
+     - A request fenced at its handshake
+     - ``admit_fence``
+   * - ``c_admit_fenced_held``
+     - A held request fenced
+     - ``admit_fence``
+   * - ``c_admit_fenced_req``, ``c_admit_fenced_class``
+     - A request fenced by a REQ limit of 0, and by a CLASS limit of 0
+     - ``admit_fence``
+   * - ``c_admit_class_deferred``
+     - A request counted under the class of its requester's outstanding
+       requests, which differs from the table entry of the cycle before
+     - ``admit_class_defer``
+   * - ``c_admit_room_low``
+     - A class without room in a pipeline
+     - ``admit_room``
+   * - ``c_admit_held_room``
+     - A request held while its class has no room
+     - ``admit_room``
+   * - ``c_admit_over_limit``
+     - A class count above its CLASS limit while ENABLE is set, after the
+       limit was lowered
+     - ``admit_lower``
+   * - ``c_admit_same_requester``
+     - An admission and a response of one requester in one cycle
+     - ``admit_counts``
+   * - ``c_admit_same_class``
+     - An admission and a response of two requesters of one class in one
+       cycle
+     - ``admit_counts``
+
+12.5 Results
+------------
+
+On the admission unit of its first revision, ``make test`` with ``TESTS``
+set to the eleven tests of ``dv/lists/admit.list`` passed all of them in the
+simulator, with no mismatch against the model and no assertion of
+``snd_admit_chk`` failed. The random tests admitted 7,743 to 13,614 requests
+each, 495 to 879 of them after holding, and fenced 293 to 741. The bounded
+proof of the Formal Proofs document covers the same properties at small
+sizes.
+
+The following was not run or not reached:
+
+* ``make coverage`` was not run with these tests, so the line and branch
+  figures of ``snd_admit`` and the hit counts of the points of section 12.4
+  were not measured. The tests that the table names were chosen from the
+  outcome counts that ``tb_admit`` prints, not from the coverage data.
+* The top-level tests were not run with the checker bound, because the
+  engine of this revision does not yet instantiate ``snd_admit``.
+* A held counter was never driven to saturation in simulation, which needs
+  2^32 held cycles. Saturation is reached only in the bounded proof, with
+  2-bit counters.
+* No fault was planted in a copy of ``snd_admit`` to show that the tests
+  and the checker fail on it, because the testbench was written without
+  reading the unit's RTL.
+* The unit is driven by the port, pipeline and response models of the
+  testbench, which follow the Interface Specification. That the real port,
+  pipelines and response merge meet the same obligations is checked by the
+  neighbour assertions of ``snd_admit_chk`` only in the top-level tests.
