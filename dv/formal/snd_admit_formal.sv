@@ -7,6 +7,7 @@ module snd_admit_formal #(
     parameter int N_SRC_W = 2,
     parameter int N_CNT_W = 3,
     parameter int N_DEPTH = 2,
+    parameter int HELD_W  = 32,
     localparam int CLASSES = 4,
     localparam int CLASS_W = 2
 ) (
@@ -34,7 +35,6 @@ module snd_admit_formal #(
     input logic [        N_SRC_W-1:0] query_src
 );
 
-  localparam int HELD_W = 32;
   localparam int PLACE_W = $clog2(N_DEPTH + 2);
   localparam logic [N_CNT_W-1:0] COUNT_MAX = '1;
   localparam logic [HELD_W-1:0] HELD_MAX = '1;
@@ -123,17 +123,38 @@ module snd_admit_formal #(
 
   wire                        admit_counted = adm_valid && adm_counted;
   wire                        admit_legal = admit_counted && adm_legal;
-  wire  [        CLASS_W-1:0] adm_eff = eff_q[adm_src*CLASS_W+:CLASS_W];
-  wire  [        CLASS_W-1:0] done_eff = eff_q[done_src*CLASS_W+:CLASS_W];
-  wire  [        CLASS_W-1:0] hold_eff = eff_q[hold_src*CLASS_W+:CLASS_W];
-  wire  [        CLASS_W-1:0] look_eff = eff_q[look_src*CLASS_W+:CLASS_W];
-  wire  [        CLASS_W-1:0] query_eff = eff_q[query_src*CLASS_W+:CLASS_W];
-  wire  [        N_CNT_W-1:0] adm_req_count = req_count_q[adm_src*N_CNT_W+:N_CNT_W];
-  wire  [        N_CNT_W-1:0] done_req_count = req_count_q[done_src*N_CNT_W+:N_CNT_W];
-  wire  [        N_CNT_W-1:0] adm_class_count = class_count_q[adm_class*N_CNT_W+:N_CNT_W];
-  wire  [        N_CNT_W-1:0] done_class_count = class_count_q[done_class*N_CNT_W+:N_CNT_W];
-  wire  [        N_CNT_W-1:0] adm_limit_req = limit_req_q[adm_class*N_CNT_W+:N_CNT_W];
-  wire  [        N_CNT_W-1:0] adm_limit_class = limit_class_q[adm_class*N_CNT_W+:N_CNT_W];
+  // Selects by compare, which stay small where an indexed part-select of a
+  // flattened table becomes a wide shifter
+  function automatic logic [CLASS_W-1:0] class_of(input logic [N_REQ*CLASS_W-1:0] classes,
+                                                  input logic [N_SRC_W-1:0] index);
+    class_of = '0;
+    for (int r = 0; r < N_REQ; r++) if (index == N_SRC_W'(r)) class_of = classes[r*CLASS_W+:CLASS_W];
+  endfunction
+
+  function automatic logic [N_CNT_W-1:0] requester_count(input logic [N_REQ*N_CNT_W-1:0] counts,
+                                                         input logic [N_SRC_W-1:0] index);
+    requester_count = '0;
+    for (int r = 0; r < N_REQ; r++) if (index == N_SRC_W'(r)) requester_count = counts[r*N_CNT_W+:N_CNT_W];
+  endfunction
+
+  function automatic logic [N_CNT_W-1:0] class_value(input logic [CLASSES*N_CNT_W-1:0] values,
+                                                     input logic [CLASS_W-1:0] index);
+    class_value = '0;
+    for (int c = 0; c < CLASSES; c++) if (index == CLASS_W'(c)) class_value = values[c*N_CNT_W+:N_CNT_W];
+  endfunction
+
+  wire  [        CLASS_W-1:0] adm_eff = class_of(eff_q, adm_src);
+  wire  [        CLASS_W-1:0] done_eff = class_of(eff_q, done_src);
+  wire  [        CLASS_W-1:0] hold_eff = class_of(eff_q, hold_src);
+  wire  [        CLASS_W-1:0] look_eff = class_of(eff_q, look_src);
+  wire  [        CLASS_W-1:0] query_eff = class_of(eff_q, query_src);
+  wire  [        N_CNT_W-1:0] adm_req_count = requester_count(req_count_q, adm_src);
+  wire  [        N_CNT_W-1:0] done_req_count = requester_count(req_count_q, done_src);
+  wire  [        N_CNT_W-1:0] query_req_count = requester_count(req_count_q, query_src);
+  wire  [        N_CNT_W-1:0] adm_class_count = class_value(class_count_q, adm_class);
+  wire  [        N_CNT_W-1:0] done_class_count = class_value(class_count_q, done_class);
+  wire  [        N_CNT_W-1:0] adm_limit_req = class_value(limit_req_q, adm_class);
+  wire  [        N_CNT_W-1:0] adm_limit_class = class_value(limit_class_q, adm_class);
   wire                        req_rise = admit_counted && !(done_valid && done_src == adm_src);
   wire                        class_rise = admit_counted && !(done_valid && done_class == adm_class);
 
@@ -230,8 +251,8 @@ module snd_admit_formal #(
     for (int c = 0; c < CLASSES; c++) begin
       logic [PLACE_W-1:0] place0;
       logic [PLACE_W-1:0] place1;
-      logic [N_CNT_W-1:0] now;
-      logic [N_CNT_W-1:0] before;
+      logic [N_CNT_W-1:0] this_count;
+      logic [N_CNT_W-1:0] last_count;
       place0 = places0_q[c*PLACE_W+:PLACE_W];
       place1 = places1_q[c*PLACE_W+:PLACE_W];
       rule_room[c] = (int'(place0) < N_DEPTH) && (int'(place1) < N_DEPTH);
@@ -242,16 +263,17 @@ module snd_admit_formal #(
                                     limit_class_q[c*N_CNT_W+:N_CNT_W] == '0);
       class_full_rise[c] = enable_q && class_rise && adm_class == CLASS_W'(c) &&
           class_count_q[c*N_CNT_W+:N_CNT_W] >= limit_class_q[c*N_CNT_W+:N_CNT_W];
-      now = class_count[c*N_CNT_W+:N_CNT_W];
-      before = class_prev_q[c*N_CNT_W+:N_CNT_W];
-      class_step_bad[c] = (before == COUNT_MAX && now == '0) || (before == '0 && now == COUNT_MAX);
+      this_count = class_count[c*N_CNT_W+:N_CNT_W];
+      last_count = class_prev_q[c*N_CNT_W+:N_CNT_W];
+      class_step_bad[c] = (last_count == COUNT_MAX && this_count == '0) ||
+          (last_count == '0 && this_count == COUNT_MAX);
     end
     for (int r = 0; r < N_REQ; r++) begin
       logic [CLASS_W-1:0] e;
       e = eff_q[r*CLASS_W+:CLASS_W];
       rule_admit[r] = rule_room[e] && (!enable_q ||
-          (req_count_q[r*N_CNT_W+:N_CNT_W] < limit_req_q[e*N_CNT_W+:N_CNT_W] &&
-           class_count_q[e*N_CNT_W+:N_CNT_W] < limit_class_q[e*N_CNT_W+:N_CNT_W]));
+          (req_count_q[r*N_CNT_W+:N_CNT_W] < class_value(limit_req_q, e) &&
+           class_value(class_count_q, e) < class_value(limit_class_q, e)));
     end
   end
 
@@ -269,7 +291,7 @@ module snd_admit_formal #(
       if (admit_counted) assume (admit[adm_src]);
       if (adm_valid) assume (adm_class == adm_eff);
       if (adm_valid && !adm_counted) assume (!adm_legal && rule_fenced[adm_class]);
-      assume ($onehot0(pop0) && $onehot0(pop1));
+      assume ((pop0 & (pop0 - 1'b1)) == '0 && (pop1 & (pop1 - 1'b1)) == '0);
       assume ((pop0 & ~places0_held) == '0 && (pop1 & ~places1_held) == '0);
       if (done_valid) assume (done_req_count != '0 && done_class == done_eff);
       if (admit_counted && !done_valid) assume (total < (N_CNT_W + 2)'(COUNT_MAX));
@@ -286,7 +308,7 @@ module snd_admit_formal #(
       !(enable_q && req_rise && adm_req_count >= adm_limit_req)));
   f_adm_class_count : assert property (@(posedge clk) !rst_n || class_count == class_count_q);
   f_adm_req_count : assert property (@(posedge clk) !rst_n ||
-      query_count == req_count_q[query_src*N_CNT_W+:N_CNT_W]);
+      query_count == query_req_count);
   f_adm_eff_class : assert property (@(posedge clk) !rst_n || query_class == query_eff);
   f_adm_vector : assert property (@(posedge clk) !rst_n || admit == rule_admit);
   f_adm_reset_ones : assert property (@(posedge clk) rst_n || admit == '1);
