@@ -21,6 +21,9 @@ limits or in its rare interleavings. They are grouped as follows:
 * Progress: the round-robin arbiter and the wide round-robin pick.
 * Counters: the credit counters of the scheduler interface and the counters
   of the error log.
+* Admission: the outstanding counts, effective classes, class intake places
+  and admit vector of the admission unit, and the admission rule of the
+  requester admission limits.
 * Cached data: the retained line cache holds at most one valid entry per
   line, a hit returns the codeword last written for its line, and its
   replacement ranks stay a permutation.
@@ -98,6 +101,10 @@ The sizes of each group are listed below.
    * - ``snd_vec_count``
      - 8 store entries, limit 6, 3-bit count
      - 128 store entries, limit 96, 7-bit count
+   * - ``snd_admit``
+     - 4 requesters, 3-bit counts, 2 places per class intake, 4 classes,
+       2-bit held counters
+     - 256 requesters, 11-bit counts, 4 places, 32-bit held counters
    * - ``snd_fifo``
      - WIDTH 2, DEPTH 3 and 4
      - as instantiated
@@ -191,6 +198,24 @@ below, in every test that binds its checker.
      - The scheduler interface takes a store read only in a cycle whose
        lookup hits.
      - ``a_rc_take_hit`` of ``snd_retain_cache_chk``
+   * - ``snd_admit``
+     - The port counts a request only when it captured the requester's admit
+       bit high, always under the effective class of the requester, and
+       fences a request only when its class is fenced, with no place taken.
+     - ``a_admit_counted_bit``, ``a_admit_eff_class``, ``a_admit_fenced`` of
+       ``snd_admit_chk``
+   * -
+     - Each pipeline gives back at most one place in a cycle, and only a
+       place that its class holds.
+     - ``a_admit_pop_held``
+   * -
+     - A response lowers a requester with requests outstanding, in the class
+       of those requests.
+     - ``a_admit_done_counted``
+   * -
+     - The engine holds fewer than 2^N atomics at once, N being the width
+       of the counts (Interface Specification, section 17.2).
+     - ``a_admit_req_no_wrap``, ``a_admit_class_no_wrap``
    * - all
      - Reset is asserted in the first cycle.
      - (reset of every testbench)
@@ -335,6 +360,50 @@ counterparts.
      - The count never exceeds the limit, and the registered room flag is
        set exactly while it is below the limit
      - ``a_vec_limit``
+   * - ``snd_admit``
+     - ``f_adm_rule``
+     - While ENABLE is set, an admission finds its requester and class
+       counts below the REQ and CLASS limits of the cycle before
+     - ``a_admit_rule``
+   * -
+     - ``f_adm_no_rise``
+     - While ENABLE is set, a count at or above its limit does not rise
+     - ``a_admit_req_no_rise``, ``a_admit_class_no_rise``
+   * -
+     - ``f_adm_class_count``, ``f_adm_req_count``
+     - The count of every class and of every requester (through the query
+       port) equals its admissions less its responses
+     - ``a_admit_class_count``, ``a_admit_query``
+   * -
+     - ``f_adm_eff_class``
+     - The effective class of every requester takes its table entry of the
+       cycle before while its count is zero, and keeps its value otherwise
+     - ``a_admit_query``
+   * -
+     - ``f_adm_vector``, ``f_adm_reset_ones``
+     - Every admit bit equals the rule of the Interface Specification,
+       section 17.3, and all are set in reset
+     - ``a_admit_vector``, ``a_admit_reset_ones``
+   * -
+     - ``f_adm_room``, ``f_adm_places``
+     - The room of each class follows the places held in both pipelines,
+       and no class intake holds more places than its depth
+     - ``a_admit_room``, ``a_admit_places``
+   * -
+     - ``f_adm_look``, ``f_adm_hold``
+     - The admit bit, effective class and fenced flag given to the port for
+       the presented and the held request follow the rule
+     - ``a_admit_look``, ``a_admit_hold``
+   * -
+     - ``f_adm_held``
+     - Each held counter adds the cycles in which the input register holds a
+       request of its class, is cleared first by a write, and saturates
+     - ``a_admit_held``
+   * -
+     - ``f_adm_no_wrap``
+     - No class count steps between zero and its largest value, and no
+       admission raises a count at its largest value
+     - ``a_admit_req_no_wrap``, ``a_admit_class_no_wrap``
    * - ``snd_sched_if``
      - ``f_sif_rd_cmd_credit``, ``f_sif_wr_cmd_credit``
      - No command is sent without a credit granted and not yet spent
@@ -508,6 +577,11 @@ the task.
      - unbounded
      - 7
      - proved
+   * - ``snd_admit``
+     - ``smtbmc yices``
+     - bounded, 10 cycles from reset
+     - 13
+     - no failure within the bound
    * - ``snd_error_log pdr``
      - ``abc pdr``
      - unbounded
@@ -525,6 +599,10 @@ a clean clone of the revision that adds the ECC mode for x8 RDIMMs. The ten
 instances added since release 1.2 are the five new properties of the error
 log in its two tasks.
 
+The ``snd_admit`` task was added after that run. It was run alone, with
+``make formal FORMAL_SBY=dv/formal/snd_admit.sby``, on the admission unit of
+its first revision, and all 13 properties held to the bound (157 s).
+
 The two ``snd_error_log`` tasks had first been run alone on that revision,
 with ``make formal FORMAL_SBY=dv/formal/snd_error_log.sby``, and proved all
 22 of their property instances (41 s with ``abc pdr``, 10 s with ``smtbmc
@@ -539,7 +617,13 @@ are deliberate test bugs, they are not part of ``make formal``, and the RTL
 was not changed. The table below lists the faults and the outcome. The pick
 was not run against a planted fault. Instead its starvation bound was
 tightened from N-1 to N-2 passes in a copy of the wrapper, and the engine
-found a counterexample, so the stated bound is the least one.
+found a counterexample, so the stated bound is the least one. The
+admission unit was not run against a planted fault either, because its
+properties were written without reading its RTL. Two copies of its wrapper
+were run instead, bounded to 6 cycles, to show that the environment reaches
+full class intakes and binding limits: with room taken as always set,
+``f_adm_room`` failed at step 4, and with the REQ and CLASS terms dropped
+from the admit rule, ``f_adm_vector`` failed at step 3.
 
 .. list-table:: Deliberate test bugs and their outcome
    :header-rows: 1
@@ -685,6 +769,16 @@ The following is not proved, or proved only in part:
   and that the sequencer retires each vector op once, are checked in
   simulation by ``a_vec_count`` and ``a_vec_limit`` of
   ``snd_vec_store_chk``, in every test that binds it.
+* The admission unit is proved only to 10 cycles from reset, at the sizes
+  of section 2.2. Unbounded with ``abc pdr`` the task had proved 4 of its
+  13 properties when it ran out of its 900 s, both with 32-bit and with
+  2-bit held counters, and bounded to 12 cycles ``smtbmc yices`` took
+  about two minutes for each step beyond the ninth. With 2-bit held
+  counters the bound reaches their saturation. The checker
+  ``snd_admit_chk`` states the same properties at full size in every test
+  of ``dv/lists/admit.list``. The task reads the unit's ports and the
+  shadow state of its wrapper only, and no internal signal of the unit, so
+  no strengthening invariant was given to the engine.
 * The write-pending table's lookup result is proved only through
   ``f_wp_unique``, which makes the OR of matching indices exact. The lookup
   itself is checked by ``a_wp_lookup`` in simulation.
