@@ -236,6 +236,10 @@ that binds the checker. The following is proved:
 * The retained line cache holds at most one valid entry per line, never
   reads and writes one store entry in a cycle, and returns on a hit the
   codeword last written for the line.
+* The admission unit keeps every count equal to its admissions less its
+  responses, moves a requester's effective class only at count zero, sets
+  every admit bit by the rule of the Interface Specification, section 17.3,
+  and admits only below the limits in force (bounded to 10 cycles).
 
 Not proved are the full sizes, the per-ID read order beyond its bound, the
 accept, fill, context and write-back decisions of the hazard tracker (whose
