@@ -771,10 +771,10 @@ The following is not proved, or proved only in part:
   ``snd_vec_store_chk``, in every test that binds it.
 * The admission unit is proved only to 10 cycles from reset, at the sizes
   of section 2.2. Unbounded with ``abc pdr`` the task had proved 4 of its
-  13 properties when it ran out of its 900 s, both with 32-bit and with
-  2-bit held counters, and bounded to 12 cycles ``smtbmc yices`` took
-  about two minutes for each step beyond the ninth. With 2-bit held
-  counters the bound reaches their saturation. The checker
+  13 properties when it reached the 900 s limit, both with 32-bit and with
+  2-bit held counters, and bounded to 12 cycles ``smtbmc yices`` took about
+  two minutes for its tenth step alone, so the bound was set to 10. With
+  2-bit held counters the bound reaches their saturation. The checker
   ``snd_admit_chk`` states the same properties at full size in every test
   of ``dv/lists/admit.list``. The task reads the unit's ports and the
   shadow state of its wrapper only, and no internal signal of the unit, so
