@@ -236,6 +236,10 @@ that binds the checker. The following is proved:
 * The retained line cache holds at most one valid entry per line, never
   reads and writes one store entry in a cycle, and returns on a hit the
   codeword last written for the line.
+* The admission unit keeps every count equal to its admissions less its
+  responses, moves a requester's effective class only at count zero, sets
+  every admit bit by the rule of the Interface Specification, section 17.3,
+  and admits only below the limits in force (bounded to 10 cycles).
 
 Not proved are the full sizes, the per-ID read order beyond its bound, the
 accept, fill, context and write-back decisions of the hazard tracker (whose
@@ -1418,6 +1422,14 @@ write-back is compared with the reference model. The tests are listed below.
        ``vl1_vec_limit_ri``, ``vl1_vec_limit_strict_ri``
      - The four tests above from a random start state of ``snd_top``
      -
+   * - ``reread_wb``, ``reread_wb_strict``
+     - An ADD misses on a line of pipeline 0 and leaves it dirty, and the
+       line's write-back is sent with its completion held. A second ADD to
+       the line is queued on the write-pending line, and the completion is
+       released 50 cycles after that ADD is accepted. The strict row sets
+       MODE.STRICT, so the line is written back at its context end and not
+       by the idle timer
+     -
    * - ``vec_rand_shared_pwrite``
      - ``vec_rand_shared`` at seed 102, the seed of 20 whose vector ops
        most often came straight behind a partial write of their line
@@ -1627,8 +1639,8 @@ and 64 read and 64 write credits are granted, so G_r = 0. The test fails if
 no read credit is held at the completion.
 
 The bound is built from section 12.2 (write-back decided) with w the cycle
-of the write completion. The re-read has d <= w + 1 + R, and the line is
-available at T = d + 4. The wait ends with the first entry returned, so the
+of the write completion. The re-read command must be sent by w + 4 and its
+data must return by d = w + 4 + R, and the line is available at T = d + 4. The wait ends with the first entry returned, so the
 oldest holder, at the head of the line's queue, bounds it by
 T + (c + 1) + 4 + (s - 1) with c = 0 and s = 2, plus 2f and one cycle for the
 operand read when that holder is a vector op. One turn of the source arbiter
@@ -1640,22 +1652,17 @@ all n holders ahead of it, c = 3, s = 2, f = 1 and one cycle for the operand
 read. In strict mode every queued op takes a residency of its own, for which
 section 12.2 gives no period, so the response is printed and not bounded.
 
-Three points are not checked. That ``amo_req_ready`` falls is not checked,
+Two points are not checked. That ``amo_req_ready`` falls is not checked,
 because the depth of the atomic intake is not specified. The tests print the
 first handshake of the scalars of each pipeline, which came after the first
-vector op was accepted in every run. The row's own bound on d is printed and
-not failed. In all eight runs the read command of the re-read came 4 cycles
-after the write completion, where the row allows 1 + G_r, so d was 3 cycles
-late. A run outside the lists with a scalar ADD queued on the line and the
-store not filled showed the same gap, so it does not come from the vector
-op. It is an open discrepancy between the design and section 12.2, and the
-acceptance bound above keeps the stated d bound. The deadlock itself was not
-shown, because no copy of the design without the rule was run.
+vector op was accepted in every run. The deadlock itself was not shown,
+because no copy of the design without the rule was run.
 
 The runs of ``make test`` with the eight ``vl1`` rows at their list seeds
 are listed below. All eight passed, and each ``_ri`` row printed the same
-figures as the row it repeats. The wait is that of the first vector op, from
-its handshake to its response.
+figures as the row it repeats. In every run the re-read command came 4
+cycles after the write completion and its data at the bound on d. The wait
+is that of the first vector op, from its handshake to its response.
 
 .. list-table:: Vector op refused beside a write-back in flight
    :header-rows: 1
@@ -1669,23 +1676,68 @@ its handshake to its response.
    * - ``vl1_store_full``
      - 451
      - 408
-     - 4 cycles
-     - 1,008 cycles
+     - 7 cycles
+     - 1,013 cycles
    * - ``vl1_store_full_strict``
      - 452
      - 14,677
-     - 4 cycles
+     - 7 cycles
      - Not bounded
    * - ``vl1_vec_limit``
      - 453
      - 563
-     - 9 cycles
-     - 595 cycles
+     - 12 cycles
+     - 600 cycles
    * - ``vl1_vec_limit_strict``
      - 454
      - 11,381
-     - 9 cycles
+     - 12 cycles
      - Not bounded
+
+The ``reread_wb`` rows measure the same re-read without the store or the
+limit in the way. The scheduler has R = 60 and W = 40, WB_DELAY is 8, and
+64 read and 64 write credits are granted. With w the cycle of the write
+completion, the test fails if the re-read command comes after w + 4, its
+data after w + 4 + R, or the queued ADD answers after T + (c + 1) + 4 +
+(s - 1) with T = w + 8 + R, c = 0 and s = 1. It also fails if the ADD
+answers after the write-back decided row in R and W from its acceptance,
+a + R + W + c + 17, with W taken at the ports as the span from the write
+command to the held completion. The decision itself is not seen at the
+ports, so the cycles from the decision to the write command are not
+checked.
+
+The runs of ``make test`` with both rows at their list seeds are listed
+below. Both passed.
+
+.. list-table:: One ADD queued behind a write-back
+   :header-rows: 1
+   :widths: 26 8 22 22 22
+
+   * - Test
+     - Seed
+     - Completion to re-read command
+     - Answered inside the bound from the completion
+     - Answered inside the bound from acceptance
+   * - ``reread_wb``
+     - 461
+     - 4 cycles
+     - 3 cycles
+     - 11 cycles
+   * - ``reread_wb_strict``
+     - 462
+     - 4 cycles
+     - 3 cycles
+     - 11 cycles
+
+The response bound from the completion is met with 3 cycles to spare,
+because T = d + 4 counts 3 cycles more than a fill takes to its first
+response, so a re-read up to 3 cycles late is seen only by the checks of
+the read command and of d. Both rows, ``vl1_store_full`` and
+``vl1_vec_limit_strict`` were also run with the bound of the old row
+(1 + G_r and a + R + W + c + 12), and on a copy of the RTL with a
+deliberate one-cycle delay of the write completion in the scheduler
+interface. All eight runs failed on the re-read command and on d, and none
+on the response.
 
 11.3 Figures
 ------------
@@ -1768,3 +1820,391 @@ atomics of ``vec_stall_strict`` and ``vec_stall_limit_strict`` find their
 lines absent, and their bound adds R + 5 cycles, the difference between the
 absent and in-context rows of section 12.2.
 
+
+12 Requester Admission Limits
+=============================
+
+12.1 Reference model and checks
+-------------------------------
+
+The top-level testbench keeps the counts of the Interface Specification,
+section 17.2, for every requester and class, from the port handshakes and
+the admission observation point of ``snd_amo_port``. A request taken with its
+admit bit high is counted at its handshake, and a held one in the cycle that
+``adm_valid`` shows it leaving the input register. The counts under which a
+request was admitted are lowered at its response handshake. The effective
+class of every requester follows the class table as the register monitor
+holds it, one cycle late, and only while the requester's count is zero. The
+register monitor takes every write of ADMIT_CTRL, ADMIT_QUERY, ADMIT_LIMITn,
+ADMIT_HELDn and ADMIT_CLASSn from the APB port, whichever task issued it,
+and checks every read of the admission registers, the counts and the held
+cycles included.
+
+The checks below run in every cycle of every top-level test. The limits are
+off after reset, so the tests of the earlier sections run them with every
+requester 0 and every bit of the admit vector high.
+
+.. list-table:: Checks of the admission limits
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Admit vector
+     - Every bit of ``amo_req_admit`` equals the rule of section 17.3, with
+       ROOM taken from ``<top>.u_admit.room``, and the vector is all ones in
+       reset and in cycle 0
+   * - Admission rule
+     - With ENABLE set in the cycle before, an admission raises only counts
+       below the REQ and CLASS limits of that cycle (section 17.12)
+   * - Outcome at the handshake
+     - A bit high is admitted in the handshake cycle, with ``adm_held``
+       low. A bit low and a fenced class is answered DECERR and not counted.
+       Any other request is held, and ``amo_req_ready`` is low in every
+       cycle it is held
+   * - Held request
+     - Leaves in the first cycle in which it is fenced or its bit is high,
+       and in no other cycle. A fenced or illegal one may wait for the
+       DECERR queue within 64 cycles of a response stall
+   * - Responses
+     - A fenced request is answered DECERR with data 0 and lowers no count.
+       No response comes for a request still held
+   * - Accept order
+     - An atomic accepted in a pipeline is the oldest admitted one of its
+       class and of its requester there, and ``acc_src`` and ``acc_class``
+       are those of its admission
+   * - End of test
+     - No request is held and every count is zero
+
+The upstream of the testbench presents its queue in order and ignores the
+admit vector. With ``amo_follow_admit`` set it presents the oldest queued
+request whose bit is high in the cycle of presentation, choosing just after
+the clock edge from the vector of the new cycle, and holds it until its
+handshake as the valid/ready rules require.
+
+12.2 Tests
+----------
+
+The tests are in ``dv/lists/admit_top.list``. Each runs with every check of
+section 12.1. The tests of the design review rows are listed first.
+
+.. list-table:: Tests of the admission limits
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - Case
+     - Cover point
+   * - ``admit_al1``
+     - Class 3 fenced by REQ 0. Requester 5 moved into class 3 while its bit
+       is high and requests are outstanding, which keep class 0 until its
+       count is zero. A following upstream then holds requester 5 back while
+       others go on. Writes of classes and limits land every second cycle
+       around presentations, with an upstream that ignores the vector and
+       presents fenced requesters, which are answered DECERR
+     - ``c_admit_class_deferred``, ``c_admit_fenced``
+   * - ``admit_al2``
+     - Aggressor of class 1 at LINES 8 sending 40 misses to distinct lines
+       of pipeline 0 at R = 300, while 16 victims of class 0 send to their
+       buffered lines. Exactly 8 aggressor lines are accepted before the
+       first aggressor fill, every victim is answered within 32 cycles of
+       its presentation and no victim line is written back
+     - ``c_admit_lines_refused``
+   * - ``admit_al3``
+     - Four hot lines of pipeline 0 kept in the contexts by FADDs, and an
+       atomic to a fifth buffered line, with YIELD_OPS 2 and 1. The victim
+       is answered while every hot line still holds older ops, within
+       12Y + 18 cycles of its acceptance (section 17.7 with s = 3, c = 3)
+     - ``c_admit_yield``
+   * - ``admit_al4``
+     - Limits written below the counts with ENABLE clear, ENABLE set with
+       the counts above them, a held request admitted only once the counts
+       come down, a requester moved to a class with REQ 1, a move deferred
+       while the requester has requests outstanding, and CLASS lowered
+       below the class count
+     - ``c_admit_waited``
+   * - ``admit_al5``
+     - Reset with a request queued at a following upstream, presented in
+       cycle 0 and taken in cycle 1 with its bit high, for requesters 0
+       and 201
+     - ``c_admit_at_once``
+   * - ``admit_limit_writes``
+     - Random REQ, CLASS and LINES writes every 3 to 30 cycles, zero in 10%,
+       over eight requesters of four classes, an upstream that ignores the
+       vector
+     - ``c_admit_waited``
+   * - ``admit_class_writes``
+     - Random class writes with requests outstanding on eight hot lines
+     - ``c_admit_class_deferred``
+   * - ``admit_enable_toggle``
+     - ENABLE set and cleared in mid-traffic with low limits
+     - ``c_admit_waited``
+   * - ``admit_follow_writes``
+     - The writes of the three tests above with a following upstream
+     - ``c_admit_at_once``
+   * - ``admit_fenced``
+     - Requesters of a class with REQ 0 and of a class with CLASS 0 among
+       admitted ones, then a held request whose class is fenced under it
+     - ``c_admit_fenced``, ``c_admit_fenced_held``
+   * - ``admit_decerr_limit``
+     - Illegal requests of requesters at REQ 2 and CLASS 3, held, counted
+       and answered DECERR, with ``amo_rsp_ready`` high in 40% of cycles
+     - ``c_admit_waited``
+   * - ``admit_lines``
+     - LINES 4 of class 1 in pipeline 0 at R = 400: a request joining an
+       entry of its class is accepted at the limit, eight further misses
+       are refused while a class 0 victim goes on, all are accepted within
+       40 cycles of raising the limit, and LINES 2 refuses nothing with
+       ENABLE clear
+     - ``c_admit_lines_refused``
+   * - ``admit_rsp_backpressure``
+     - REQ 2 and CLASS 3 in every class with ``amo_rsp_ready`` high in 25%
+       of cycles, both kinds of upstream
+     - ``c_admit_waited``
+   * - ``admit_reset_waiting``
+     - Reset with a request held at REQ 1 and one outstanding, then the
+       first access after reset as in ``admit_al5``
+     - ``c_admit_at_once``
+
+``admit_al2`` and ``admit_al3`` check function. The figures of section 17.12
+are measured by the tests of ``tb_tests_admit_meas``.
+
+12.3 Cover points
+-----------------
+
+The cover points of the admission limits are in ``snd_top_cov``. They are
+taken from the admission observation points, the accept interfaces, the
+response port, the APB writes and the settings and intake pulses at the
+ports of ``snd_pipe``, so the last three are defined from what those show.
+
+.. list-table:: Cover points of the admission limits
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Event
+   * - ``c_admit_at_once``
+     - A request admitted and counted at its handshake
+   * - ``c_admit_waited``
+     - A held request admitted and counted
+   * - ``c_admit_fenced``
+     - A request fenced at its handshake
+   * - ``c_admit_fenced_held``
+     - A held request fenced
+   * - ``c_admit_class_deferred``
+     - A write of ADMIT_CLASSn that changes the entry of a requester whose
+       count is above zero
+   * - ``c_admit_lines_refused``
+     - With ENABLE set and a LINES limit below 255, a class keeps a request
+       in its intake of a pipeline for 16 cycles with no place given back
+       while that pipeline accepts atomics of another class. A class short
+       of another resource shows the same, so the tests aimed at this point
+       keep the other resources free
+   * - ``c_admit_yield``
+     - With YIELD_OPS below 64, a line is answered while four other lines
+       of its pipeline still hold atomics accepted before its own
+
+12.4 Status
+-----------
+
+At this revision the testbench, the tests and the cover points were
+compiled and run against a build of release 1.3 in which the new ports of
+``snd_top`` and the observation points were tied to the values of an engine
+with the limits off. The tests of the earlier sections passed on it. The
+tests of section 12.2 have not yet run against the RTL of the admission
+limits, and ``make coverage`` has not been run with the cover points above.
+13 Admission Unit Test
+======================
+
+``tb_admit`` tests ``snd_admit`` on its own against a model written from
+the Interface Specification, section 17. The testbench takes the places of
+the atomic port, both pipelines, the response merge and the register file,
+and drives the unit only as they would. At most one request is admitted or
+fenced in a cycle, a legal request names its pipeline, a place is given back
+in the cycle after the tracker takes its request, at most one place per
+pipeline and cycle, and a response comes only for a request that was counted.
+
+13.1 Model
+----------
+
+The model keeps the count of every requester and class, the effective class
+of every requester, the places of each class intake in each pipeline, the
+held cycle counters and the register values of the cycle before. It advances
+at each rising edge from the inputs of the cycle, in the order of the
+specification: a held cycle is counted under the effective class of its
+cycle after a clear of the same cycle, then the admission and the response
+change the counts, the places follow the admission and the pops, and every
+requester whose count is then zero takes its ADMIT_CLASS entry. The admit
+bits are computed from the formula of section 17.3.
+
+The port model presents a request, looks up its admit bit and fenced flag in
+the model, and admits it, fences it or holds it in its input register by the
+table of section 17.4. A held request is checked again in every cycle. A
+fenced or illegal held request leaves the input register only when the
+DECERR queue has a place, which is free in ``+decerr_pct`` percent of the
+cycles. Register writes made between two cycles are the register values of
+the second, as the register file gives them from the cycle after the access
+phase. Reset returns the registers to their reset values, and no request is
+presented before cycle 1.
+
+13.2 Checks
+-----------
+
+In every cycle, and in every cycle of reset, the testbench compares with the
+model all 256 bits of ``admit``, ``room``, the four class counts, the four
+held counters, the query result for a requester drawn each cycle, and the
+look-up results for the presented and the held requester. ``admit`` must be
+all ones in reset and in cycle 0. The checker ``snd_admit_chk`` and the cover
+points of ``snd_admit_cov`` are bound in the unit build. The checker keeps
+shadow counts of its own and checks the admission rule, the counts against
+admissions less responses, the admit vector, room and places, the held
+counters, the look-ups and the obligations of the neighbours. Both are also
+listed in the top-level build (``dv/tb/tb.f``).
+
+13.3 Tests
+----------
+
+The tests of ``dv/lists/admit.list`` are listed below. The random tests run
+16 to 30 bursts of 500 cycles with new rates of presentation, acceptance and
+response, and one register write on average every ``+write_gap`` cycles:
+ENABLE toggled, REQ or CLASS limits of 0 to 14, limits set to their largest
+value, or a class table entry of one of 12 requesters changed.
+
+.. list-table:: Tests of the admission unit
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Test
+     - Seed
+     - Stimulus
+   * - ``admit_counts``
+     - 1
+     - Six admissions and an illegal one of one requester counted and
+       answered, then one requester and two requesters of one class
+       admitted and answered in the same cycles
+   * - ``admit_class_defer``
+     - 2
+     - A class write with three requests outstanding, which takes effect
+       only when the count is zero. Review case AL-1: requester 5 moved into
+       the fenced class 3 while its bit is high, admitted in class 0, then
+       fenced at four handshakes and never counted or held
+   * - ``admit_room``
+     - 3
+     - Four places of class 1 taken in pipeline 0, so that a request of the
+       class for pipeline 1 is held. The place given back in the cycle after
+       an acceptance, and room in the cycle after that. Then random traffic
+       in all classes, with acceptance slower than the requests
+   * - ``admit_lower``
+     - 4
+     - Review case AL-4: limits lowered below a class count of 12, a request
+       admitted by the old limits in the first cycle of the new ones, the
+       next held until the count falls, then traffic against limits moved
+       up and down
+   * - ``admit_fence``
+     - 5
+     - Requests of classes with REQ 0 and with CLASS 0 fenced, a held
+       request fenced in the second cycle of a fence of its class, and
+       admission with ENABLE clear
+   * - ``admit_enable``
+     - 6
+     - ENABLE toggled 30 times in random traffic of 16 requesters with REQ
+       limits of 1 to 3 and CLASS limits of 2 to 8
+   * - ``admit_held``
+     - 7
+     - Held cycles counted from the cycle after the handshake, a clear in a
+       held cycle, clears in random cycles, and a clear of every counter
+   * - ``admit_random_1``, ``admit_random_2``
+     - 11, 12
+     - 30,000 cycles of random traffic, a write every 40 and every 10
+       cycles
+   * - ``admit_random_reset``
+     - 13
+     - The same with eight resets in mid-traffic. After each, review case
+       AL-5: all ones in reset and cycle 0, and a request of cycle 1 admitted
+   * - ``admit_random_init``
+     - 14
+     - 20,000 cycles with two resets, every flop of ``snd_admit`` started
+       from a random state
+
+13.4 Cover points
+-----------------
+
+The cover points of the admission unit are in ``snd_admit_cov``, bound into
+``snd_admit``. They are taken from the ports of the unit and the register
+values of the cycle before, so a request that leaves the input register is
+one admitted or fenced while ``hold_valid`` is high. The points and a test
+that hits each are listed below.
+
+.. list-table:: Cover points of the admission unit
+   :header-rows: 1
+   :widths: 30 48 22
+
+   * - Cover point
+     - Case
+     - Test
+   * - ``c_admit_at_once``
+     - A request admitted and counted at its handshake
+     - ``admit_counts``
+   * - ``c_admit_after_hold``
+     - A held request admitted
+     - ``admit_room``
+   * - ``c_admit_fenced``
+     - A request fenced at its handshake
+     - ``admit_fence``
+   * - ``c_admit_fenced_held``
+     - A held request fenced
+     - ``admit_fence``
+   * - ``c_admit_fenced_req``, ``c_admit_fenced_class``
+     - A request fenced by a REQ limit of 0, and by a CLASS limit of 0
+     - ``admit_fence``
+   * - ``c_admit_class_deferred``
+     - A request counted under the class of its requester's outstanding
+       requests, which differs from the table entry of the cycle before
+     - ``admit_class_defer``
+   * - ``c_admit_room_low``
+     - A class without room in a pipeline
+     - ``admit_room``
+   * - ``c_admit_held_room``
+     - A request held while its class has no room
+     - ``admit_room``
+   * - ``c_admit_over_limit``
+     - A class count above its CLASS limit while ENABLE is set, after the
+       limit was lowered
+     - ``admit_lower``
+   * - ``c_admit_same_requester``
+     - An admission and a response of one requester in one cycle
+     - ``admit_counts``
+   * - ``c_admit_same_class``
+     - An admission and a response of two requesters of one class in one
+       cycle
+     - ``admit_counts``
+
+13.5 Results
+------------
+
+On the admission unit of its first revision, ``make test`` with ``TESTS``
+set to the eleven tests of ``dv/lists/admit.list`` passed all of them in the
+simulator, with no mismatch against the model and no assertion of
+``snd_admit_chk`` failed. The random tests admitted 7,743 to 13,614 requests
+each, 495 to 879 of them after holding, and fenced 293 to 741. The bounded
+proof of the Formal Proofs document covers the same properties at small
+sizes.
+
+The following was not run or not reached:
+
+* ``make coverage`` was not run with these tests, so the line and branch
+  figures of ``snd_admit`` and the hit counts of the points of section 13.4
+  were not measured. The tests that the table names were chosen from the
+  outcome counts that ``tb_admit`` prints, not from the coverage data.
+* The top-level tests were not run with the checker bound, because the
+  engine of this revision does not yet instantiate ``snd_admit``.
+* A held counter was never driven to saturation in simulation, which needs
+  2^32 held cycles. Saturation is reached only in the bounded proof, with
+  2-bit counters.
+* No fault was planted in a copy of ``snd_admit`` to show that the tests
+  and the checker fail on it, because the testbench was written without
+  reading the unit's RTL.
+* The unit is driven by the port, pipeline and response models of the
+  testbench, which follow the Interface Specification. That the real port,
+  pipelines and response merge meet the same obligations is checked by the
+  neighbour assertions of ``snd_admit_chk`` only in the top-level tests.

@@ -19,9 +19,9 @@ module snd_pipe #(
     cfg_mark_device,
     cfg_retain_enable,
     cfg_retain_min_ops,
+    cfg_yield_ops,
     cfg_admit_enable,
     cfg_limit_lines,
-    cfg_yield_ops,
     amo_valid,
     amo_ready,
     amo_line,
@@ -121,9 +121,9 @@ module snd_pipe #(
   input wire [DEV_W-1:0] cfg_mark_device;
   input wire cfg_retain_enable;
   input wire [RETAIN_OPS_W-1:0] cfg_retain_min_ops;
+  input wire [YIELD_W-1:0] cfg_yield_ops;
   input wire cfg_admit_enable;
   input wire [CLASSES*LINES_LIM_W-1:0] cfg_limit_lines;
-  input wire [YIELD_W-1:0] cfg_yield_ops;
 
   // Atomic intake, one FIFO per class
   input wire amo_valid;

@@ -154,9 +154,9 @@ module snd_pipe_tb;
       .cfg_mark_device  (cfg_mark_device),
       .cfg_retain_enable (cfg_retain_enable),
       .cfg_retain_min_ops(cfg_retain_min_ops),
+      .cfg_yield_ops    (cfg_yield_ops),
       .cfg_admit_enable (cfg_admit_enable),
       .cfg_limit_lines  (cfg_limit_lines),
-      .cfg_yield_ops    (cfg_yield_ops),
       .amo_valid        (amo_valid),
       .amo_ready        (amo_ready),
       .amo_line         (amo_line),
@@ -1824,6 +1824,8 @@ module snd_pipe_tb;
     test_random(4, 12, 6, 3, 2, 1);
   endtask
 
+  `include "snd_pipe_tb_yield.svh"
+
   // ==========================================================================
   // Class intakes and the LINES limit
   // ==========================================================================
@@ -2091,8 +2093,6 @@ module snd_pipe_tb;
     end
     cfg_admit_enable <= 1'b0;
   endtask
-
-  `include "snd_pipe_tb_yield.svh"
 
   // ==========================================================================
   // Main
