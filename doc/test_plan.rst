@@ -1952,12 +1952,117 @@ ports of ``snd_pipe``, so the last three are defined from what those show.
      - With YIELD_OPS below 64, a line is answered while four other lines
        of its pipeline still hold atomics accepted before its own
 
-12.4 Status
------------
+12.4 Results
+------------
 
-At this revision the testbench, the tests and the cover points were
-compiled and run against a build of release 1.3 in which the new ports of
-``snd_top`` and the observation points were tied to the values of an engine
-with the limits off. The tests of the earlier sections passed on it. The
-tests of section 12.2 have not yet run against the RTL of the admission
-limits, and ``make coverage`` has not been run with the cover points above.
+The tests of section 12.2 were run with ``make test TESTS=<test>`` on the
+RTL of this revision, at the seeds of their list lines, and all 14 passed.
+The counts that the testbench printed are listed below.
+
+.. list-table:: Admissions seen by the tests of the admission limits
+   :header-rows: 1
+   :widths: 28 12 12 12 12 24
+
+   * - Test
+     - At once
+     - Waited
+     - Fenced
+     - Held cycles
+     - Other
+   * - ``admit_al1``
+     - 75
+     - 10
+     - 68 and 4 held
+     - 150
+     - 156 class writes deferred
+   * - ``admit_al2``
+     - 152
+     - 0
+     - 0
+     - 0
+     - 8 aggressor lines before its first fill, victims answered within
+       6 cycles of presentation
+   * - ``admit_al3``
+     - 243
+     - 0
+     - 0
+     - 0
+     - Victim answered 10 cycles after acceptance at YIELD_OPS 2 and 1,
+       every hot line still queued
+   * - ``admit_al4``
+     - 22
+     - 5
+     - 0
+     - 740
+     - 1 class write deferred
+   * - ``admit_al5``
+     - 2
+     - 0
+     - 0
+     - 0
+     - Presented in cycle 0, taken in cycle 1
+   * - ``admit_limit_writes``
+     - 329
+     - 88
+     - 180 and 3 held
+     - 1,663
+     - 117 register writes
+   * - ``admit_class_writes``
+     - 493
+     - 107
+     - 0
+     - 1,048
+     - 27 class writes deferred
+   * - ``admit_enable_toggle``
+     - 565
+     - 35
+     - 0
+     - 400
+     - 57 register writes
+   * - ``admit_follow_writes``
+     - 600
+     - 0
+     - 0
+     - 0
+     - 34 register writes
+   * - ``admit_fenced``
+     - 9
+     - 6
+     - 16 and 1 held
+     - 177
+     -
+   * - ``admit_decerr_limit``
+     - 8
+     - 32
+     - 0
+     - 899
+     -
+   * - ``admit_lines``
+     - 28
+     - 0
+     - 0
+     - 0
+     -
+   * - ``admit_rsp_backpressure``
+     - 323
+     - 77
+     - 0
+     - 1,105
+     -
+   * - ``admit_reset_waiting``
+     - 2
+     - 0
+     - 0
+     - 41
+     -
+
+No fenced or illegal held request had to wait for the DECERR queue in these
+runs, so that allowance of section 12.1 was not exercised. Of the tests of
+the earlier sections, 22 of the top list (``smoke_read``, ``smoke_amo``,
+``smoke_apb``, ``rand_mixed``, ``rand_amo_hot``, ``rand_init``,
+``reset_mid``, ``backpressure``, ``tag_full``, ``rsp_blocked``,
+``regs_map``, ``regs_reset``, ``meas_hit_latency``, ``meas_fold``,
+``vec_smoke``, ``vec_decerr``, ``vec_reset``, ``x8_reset_first``,
+``mode_switch``, ``retain_rc1``, ``wp_reset_first`` and ``hit_while_hot``)
+were run with the checks of section 12.1 on the same RTL and passed. The
+other lists were not run for this section.

@@ -24,11 +24,14 @@ task automatic admit_wait_all(amo_exp ops[$]);
   foreach (ops[i]) wait_amo(ops[i]);
 endtask
 
-// Every limit back at its reset value, the upstream back to queue order
+// Every limit back at its reset value, the upstream back to queue order.
+// The buffered lines of a test are then written back soon, which keeps the
+// drain of finish_test short.
 task automatic admit_restore();
   for (int c = 0; c < ADMIT_CLASSES; c++) admit_limit(c);
   admit_ctrl(0);
   amo_follow_admit = 0;
+  set_wb_delay(64);
 endtask
 
 // A value of a REQ or CLASS limit: zero now and then, mostly small
