@@ -19,10 +19,11 @@ OUT   := $(if $(filter /%,$(BUILD)),$(BUILD),$(ROOT)/$(BUILD))/model
 
 MODELS := msg_line msg_lines cycle cycle_progress cycle_contexts cycle_wp_full \
           msg_cache cycle_cache cycle_cache_data cycle_cache_progress \
-          msg_repair cycle_repair msg_vector cycle_vector cycle_vector_progress
+          msg_repair cycle_repair msg_vector cycle_vector cycle_vector_progress \
+          msg_admit msg_admit_lines cycle_admit cycle_admit_progress cycle_admit_lines
 
 # Covers of the parts that a run leaves out
-NO_NEW := DROP=faults DROP=vector
+NO_NEW := DROP=faults DROP=vector DROP=admit
 
 msg_line_SRC       := snd_msg.m
 msg_line_SET       := $(NO_NEW) OTHER_LINES=false REQS=3 SLOTS=3 BUFFERS=1 DROP='other lines' \
@@ -64,26 +65,54 @@ cycle_cache_progress_SET := $(NO_NEW) CACHE=true ENABLE_FIXED=true RD_LAT=2 OTHE
 
 # Repair of a retained line that patrol finds uncorrectable
 msg_repair_SET   := CACHE=true FAULTS=true OTHER_LINES=false REQS=2 SLOTS=2 \
-                    BUFFERS=1 WORDS=1 DROP='other lines' DROP=vector
+                    BUFFERS=1 WORDS=1 DROP='other lines' DROP=vector DROP=admit
 cycle_repair_SET := CACHE=true ENABLE_FIXED=true FAULTS=true ONE_READ_UE=false \
                     FIRST_FEW=true WORDS=1 WP_SLOTS=1 WP_IDLE=1 OTHER_FEW=true \
                     FP_ADDS=false DROP='two buffers' DROP='one slot' \
                     DROP='fp adds' DROP='fixed enable' DROP='one cycle reads' \
-                    DROP='few kinds' DROP='first few' DROP=vector
+                    DROP='few kinds' DROP='first few' DROP=vector DROP=admit
 msg_repair_SRC   := snd_msg.m
 cycle_repair_SRC := snd_cycle.m
 
 # Vector adds, the write data store and the vector limit
 msg_vector_SRC            := snd_msg.m
 msg_vector_SET            := VECTOR=true OTHER_LINES=false REQS=2 SLOTS=2 BUFFERS=1 INTAKE=2 \
-                             WORDS=1 DROP='other lines' DROP=cache DROP=faults
+                             WORDS=1 DROP='other lines' DROP=cache DROP=faults \
+                             DROP=admit
 cycle_vector_SRC          := snd_cycle.m
 cycle_vector_SET          := LINES=1 VECTOR=true VECTOR_FEW=true WORDS=1 FP_ADDS=false \
                              WP_SLOTS=1 WP_IDLE=1 DROP='two buffers' DROP='one slot' \
                              DROP=cache DROP='fp adds' DROP=faults \
-                             DROP='vector few' DROP='one line'
+                             DROP='vector few' DROP='one line' DROP=admit
 cycle_vector_progress_SRC := snd_cycle.m
 cycle_vector_progress_SET := $(cycle_vector_SET) DATA_LINES=0 STALL_CHECK=true MAX_STALL=20
+
+# Requester classes, class intakes, the LINES limit and admission at the port
+MSG_ADMIT_SET              := ADMIT=true VECTOR=true OTHER_LINES=false REQS=2 SLOTS=2 \
+                              BUFFERS=1 INTAKE=1 WORDS=1 MOVER=false REQ_LIMIT0=1 \
+                              DROP='other lines' DROP=cache DROP=faults DROP='at zero' \
+                              DROP='fixed classes'
+msg_admit_SRC              := snd_msg.m
+msg_admit_SET              := $(MSG_ADMIT_SET) OTHER_ENTRIES=false KIND_BY_SRC=true \
+                              DROP='other entries'
+msg_admit_lines_SRC        := snd_msg.m
+msg_admit_lines_SET        := $(MSG_ADMIT_SET) VADDS=false REQ_LIMIT1=1 DROP=vector
+
+CYCLE_ADMIT_SET            := ADMIT=true VECTOR=true VECTOR_FEW=true WORDS=1 FP_ADDS=false \
+                              WP_SLOTS=1 WP_IDLE=1 DROP='two buffers' DROP='one slot' \
+                              DROP=cache DROP='fp adds' DROP=faults DROP='vector few' \
+                              DROP='at zero'
+cycle_admit_SRC            := snd_cycle.m
+cycle_admit_SET            := $(CYCLE_ADMIT_SET) LINES=1 DROP='one line'
+cycle_admit_progress_SRC   := snd_cycle.m
+cycle_admit_progress_SET   := $(cycle_admit_SET) DATA_LINES=0 MOVER=false REQ_LIMIT0=1 \
+                              STALL_CHECK=true MAX_STALL=20 CLASS_CHECK=true CLASS_BOUND=1 \
+                              DROP='fixed classes'
+cycle_admit_lines_SRC      := snd_cycle.m
+cycle_admit_lines_SET      := $(CYCLE_ADMIT_SET) OTHER_FEW=true DATA_LINES=0 VADDS=false \
+                              MOVER=false REQ_LIMIT0=1 REQ_LIMIT1=1 STALL_CHECK=true \
+                              MAX_STALL=20 CLASS_CHECK=true CLASS_BOUND=1 DROP=vector \
+                              DROP='fixed classes'
 
 # Time limits of the long runs. Under nice on a shared host, with a load
 # average near 45 on 8 cores, cycle took 932 s and msg_cache 324 s, so these
@@ -112,6 +141,7 @@ CYCLE_CACHE_RULES := RULE_RC1_NO_POISON RULE_RC4_ENABLE RULE_RC5_QUEUE_EMPTY \
                      RULE_WRITE_MISS RULE_VICTIM_NOT_READ
 REPAIR_RULES      := RULE_PATROL_REPAIR
 VECTOR_RULES      := RULE_VEC_LEFT_OUT
+ADMIT_RULES       := RULE_CLASS_INTAKES RULE_VL1_PER_CLASS
 
 COUNTEREXAMPLES := $(addprefix msg_lines-no-,$(MSG_RULES)) \
                    $(addprefix cycle-no-,$(CYCLE_RULES)) \
@@ -120,7 +150,12 @@ COUNTEREXAMPLES := $(addprefix msg_lines-no-,$(MSG_RULES)) \
                    $(addprefix msg_repair-no-,$(REPAIR_RULES)) \
                    $(addprefix cycle_repair-no-,$(REPAIR_RULES)) \
                    $(addprefix msg_vector-no-,$(VECTOR_RULES)) \
-                   $(addprefix cycle_vector_progress-no-,$(VECTOR_RULES))
+                   $(addprefix cycle_vector_progress-no-,$(VECTOR_RULES)) \
+                   $(addprefix msg_admit-no-,$(ADMIT_RULES)) \
+                   msg_admit_lines-no-RULE_CLASS_INTAKES \
+                   $(addprefix cycle_admit_progress-no-,$(ADMIT_RULES)) \
+                   cycle_admit_lines-no-RULE_CLASS_INTAKES \
+                   cycle_admit-no-RULE_CLASS_AT_ZERO
 
 .PHONY: all check counterexamples clean FORCE
 .SECONDARY:
@@ -152,7 +187,8 @@ $$(OUT)/$(1)-no-%.m: FORCE | $$(OUT)
 endef
 
 $(foreach run,msg_lines cycle msg_cache cycle_cache msg_repair cycle_repair \
-              msg_vector cycle_vector_progress,$(eval $(call no_rule,$(run))))
+              msg_vector cycle_vector_progress msg_admit msg_admit_lines \
+              cycle_admit cycle_admit_progress cycle_admit_lines,$(eval $(call no_rule,$(run))))
 
 $(OUT)/%.c: $(OUT)/%.m
 	@command -v $(RUMUR) > /dev/null || { echo "model: no $(RUMUR), install the Debian package rumur"; exit 1; }

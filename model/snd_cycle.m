@@ -38,7 +38,18 @@ const
   VECTOR      : false;  -- vector adds, the write data store and its limit
   STORE       : 2;      -- write data store entries
   VEC_MAX     : 1;      -- store entries that vector adds may hold
-  INTAKE      : 1;      -- atomic intake FIFO
+  INTAKE      : 1;      -- atomic intake FIFO, of each class with ADMIT
+  ADMIT       : false;  -- requester classes, class intakes and admission
+  SRCS        : 2;      -- requesters, the last one may change class
+  REQ_LIMIT0  : 2;      -- ADMIT_LIMIT0.REQ
+  REQ_LIMIT1  : 2;      -- ADMIT_LIMIT1.REQ
+  MOVER       : true;   -- the last requester may change class
+  CLASS_LIMIT : 2;      -- ADMIT_LIMIT.CLASS of both classes
+  LINES_LIMIT : 1;      -- ADMIT_LIMIT.LINES of both classes
+  VADDS       : true;   -- vector adds at the atomic port
+  KIND_BY_SRC : false;  -- vector adds from the last requester only, adds from the others
+  CLASS_CHECK : false;  -- count the cycles a class waits with its head free to go
+  CLASS_BOUND : 1;      -- such cycles in a row
 
   -- Rules found by the models. Each false brings back its counterexample.
   RULE_LONE_READ_AHEAD : true;   -- a lone read counts as an op ahead
@@ -65,6 +76,11 @@ const
   -- Rule of the vector adds. False shows the fault the rule avoids.
   RULE_VEC_LEFT_OUT    : true;   -- the atomic source waits behind a stalled vector add
 
+  -- Rules of the admission limits. Each false shows the fault the rule fixes.
+  RULE_CLASS_INTAKES   : true;   -- one intake per class, a refused class skipped
+  RULE_VL1_PER_CLASS   : true;   -- a waiting vector add holds its own class only
+  RULE_CLASS_AT_ZERO   : true;   -- a class write takes effect at count zero
+
 type
   line_t   : 0..LINES-1;
   req_t    : 0..REQS-1;
@@ -86,7 +102,16 @@ type
   waits_t  : 0..LINES+1;
   stores_t : 0..STORE;
   vec_t    : 0..VEC_MAX;
-  intake_t : 0..INTAKE;
+  class_t  : 0..1;
+  owner_t  : 0..2;      -- class that allocated an entry, 2 for none
+  src_t    : 0..SRCS-1;
+  place_t  : 0..2*INTAKE-1;
+  places_t : 0..2*INTAKE;
+  seq_t    : 0..2*INTAKE;
+  nsrc_t   : 0..REQ_LIMIT0+REQ_LIMIT1;
+  ncls_t   : 0..CLASS_LIMIT;
+  cwait_t  : 0..CLASS_BOUND;
+  atoms_t  : 0..4*INTAKE+1;
 
   kind_t  : enum {K_READ, K_PWRITE, K_FWRITE, K_ADD, K_FADD, K_SCRUB, K_VADD};
   fill_t  : enum {F_CLEAN, F_CORRECTED, F_UE, F_POISON};
@@ -106,10 +131,23 @@ type
     answered : boolean;
     cancel   : boolean;
     stored   : boolean;   -- holds a write data store entry
+    src      : src_t;     -- requester and class of an atomic
+    cls      : class_t;
   end;
 
   -- Atomic waiting in the intake FIFO, not yet accepted
   atomic_t : record
+    kind     : kind_t;
+    line     : line_t;
+    src      : src_t;
+    cls      : class_t;   -- class under which it was admitted
+    seq      : seq_t;     -- admission order of its requester
+  end;
+
+  -- Request in the port's input register, not yet admitted
+  held_t : record
+    busy     : boolean;
+    src      : src_t;
     kind     : kind_t;
     line     : line_t;
   end;
@@ -139,6 +177,7 @@ type
     hot       : boolean;      -- a turn of the residency was hot
     patrol    : boolean;      -- first read of an entry a scrub created
     patrol_rd : boolean;      -- the read in flight is a patrol read
+    owner     : owner_t;      -- class of the atomic that allocated it
   end;
 
   context_t : record
@@ -249,9 +288,16 @@ var
   rq_n       : lines_t;
   free_store : stores_t;
   vec_held   : vec_t;                     -- store entries held by vector adds
-  vec_wait   : boolean;                   -- atomic source out of arbitration
-  intake     : array[0..INTAKE-1] of atomic_t;
-  intake_n   : intake_t;
+  vec_wait   : array[class_t] of boolean; -- intake out of arbitration
+  intake     : array[class_t] of array[place_t] of atomic_t;
+  intake_n   : array[class_t] of places_t;
+  turn       : class_t;                   -- intake first in the round-robin
+  held       : held_t;
+  eff        : array[src_t] of class_t;   -- effective class
+  n_src      : array[src_t] of nsrc_t;    -- outstanding atomics
+  n_cls      : array[class_t] of ncls_t;
+  adm_seq    : array[src_t] of seq_t;
+  cls_wait   : array[class_t] of cwait_t;
 
 -- ----------------------------------------------------------------------------
 -- Values and reference memory
@@ -351,6 +397,17 @@ begin
   end;
 end;
 
+-- A response lowers the counts under which its request was admitted
+procedure responded(r: req_t);
+begin
+  if ADMIT then
+    assert n_src[req[r].src] > 0 & n_cls[req[r].cls] > 0
+      "response of an atomic that is not counted";
+    n_src[req[r].src] := n_src[req[r].src] - 1;
+    n_cls[req[r].cls] := n_cls[req[r].cls] - 1;
+  end;
+end;
+
 procedure answer_read(r: req_t; d: data_t; p: boolean);
 var rd: data_t; rp: boolean;
 begin
@@ -376,6 +433,7 @@ begin
   assert rd[req[r].word] = v "atomic old value differs from reference";
   req[r].answered := true;
   req[r].applied := true;
+  responded(r);
 end;
 
 procedure answer_vadd(r: req_t; p: boolean);
@@ -387,6 +445,7 @@ begin
   assert rp = p "vector add status differs from reference";
   req[r].answered := true;
   req[r].applied := true;
+  responded(r);
 end;
 
 -- ----------------------------------------------------------------------------
@@ -791,9 +850,21 @@ begin
   rq_n := 0;
   free_store := STORE;
   vec_held := 0;
-  vec_wait := false;
   undefine intake;
-  intake_n := 0;
+  for q: class_t do
+    vec_wait[q] := false;
+    intake_n[q] := 0;
+    n_cls[q] := 0;
+    cls_wait[q] := 0;
+  end;
+  turn := 0;
+  undefine held;
+  held.busy := false;
+  for s: src_t do
+    eff[s] := s % 2;
+    n_src[s] := 0;
+    adm_seq[s] := 0;
+  end;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -996,7 +1067,7 @@ begin
          | entry[l].state = E_IDLE;
 end;
 
-function choice_kind(nc: choice_t): kind_t;
+function choice_kind(nc: choice_t; q: class_t): kind_t;
 begin
   switch nc
   case N_READ:             return K_READ;
@@ -1004,19 +1075,33 @@ begin
   case N_FWRITE:           return K_FWRITE;
   case N_ADD:              return K_ADD;
   case N_FADD:             return K_FADD;
-  case N_ATOMIC:           return intake[0].kind;
+  case N_ATOMIC:           return intake[q][0].kind;
   else                     return K_SCRUB;
   end;
 end;
 
--- A request that would stall is not offered, which is the same as a source
--- holding it at the tracker input
-function accepts_now(nc: choice_t; l: line_t): boolean;
-var k: kind_t; needs_slot, needs_buf: boolean;
+-- Tracker entries allocated by the atomics of a class
+function lines_of(c: class_t): lines_t;
+var n: lines_t;
 begin
-  if nc = N_NONE | !free_id() then return false; end;
+  n := 0;
+  for l: line_t do
+    if (entry[l].state != E_MISS ? entry[l].owner = c : false) then n := n + 1; end;
+  end;
+  return n;
+end;
+
+-- Whether a request of kind k for line l fits the resources of this cycle.
+-- An atomic of class c that would allocate an entry also needs its class
+-- below LINES_LIMIT (c is 2 for other requests).
+function fits(k: kind_t; l: line_t; c: owner_t): boolean;
+var needs_slot, needs_buf: boolean;
+begin
+  if !free_id() then return false; end;
   if RULE_WP_DONE_STALL & wr_done(l) then return false; end;
-  k := choice_kind(nc);
+  if ADMIT & c < 2 & entry[l].state = E_MISS then
+    if lines_of(c) >= LINES_LIMIT then return false; end;
+  end;
   switch entry[l].state
   case E_MISS:
     needs_buf := k != K_READ & !wr_out(l);
@@ -1036,39 +1121,169 @@ begin
   return !(needs_buf & bufs_for_accept() = 0) & !(needs_slot & free_slots = 0);
 end;
 
--- The tracker takes the head of the intake in a cycle with no other accept
--- once nothing stalls it
-function head_accepted(): boolean;
+-- Class of an atomic waiting in intake q, 2 without the classes
+function owner_at(q: class_t; i: place_t): owner_t;
 begin
-  if intake_n = 0 then return false; end;
-  return accepts_now(N_ATOMIC, intake[0].line);
+  if ADMIT then return intake[q][i].cls; end;
+  return 2;
 end;
 
--- Line of the accept choice. Atomics come from the head of the intake.
-function choice_line(nc: choice_t; nl: line_t): line_t;
+-- A request that would stall is not offered, which is the same as a source
+-- holding it at the tracker input. Atomics come from the head of intake q.
+function accepts_now(nc: choice_t; q: class_t; l: line_t): boolean;
 begin
-  if nc = N_ATOMIC then return intake[0].line; end;
+  if nc = N_NONE then return false; end;
+  if nc = N_ATOMIC then return fits(intake[q][0].kind, l, owner_at(q, 0)); end;
+  return fits(choice_kind(nc, q), l, 2);
+end;
+
+function choice_line(nc: choice_t; q: class_t; nl: line_t): line_t;
+begin
+  if nc = N_ATOMIC then return intake[q][0].line; end;
   return nl;
 end;
 
--- A vector add at the head of the intake that can take no store entry, at
--- the limit or with the store full
-function head_stalled(): boolean;
+-- Places of an intake. Without the class intakes both classes share intake
+-- 0, of the places of the two.
+function capacity(): places_t;
 begin
-  return VECTOR & intake_n > 0 & intake[0].kind = K_VADD
+  if ADMIT & !RULE_CLASS_INTAKES then return 2 * INTAKE; end;
+  return INTAKE;
+end;
+
+-- A vector add at the head of intake q that can take no store entry, at the
+-- limit or with the store full
+function head_stalled(q: class_t): boolean;
+begin
+  return VECTOR & intake_n[q] > 0 & intake[q][0].kind = K_VADD
          & (vec_held = VEC_MAX | free_store = 0);
+end;
+
+-- Under VL-1 an intake whose head was presented and refused at the store
+-- limit sits out. The rule of release 1.3 left the whole source out.
+function left_out(q: class_t): boolean;
+begin
+  if !RULE_VEC_LEFT_OUT then return false; end;
+  if RULE_VL1_PER_CLASS then return vec_wait[q]; end;
+  return exists i: class_t do vec_wait[i] end;
+end;
+
+-- An intake takes part in the round-robin when its head can be accepted, or
+-- is a stalled vector add to be presented. A head refused for any other
+-- resource is skipped.
+function candidate(q: class_t): boolean;
+begin
+  if q > 0 & !(ADMIT & RULE_CLASS_INTAKES) then return false; end;
+  if intake_n[q] = 0 | left_out(q) then return false; end;
+  return head_stalled(q) | accepts_now(N_ATOMIC, q, intake[q][0].line);
+end;
+
+-- Intake granted by the atomic source this cycle
+function atomic_pick(var q: class_t): boolean;
+var found: boolean; c: class_t;
+begin
+  found := false;
+  for i: class_t do
+    c := (turn + i) % 2;
+    if !found & candidate(c) then found := true; q := c; end;
+  end;
+  return found;
+end;
+
+function picked(q: class_t): boolean;
+var p: class_t;
+begin
+  return atomic_pick(p) & (p = q);
+end;
+
+-- The tracker takes the granted head in a cycle with no other accept once
+-- nothing stalls it
+function head_accepted(): boolean;
+var p: class_t;
+begin
+  if !atomic_pick(p) then return false; end;
+  return accepts_now(N_ATOMIC, p, intake[p][0].line);
 end;
 
 -- The stalled head is presented to the tracker in a cycle with no other
 -- accept. With the rule it is presented in the first such cycle only, as the
--- arbiter learns of the stall from that presentation, and the atomic source
--- then waits. Without it, it is presented in every such cycle.
-function vector_presented(nc: choice_t; var l: line_t): boolean;
+-- arbiter learns of the stall from that presentation, and its intake then
+-- waits. Without it, it is presented in every such cycle.
+function vector_presented(nc: choice_t; var l: line_t; var q: class_t): boolean;
 begin
-  if nc != N_NONE | !head_stalled() then return false; end;
-  if RULE_VEC_LEFT_OUT & vec_wait then return false; end;
-  l := intake[0].line;
+  if nc != N_NONE | !atomic_pick(q) then return false; end;
+  if !head_stalled(q) then return false; end;
+  l := intake[q][0].line;
   return true;
+end;
+
+-- The oldest atomic of class c can go by its resources
+function class_free(c: class_t): boolean;
+var q: class_t; found: boolean; i: places_t;
+begin
+  q := (RULE_CLASS_INTAKES ? c : 0);
+  found := false;
+  i := 0;
+  while !found & i < intake_n[q] do
+    if intake[q][i].cls = c then found := true; else i := i + 1; end;
+  end;
+  if !found then return false; end;
+  return fits(intake[q][i].kind, intake[q][i].line, c);
+end;
+
+-- Admit bit of requester s: room in its class intake and counts below the
+-- limits
+function req_limit(c: class_t): nsrc_t;
+begin
+  return (c = 0 ? REQ_LIMIT0 : REQ_LIMIT1);
+end;
+
+function admit_bit(s: src_t): boolean;
+var e: class_t;
+begin
+  e := eff[s];
+  return intake_n[RULE_CLASS_INTAKES ? e : 0] < capacity()
+         & n_src[s] < req_limit(e) & n_cls[e] < CLASS_LIMIT;
+end;
+
+procedure admit(s: src_t; k: kind_t; l: line_t);
+var e: class_t; q: class_t;
+begin
+  e := eff[s];
+  q := (RULE_CLASS_INTAKES ? e : 0);
+  assert n_src[s] < req_limit(e) & n_cls[e] < CLASS_LIMIT "admission past a limit";
+  assert intake_n[q] < capacity() "admission with no intake place";
+  intake[q][intake_n[q]].kind := k;
+  intake[q][intake_n[q]].line := l;
+  intake[q][intake_n[q]].src := s;
+  intake[q][intake_n[q]].cls := e;
+  intake[q][intake_n[q]].seq := adm_seq[s];
+  intake_n[q] := intake_n[q] + 1;
+  adm_seq[s] := adm_seq[s] + 1;
+  n_src[s] := n_src[s] + 1;
+  n_cls[e] := n_cls[e] + 1;
+end;
+
+-- Every requester keeps its handshake order at the tracker. The sequence
+-- numbers count from the oldest atomic of each requester still waiting.
+procedure taken_in_order(a: atomic_t);
+begin
+  if a.seq != 0 then
+    error "atomics of one requester accepted out of handshake order";
+  end;
+  for q: class_t do
+    for i: place_t do
+      if i < intake_n[q] then
+        if intake[q][i].src = a.src then intake[q][i].seq := intake[q][i].seq - 1; end;
+      end;
+    end;
+  end;
+  adm_seq[a.src] := adm_seq[a.src] - 1;
+end;
+
+function queued_atomics(): atoms_t;
+begin
+  return intake_n[0] + intake_n[1] + (held.busy ? 1 : 0);
 end;
 
 -- A clean hot line that leaves with no op queued and no poison is also
@@ -1101,15 +1316,15 @@ end;
 -- With the cache the inputs also hold a write of RETAIN_CTRL.ENABLE and
 -- whether a context turn that ends is hot (MIN_OPS as sampled), which it can
 -- be once it issued an op other than a scrub.
-ruleset nc: choice_t; nl: line_t; fk: fill_t; strict: boolean;
+ruleset nc: choice_t; ac: class_t; nl: line_t; fk: fill_t; strict: boolean;
         demand: boolean; hot: boolean; eo: enable_t do
 rule "cycle"
   (nc != N_NONE | nl = 0)
+  & (nc = N_ATOMIC | ac = 0)
   & (nc != N_FADD | FP_ADDS)
   & (nc != N_PWRITE1 | WORDS > 1)
   & (VECTOR ? (nc != N_ADD & nc != N_FADD) : nc != N_ATOMIC)
-  & (nc != N_ATOMIC | (intake_n > 0 & nl = 0))
-  & (nc != N_NONE | !head_accepted())
+  & (nc != N_ATOMIC | nl = 0)
   & (nc = N_NONE | nc = N_READ | nc = N_SCRUB | nc = N_ADD | nc = N_ATOMIC
      | nl > 0 | !FIRST_FEW)
   & (nc = N_NONE | nc = N_PWRITE0 | nc = N_FWRITE | nc = N_ATOMIC
@@ -1134,7 +1349,9 @@ rule "cycle"
   & (!demand | exists l: line_t do entry[l].dec_left = 1 end)
   & (!strict | (free_context()
                 & (ready_n > 0 | exists l: line_t do entry[l].dec_left = 1 end)))
-  & (nc = N_NONE | accepts_now(nc, choice_line(nc, nl)))
+  & (nc != N_ATOMIC | picked(ac))
+  & (nc != N_NONE | !head_accepted())
+  & (nc = N_NONE | accepts_now(nc, ac, choice_line(nc, ac, nl)))
 ==>
 var
   E          : array[line_t] of entry_t;   -- state at the start of the cycle
@@ -1195,8 +1412,15 @@ var
   vec_back   : vec_t;
   vp         : boolean;                    -- a vector add presented, held
   vpl        : line_t;
+  vpq        : class_t;
   from_intake: boolean;
+  atom       : atomic_t;                   -- atomic taken from its intake
+  free_class : array[class_t] of boolean;  -- its oldest atomic can go
 begin
+  for c: class_t do
+    free_class[c] := CLASS_CHECK & class_free(c);
+  end;
+
   -- ------------------------------------------------------------------
   -- Everything decided from the start of the cycle
   -- ------------------------------------------------------------------
@@ -1216,20 +1440,34 @@ begin
   acc := nc != N_NONE;
   from_intake := nc = N_ATOMIC;
   if acc then
-    al := choice_line(nc, nl);
-    ak := choice_kind(nc);
+    al := choice_line(nc, ac, nl);
+    ak := choice_kind(nc, ac);
     ar := lowest_free_id();
     aw := (nc = N_PWRITE1 ? 1 : 0);
   end;
   if from_intake then
-    cover "a vector add accepted from a full intake" ak = K_VADD & intake_n = INTAKE; -- vector
-    for i: 0..INTAKE-1 do
-      if i + 1 < intake_n then intake[i] := intake[i + 1]; end;
+    cover "a vector add accepted from a full intake" ak = K_VADD & intake_n[ac] = INTAKE; -- vector
+    cover "an atomic accepted while the other class is refused" -- admit
+      intake_n[1 - ac] > 0 & !candidate(1 - ac); -- admit
+    cover "an atomic accepted while the other class waits at the store limit" -- admit, vector
+      vec_wait[1 - ac]; -- admit, vector
+    cover "an atomic accepted while the other class is at its LINES limit" -- admit, one line
+      intake_n[1 - ac] > 0 & lines_of(1 - ac) = LINES_LIMIT -- admit, one line
+      & entry[intake[1 - ac][0].line].state = E_MISS; -- admit, one line
+    atom := intake[ac][0];
+    for i: place_t do
+      if i + 1 < intake_n[ac] then intake[ac][i] := intake[ac][i + 1]; end;
     end;
-    intake_n := intake_n - 1;
-    undefine intake[intake_n];
+    intake_n[ac] := intake_n[ac] - 1;
+    undefine intake[ac][intake_n[ac]];
+    if ADMIT then
+      taken_in_order(atom);
+    end;
   end;
-  vp := vector_presented(nc, vpl);
+  vp := vector_presented(nc, vpl, vpq);
+  if ADMIT & RULE_CLASS_INTAKES & (from_intake | vp) then
+    turn := 1 - (from_intake ? ac : vpq);
+  end;
 
   issuing := false;
   for i: ctx_t do
@@ -1510,6 +1748,10 @@ begin
     req[ar].answered := false;
     req[ar].cancel := false;
     req[ar].stored := false;
+    if ADMIT & from_intake then
+      req[ar].src := atom.src;
+      req[ar].cls := atom.cls;
+    end;
     assert ghost[al].count < REQS "reference order overflow";
     ghost[al].pend[ghost[al].count] := ar;
     ghost[al].count := ghost[al].count + 1;
@@ -1519,6 +1761,9 @@ begin
       entry[al].poison := false;
       entry[al].dirty := false;
       entry[al].corrected := false;
+      if ADMIT then
+        entry[al].owner := (from_intake ? atom.cls : 2);
+      end;
       if CACHE & ak = K_SCRUB then
         entry[al].patrol := true;
       end;
@@ -1987,16 +2232,42 @@ begin
   -- the atomic source waits from the cycle after the presentation until an
   -- entry is free for its head at the start of a cycle
   if RULE_VEC_LEFT_OUT then
-    vec_wait := (vec_wait | vp) & head_stalled();
+    for q: class_t do
+      vec_wait[q] := (vec_wait[q] | (vp & vpq = q)) & head_stalled(q);
+    end;
+  end;
+
+  -- the request in the input register is checked again every cycle
+  if ADMIT & held.busy then
+    if admit_bit(held.src) then
+      cover "a held request admitted" true; -- admit
+      admit(held.src, held.kind, held.line);
+      undefine held;
+      held.busy := false;
+    end;
   end;
 
   -- progress is a request applied or answered
-  if !STALL_CHECK | unapplied() + intake_n = 0 | from_intake
+  if !STALL_CHECK | unapplied() + queued_atomics() = 0 | from_intake
      | unapplied() < waiting0 + (acc ? 1 : 0) then
     stall := 0;
   else
     assert stall < MAX_STALL "more than MAX_STALL cycles without progress";
     stall := stall + 1;
+  end;
+
+  -- a class whose oldest atomic can go waits only for the round-robin turn
+  -- of the other class, and cycles of another source's accept do not count
+  if CLASS_CHECK & !(acc & !from_intake) then
+    for c: class_t do
+      if free_class[c] & !(from_intake ? atom.cls = c : false) then
+        assert cls_wait[c] < CLASS_BOUND
+          "a class free to go waits more than CLASS_BOUND cycles";
+        cls_wait[c] := cls_wait[c] + 1;
+      else
+        cls_wait[c] := 0;
+      end;
+    end;
   end;
 end;
 end;
@@ -2006,15 +2277,45 @@ end;
 -- only with OTHER_FEW.
 -- ----------------------------------------------------------------------------
 
-ruleset l: line_t; vector: boolean do
+-- With ADMIT a request of requester s whose admit bit is low waits in the
+-- input register, and the port takes nothing else meanwhile.
+ruleset s: src_t; l: line_t; vector: boolean do
 rule "atomic port"
-  VECTOR & intake_n < INTAKE & (l < FULL_LINES | !vector | !OTHER_FEW)
+  VECTOR & (ADMIT ? !held.busy : (s = 0 & intake_n[0] < INTAKE))
+  & (l < FULL_LINES | !vector | !OTHER_FEW) & (!vector | VADDS)
+  & (!KIND_BY_SRC | vector = (s = SRCS-1))
+==>
+var k: kind_t;
+begin
+  k := (vector ? K_VADD : K_ADD);
+  if !ADMIT then
+    intake[0][intake_n[0]].kind := k;
+    intake[0][intake_n[0]].line := l;
+    intake_n[0] := intake_n[0] + 1;
+  elsif admit_bit(s) then
+    admit(s, k, l);
+  else
+    cover "a request held for its intake" intake_n[RULE_CLASS_INTAKES ? eff[s] : 0] = capacity(); -- admit
+    cover "a request held at its REQ limit" n_src[s] = req_limit(eff[s]); -- admit
+    cover "a request held at its CLASS limit" -- admit, fixed classes
+      n_cls[eff[s]] = CLASS_LIMIT & n_src[s] < req_limit(eff[s]); -- admit, fixed classes
+    held.busy := true;
+    held.src := s;
+    held.kind := k;
+    held.line := l;
+  end;
+end;
+end;
+
+-- A class write of the last requester takes effect while it has nothing
+-- outstanding
+rule "class write"
+  ADMIT & MOVER & (n_src[SRCS-1] = 0 | !RULE_CLASS_AT_ZERO)
 ==>
 begin
-  intake[intake_n].kind := (vector ? K_VADD : K_ADD);
-  intake[intake_n].line := l;
-  intake_n := intake_n + 1;
-end;
+  cover "a requester moves class with atomics outstanding" n_src[SRCS-1] > 0; -- admit, at zero
+  cover "a requester moves class" true; -- admit, fixed classes
+  eff[SRCS-1] := 1 - eff[SRCS-1];
 end;
 
 -- ----------------------------------------------------------------------------
@@ -2186,25 +2487,100 @@ invariant "every vector add holds a store entry"
     (req[r].busy & !req[r].applied & req[r].kind = K_VADD) -> req[r].stored
   end;
 
-function head_at_limit(): boolean;
+function head_at_limit(q: class_t): boolean;
 begin
-  return intake_n > 0 & intake[0].kind = K_VADD & vec_held = VEC_MAX;
+  return intake_n[q] > 0 & intake[q][0].kind = K_VADD & vec_held = VEC_MAX;
 end;
 
 invariant "the atomic source waits only behind a stalled vector add"
-  vec_wait -> head_stalled();
+  forall q: class_t do vec_wait[q] -> head_stalled(q) end;
 
-cover "a vector add held at the limit" head_at_limit(); -- vector
-cover "a full intake behind a vector add at the limit" head_at_limit() & intake_n = INTAKE; -- vector
-cover "a vector add held at the limit while its line re-reads" -- vector
-  head_at_limit() & entry[intake[0].line].state = E_REREAD; -- vector
+cover "a vector add held at the limit" exists q: class_t do head_at_limit(q) end; -- vector
+cover "a full intake behind a vector add at the limit" exists q: class_t do -- vector
+  head_at_limit(q) & intake_n[q] = capacity() end; -- vector
+cover "a vector add held at the limit while its line re-reads" exists q: class_t do -- vector
+  head_at_limit(q) & entry[intake[q][0].line].state = E_REREAD end; -- vector
 cover "a vector add held with the store full below the limit" -- vector
-  head_stalled() & vec_held < VEC_MAX; -- vector
-cover "the atomic source waits while the line of its head re-reads" -- vector
-  vec_wait & entry[intake[0].line].state = E_REREAD; -- vector
+  exists q: class_t do head_stalled(q) end & vec_held < VEC_MAX; -- vector
+cover "the atomic source waits while the line of its head re-reads" exists q: class_t do -- vector
+  vec_wait[q] & entry[intake[q][0].line].state = E_REREAD end; -- vector
 cover "the atomic source waits while the line of its head is in a context" -- vector
-  vec_wait & entry[intake[0].line].state = E_RUN; -- vector
+  exists q: class_t do vec_wait[q] & entry[intake[q][0].line].state = E_RUN end; -- vector
 cover "the store full with a vector add queued" free_store = 0 & vec_held > 0; -- vector
 cover "a vector add queued behind a fill" exists r: req_t do req[r].busy -- vector
   & req[r].kind = K_VADD & !req[r].applied & entry[req[r].line].state = E_FILL end; -- vector
 
+
+-- ----------------------------------------------------------------------------
+-- Requester admission limits
+-- ----------------------------------------------------------------------------
+
+function is_atomic(r: req_t): boolean;
+begin
+  return req[r].kind = K_ADD | req[r].kind = K_FADD | req[r].kind = K_VADD;
+end;
+
+-- Outstanding from admission to response: in an intake, or accepted and not
+-- yet answered
+function outstanding_src(s: src_t): atoms_t;
+var n: atoms_t;
+begin
+  n := 0;
+  for q: class_t do
+    for i: place_t do
+      if i < intake_n[q] then
+        if intake[q][i].src = s then n := n + 1; end;
+      end;
+    end;
+  end;
+  for r: req_t do
+    if req[r].busy then
+      if is_atomic(r) & !req[r].answered then
+        if req[r].src = s then n := n + 1; end;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function outstanding_cls(c: class_t): atoms_t;
+var n: atoms_t;
+begin
+  n := 0;
+  for q: class_t do
+    for i: place_t do
+      if i < intake_n[q] then
+        if intake[q][i].cls = c then n := n + 1; end;
+      end;
+    end;
+  end;
+  for r: req_t do
+    if req[r].busy then
+      if is_atomic(r) & !req[r].answered then
+        if req[r].cls = c then n := n + 1; end;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+invariant "counts equal the outstanding atomics" -- admit
+  forall s: src_t do n_src[s] = outstanding_src(s) end -- admit
+  & forall c: class_t do n_cls[c] = outstanding_cls(c) end; -- admit
+
+invariant "a class holds at most LINES_LIMIT tracker entries" -- admit
+  forall c: class_t do lines_of(c) <= LINES_LIMIT end; -- admit
+
+invariant "an intake holds at most its places" -- admit
+  forall q: class_t do intake_n[q] <= capacity() -- admit
+    & (q > 0 & !RULE_CLASS_INTAKES -> intake_n[q] = 0) end; -- admit
+
+invariant "a class intake holds atomics of its class only" -- admit
+  RULE_CLASS_INTAKES -> forall q: class_t do forall i: place_t do -- admit
+    i < intake_n[q] -> intake[q][i].cls = q end end; -- admit
+
+cover "both class intakes full" intake_n[0] = INTAKE & intake_n[1] = INTAKE; -- admit, class intakes
+cover "a class at its LINES limit" exists c: class_t do lines_of(c) = LINES_LIMIT end; -- admit
+cover "a request held while both classes have atomics outstanding" -- admit
+  held.busy & n_cls[0] > 0 & n_cls[1] > 0; -- admit
+cover "both classes hold entries" lines_of(0) > 0 & lines_of(1) > 0; -- admit, one line

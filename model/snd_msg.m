@@ -24,7 +24,17 @@ const
   VECTOR      : false;  -- vector adds, the write data store and its limit
   STORE       : 2;      -- write data store entries
   VEC_MAX     : 1;      -- store entries that vector adds may hold
-  INTAKE      : 1;      -- atomic intake FIFO
+  INTAKE      : 1;      -- atomic intake FIFO, of each class with ADMIT
+  ADMIT       : false;  -- requester classes, class intakes and admission
+  SRCS        : 2;      -- requesters, the last one may change class
+  REQ_LIMIT0  : 2;      -- ADMIT_LIMIT0.REQ
+  REQ_LIMIT1  : 2;      -- ADMIT_LIMIT1.REQ
+  MOVER       : true;   -- the last requester may change class
+  CLASS_LIMIT : 2;      -- ADMIT_LIMIT.CLASS of both classes
+  LINES_LIMIT : 1;      -- ADMIT_LIMIT.LINES of both classes
+  VADDS       : true;   -- vector adds at the atomic port
+  KIND_BY_SRC : false;  -- vector adds from the last requester only, adds from the others
+  OTHER_ENTRIES: true;  -- entries of other lines held by the classes
 
   -- Rules found by the models. Each false brings back its counterexample.
   RULE_LONE_READ_AHEAD : true;   -- a lone read counts as an op ahead
@@ -38,6 +48,11 @@ const
 
   -- Rule of the vector adds. False shows the fault the rule avoids.
   RULE_VEC_LEFT_OUT    : true;   -- the atomic source waits behind a stalled vector add
+
+  -- Rules of the admission limits. Each false shows the fault the rule fixes.
+  RULE_CLASS_INTAKES   : true;   -- one intake per class, a refused class skipped
+  RULE_VL1_PER_CLASS   : true;   -- a waiting vector add holds its own class only
+  RULE_CLASS_AT_ZERO   : true;   -- a class write takes effect at count zero
 
 type
   line_t   : 0..LINES-1;
@@ -56,7 +71,16 @@ type
   wps_t    : 0..WP_SLOTS;
   store_t  : 0..STORE;
   vec_t    : 0..VEC_MAX;
-  intake_t : 0..INTAKE;
+  class_t  : 0..1;
+  owner_t  : 0..2;      -- class that allocated an entry, 2 for none
+  src_t    : 0..SRCS-1;
+  place_t  : 0..2*INTAKE-1;
+  places_t : 0..2*INTAKE;
+  seq_t    : 0..2*INTAKE;
+  nsrc_t   : 0..REQ_LIMIT0+REQ_LIMIT1;
+  ncls_t   : 0..CLASS_LIMIT;
+  nlines_t : 0..LINES_LIMIT+1;
+  atoms_t  : 0..4*INTAKE+1;
 
   data_t : array[word_t] of value_t;
 
@@ -77,6 +101,8 @@ type
     answered : boolean;   -- read data or atomic response sent
     cancel   : boolean;   -- partial write cancelled by a later full write
     stored   : boolean;   -- holds a write data store entry
+    src      : src_t;     -- requester and class of an atomic
+    cls      : class_t;
   end;
 
   -- Atomic waiting in the intake FIFO, not yet accepted
@@ -84,6 +110,17 @@ type
     kind     : kind_t;
     line     : line_t;
     word     : word_t;
+    src      : src_t;
+    cls      : class_t;   -- class under which it was admitted
+    seq      : seq_t;     -- admission order of its requester
+  end;
+
+  -- Request in the port's input register, not yet admitted
+  held_t : record
+    busy     : boolean;
+    src      : src_t;
+    kind     : kind_t;
+    line     : line_t;
   end;
 
   entry_t : record
@@ -103,6 +140,7 @@ type
     wp        : wp_t;     -- write-pending slot waited on in WB_WAIT
     hot       : boolean;  -- a turn of the residency was hot
     patrol    : boolean;  -- first read of an entry a scrub created
+    owner     : owner_t;  -- class of the atomic that allocated it
   end;
 
   context_t : record
@@ -196,8 +234,14 @@ var
   vec_held   : vec_t;     -- store entries held by vector adds of line A
   other_store: store_t;   -- store entries held by other lines
   other_vec  : vec_t;     -- of which by their vector adds
-  intake     : array[0..INTAKE-1] of atomic_t;
-  intake_n   : intake_t;
+  intake     : array[class_t] of array[place_t] of atomic_t;
+  intake_n   : array[class_t] of places_t;
+  held       : held_t;
+  eff        : array[src_t] of class_t;   -- effective class
+  n_src      : array[src_t] of nsrc_t;    -- outstanding atomics
+  n_cls      : array[class_t] of ncls_t;
+  adm_seq    : array[src_t] of seq_t;
+  other_entries : array[class_t] of 0..LINES_LIMIT;
 
 -- ----------------------------------------------------------------------------
 -- Values
@@ -296,6 +340,17 @@ end;
 -- Responses
 -- ----------------------------------------------------------------------------
 
+-- A response lowers the counts under which its request was admitted
+procedure responded(r: req_t);
+begin
+  if ADMIT then
+    assert n_src[req[r].src] > 0 & n_cls[req[r].cls] > 0
+      "response of an atomic that is not counted";
+    n_src[req[r].src] := n_src[req[r].src] - 1;
+    n_cls[req[r].cls] := n_cls[req[r].cls] - 1;
+  end;
+end;
+
 procedure answer_read(r: req_t; d: data_t; p: boolean);
 var rd: data_t; rp: boolean;
 begin
@@ -320,6 +375,7 @@ begin
   assert rd[req[r].word] = v "atomic old value differs from reference";
   req[r].answered := true;
   req[r].applied := true;
+  responded(r);
 end;
 
 -- A vector add answers with its status only
@@ -332,6 +388,7 @@ begin
   assert rp = p "vector add status differs from reference";
   req[r].answered := true;
   req[r].applied := true;
+  responded(r);
 end;
 
 -- ----------------------------------------------------------------------------
@@ -701,7 +758,18 @@ begin
   other_store := 0;
   other_vec := 0;
   undefine intake;
-  intake_n := 0;
+  for q: class_t do
+    intake_n[q] := 0;
+    n_cls[q] := 0;
+    other_entries[q] := 0;
+  end;
+  undefine held;
+  held.busy := false;
+  for s: src_t do
+    eff[s] := s % 2;
+    n_src[s] := 0;
+    adm_seq[s] := 0;
+  end;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -740,11 +808,11 @@ begin
   return !(needs_buf & free_bufs = 0) & !(needs_slot & free_slots = 0);
 end;
 
--- A vector add at the head of the intake that can take no store entry, at
--- the limit or with the store full
-function head_stalled(): boolean;
+-- A vector add at the head of intake q that can take no store entry, at the
+-- limit or with the store full
+function head_stalled(q: class_t): boolean;
 begin
-  return VECTOR & intake_n > 0 & intake[0].kind = K_VADD
+  return VECTOR & intake_n[q] > 0 & intake[q][0].kind = K_VADD
          & (free_store = 0 | vec_held + other_vec >= VEC_MAX);
 end;
 
@@ -752,10 +820,118 @@ end;
 -- grants no release, write-back, save or re-read of its line meanwhile
 function held_back(l: line_t): boolean;
 begin
-  return !RULE_VEC_LEFT_OUT & head_stalled() & intake[0].line = l;
+  return !RULE_VEC_LEFT_OUT
+         & exists q: class_t do head_stalled(q) & intake[q][0].line = l end;
 end;
 
-procedure accept_req(l: line_t; k: kind_t; w: word_t);
+-- Tracker entries allocated by the atomics of a class
+function lines_of(c: class_t): nlines_t;
+var n: nlines_t;
+begin
+  n := other_entries[c];
+  for l: line_t do
+    if (entry[l].state != E_MISS ? entry[l].owner = c : false) then n := n + 1; end;
+  end;
+  return n;
+end;
+
+-- Places of an intake. Without the class intakes both classes share intake
+-- 0, of the places of the two.
+function capacity(): places_t;
+begin
+  if ADMIT & !RULE_CLASS_INTAKES then return 2 * INTAKE; end;
+  return INTAKE;
+end;
+
+-- An atomic fits when the tracker can take it, and one that allocates an
+-- entry needs its class below LINES_LIMIT
+function fits(q: class_t; i: place_t): boolean;
+var l: line_t;
+begin
+  l := intake[q][i].line;
+  if !can_accept(l, intake[q][i].kind) then return false; end;
+  if ADMIT & entry[l].state = E_MISS then
+    return lines_of(intake[q][i].cls) < LINES_LIMIT;
+  end;
+  return true;
+end;
+
+-- Under VL-1 a stalled head holds back its own intake only. The rule of
+-- release 1.3 held back the whole atomic source.
+function source_out(q: class_t): boolean;
+begin
+  return !RULE_VL1_PER_CLASS & exists i: class_t do head_stalled(i) end;
+end;
+
+-- Place of the oldest atomic of class c, if any
+function oldest(c: class_t; var q: class_t; var i: place_t): boolean;
+var found: boolean;
+begin
+  q := (RULE_CLASS_INTAKES ? c : 0);
+  found := false;
+  for j := 2*INTAKE-1 to 0 by -1 do
+    if j < intake_n[q] then
+      if intake[q][j].cls = c then found := true; i := j; end;
+    end;
+  end;
+  return found;
+end;
+
+function req_limit(c: class_t): nsrc_t;
+begin
+  return (c = 0 ? REQ_LIMIT0 : REQ_LIMIT1);
+end;
+
+function admit_bit(s: src_t): boolean;
+var e: class_t;
+begin
+  e := eff[s];
+  return intake_n[RULE_CLASS_INTAKES ? e : 0] < capacity()
+         & n_src[s] < req_limit(e) & n_cls[e] < CLASS_LIMIT;
+end;
+
+procedure admit(s: src_t; k: kind_t; l: line_t);
+var e: class_t; q: class_t;
+begin
+  e := eff[s];
+  q := (RULE_CLASS_INTAKES ? e : 0);
+  assert n_src[s] < req_limit(e) & n_cls[e] < CLASS_LIMIT "admission past a limit";
+  assert intake_n[q] < capacity() "admission with no intake place";
+  intake[q][intake_n[q]].kind := k;
+  intake[q][intake_n[q]].line := l;
+  intake[q][intake_n[q]].word := 0;
+  intake[q][intake_n[q]].src := s;
+  intake[q][intake_n[q]].cls := e;
+  intake[q][intake_n[q]].seq := adm_seq[s];
+  intake_n[q] := intake_n[q] + 1;
+  adm_seq[s] := adm_seq[s] + 1;
+  n_src[s] := n_src[s] + 1;
+  n_cls[e] := n_cls[e] + 1;
+end;
+
+-- Every requester keeps its handshake order at the tracker. The sequence
+-- numbers count from the oldest atomic of each requester still waiting.
+procedure taken_in_order(a: atomic_t);
+begin
+  if a.seq != 0 then
+    error "atomics of one requester accepted out of handshake order";
+  end;
+  for q: class_t do
+    for i: place_t do
+      if i < intake_n[q] then
+        if intake[q][i].src = a.src then intake[q][i].seq := intake[q][i].seq - 1; end;
+      end;
+    end;
+  end;
+  adm_seq[a.src] := adm_seq[a.src] - 1;
+end;
+
+function queued_atomics(): atoms_t;
+begin
+  return intake_n[0] + intake_n[1] + (held.busy ? 1 : 0);
+end;
+
+procedure accept_req(l: line_t; k: kind_t; w: word_t; owner: owner_t; s: src_t);
 var r: req_t; merge_now: boolean;
 begin
   -- lowest free request id
@@ -773,6 +949,10 @@ begin
   req[r].answered := false;
   req[r].cancel := false;
   req[r].stored := false;
+  if ADMIT & owner < 2 then
+    req[r].src := s;
+    req[r].cls := owner;
+  end;
 
   assert ghost[l].count < REQS "reference order overflow";
   ghost[l].pend[ghost[l].count] := r;
@@ -783,6 +963,9 @@ begin
     entry[l].poison := false;
     entry[l].dirty := false;
     entry[l].corrected := false;
+    if ADMIT then
+      entry[l].owner := owner;
+    end;
     if CACHE & k = K_SCRUB then
       entry[l].patrol := true;
     end;
@@ -886,35 +1069,106 @@ rule "accept"
   (w = 0 | k = K_PWRITE) & k != K_VADD & !(VECTOR & k = K_ADD) & can_accept(l, k)
 ==>
 begin
-  accept_req(l, k, w);
+  accept_req(l, k, w, 2, 0);
 end;
 end;
 
-ruleset l: line_t; vector: boolean do
+-- With ADMIT a request of requester s whose admit bit is low waits in the
+-- input register, and the port takes nothing else meanwhile
+ruleset s: src_t; l: line_t; vector: boolean do
 rule "atomic port"
-  VECTOR & intake_n < INTAKE
+  VECTOR & (ADMIT ? !held.busy : (s = 0 & intake_n[0] < INTAKE)) & (!vector | VADDS)
+  & (!KIND_BY_SRC | vector = (s = SRCS-1))
+==>
+var k: kind_t;
+begin
+  k := (vector ? K_VADD : K_ADD);
+  if !ADMIT then
+    intake[0][intake_n[0]].kind := k;
+    intake[0][intake_n[0]].line := l;
+    intake[0][intake_n[0]].word := 0;
+    intake_n[0] := intake_n[0] + 1;
+  elsif admit_bit(s) then
+    admit(s, k, l);
+  else
+    cover "a request held for its intake" intake_n[RULE_CLASS_INTAKES ? eff[s] : 0] = capacity(); -- admit
+    cover "a request held at its REQ limit" n_src[s] = req_limit(eff[s]); -- admit
+    cover "a request held at its CLASS limit" -- admit, fixed classes
+      n_cls[eff[s]] = CLASS_LIMIT & n_src[s] < req_limit(eff[s]); -- admit, fixed classes
+    held.busy := true;
+    held.src := s;
+    held.kind := k;
+    held.line := l;
+  end;
+end;
+end;
+
+rule "held request admitted"
+  ADMIT & held.busy & admit_bit(held.src)
 ==>
 begin
-  intake[intake_n].kind := (vector ? K_VADD : K_ADD);
-  intake[intake_n].line := l;
-  intake[intake_n].word := 0;
-  intake_n := intake_n + 1;
+  admit(held.src, held.kind, held.line);
+  undefine held;
+  held.busy := false;
+end;
+
+-- A class write of the last requester takes effect while it has nothing
+-- outstanding
+rule "class write"
+  ADMIT & MOVER & (n_src[SRCS-1] = 0 | !RULE_CLASS_AT_ZERO)
+==>
+begin
+  cover "a requester moves class with atomics outstanding" n_src[SRCS-1] > 0; -- admit, at zero
+  cover "a requester moves class" true; -- admit, fixed classes
+  eff[SRCS-1] := 1 - eff[SRCS-1];
+end;
+
+-- Entries of other lines allocated by atomics of class c
+ruleset c: class_t do
+rule "other line entry of a class taken"
+  ADMIT & OTHER_ENTRIES & lines_of(c) < LINES_LIMIT
+==>
+begin
+  other_entries[c] := other_entries[c] + 1;
 end;
 end;
 
+ruleset c: class_t do
+rule "other line entry of a class freed"
+  other_entries[c] > 0
+==>
+begin
+  other_entries[c] := other_entries[c] - 1;
+end;
+end;
+
+ruleset q: class_t do
 rule "accept atomic"
-  intake_n > 0 & can_accept(intake[0].line, intake[0].kind)
+  intake_n[q] > 0 & fits(q, 0) & !source_out(q)
 ==>
 var a: atomic_t;
 begin
-  a := intake[0];
-  for i: 0..INTAKE-1 do
-    if i + 1 < intake_n then intake[i] := intake[i + 1]; end;
+  a := intake[q][0];
+  for i: place_t do
+    if i + 1 < intake_n[q] then intake[q][i] := intake[q][i + 1]; end;
   end;
-  intake_n := intake_n - 1;
-  undefine intake[intake_n];
-  cover "a vector add accepted behind a full intake" a.kind = K_VADD & intake_n + 1 = INTAKE; -- vector
-  accept_req(a.line, a.kind, a.word);
+  intake_n[q] := intake_n[q] - 1;
+  undefine intake[q][intake_n[q]];
+  cover "a vector add accepted behind a full intake" a.kind = K_VADD & intake_n[q] + 1 = INTAKE; -- vector
+  cover "an atomic accepted while the other class cannot go" -- admit
+    intake_n[1 - q] > 0 & !fits(1 - q, 0); -- admit
+  cover "an atomic accepted while the other class waits at the store limit" -- admit, vector
+    head_stalled(1 - q); -- admit, vector
+  cover "an atomic accepted while the other class is at its LINES limit" -- admit, other entries
+    intake_n[1 - q] > 0 & lines_of(1 - q) = LINES_LIMIT -- admit, other entries
+    & entry[intake[1 - q][0].line].state = E_MISS; -- admit, other entries
+  if ADMIT then
+    taken_in_order(a);
+    accept_req(a.line, a.kind, a.word, a.cls, a.src);
+  else
+    accept_req(a.line, a.kind, a.word, 2, 0);
+  end;
+end;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -1648,7 +1902,7 @@ invariant "contexts and running lines agree"
   end;
 
 liveness "every accepted request is answered and applied"
-  forall r: req_t do !req[r].busy end & intake_n = 0;
+  forall r: req_t do !req[r].busy end & queued_atomics() = 0;
 
 -- ----------------------------------------------------------------------------
 -- Write data store and vector adds
@@ -1684,23 +1938,25 @@ invariant "every vector add holds a store entry"
     (req[r].busy & !req[r].applied & req[r].kind = K_VADD) -> req[r].stored
   end;
 
-function head_at_limit(): boolean;
+function head_at_limit(q: class_t): boolean;
 begin
-  return intake_n > 0 & intake[0].kind = K_VADD & vec_held + other_vec = VEC_MAX;
+  return intake_n[q] > 0 & intake[q][0].kind = K_VADD & vec_held + other_vec = VEC_MAX;
 end;
 
-cover "a vector add held at the limit" head_at_limit(); -- vector
-cover "a full intake behind a vector add at the limit" head_at_limit() & intake_n = INTAKE; -- vector
+cover "a vector add held at the limit" exists q: class_t do head_at_limit(q) end; -- vector
+cover "a full intake behind a vector add at the limit" exists q: class_t do -- vector
+  head_at_limit(q) & intake_n[q] = capacity() end; -- vector
 cover "a vector add of line A at the limit behind a queued op of A" -- vector
-  head_at_limit() & intake[0].line = 0 & vec_held > 0; -- vector
+  exists q: class_t do head_at_limit(q) & intake[q][0].line = 0 end & vec_held > 0; -- vector
 cover "the store full with a vector add queued" free_store = 0 & vec_held > 0; -- vector
 cover "a vector add held with the store full below the limit" -- vector
-  head_stalled() & vec_held + other_vec < VEC_MAX; -- vector
+  exists q: class_t do head_stalled(q) end & vec_held + other_vec < VEC_MAX; -- vector
 cover "a vector add of line A held while A re-reads" -- vector
-  head_stalled() & intake[0].line = 0 & entry[0].state = E_REREAD; -- vector
+  exists q: class_t do head_stalled(q) & intake[q][0].line = 0 end -- vector
+  & entry[0].state = E_REREAD; -- vector
 cover "a vector add of line A held while A leaves its context" -- vector
-  head_stalled() & intake[0].line = 0 & exists c: ctx_t do ctx[c].state = C_ENDING -- vector
-  & ctx[c].line = 0 end; -- vector
+  exists q: class_t do head_stalled(q) & intake[q][0].line = 0 end -- vector
+  & exists c: ctx_t do ctx[c].state = C_ENDING & ctx[c].line = 0 end; -- vector
 cover "a vector add queued behind a fill" exists r: req_t do req[r].busy -- vector
   & req[r].kind = K_VADD & !req[r].applied & entry[0].state = E_FILL end; -- vector
 
@@ -1725,3 +1981,73 @@ invariant "a retained line holds what DRAM holds"
       (dram[l].current & cache[l].data = ghost[l].data
        & cache[l].poison = dram[l].poison)
   end;
+
+-- ----------------------------------------------------------------------------
+-- Requester admission limits
+-- ----------------------------------------------------------------------------
+
+function is_atomic(r: req_t): boolean;
+begin
+  return req[r].kind = K_ADD | req[r].kind = K_VADD;
+end;
+
+-- Outstanding from admission to response: in an intake, or accepted and not
+-- yet answered
+function outstanding(s: src_t; c: class_t; by_src: boolean): atoms_t;
+var n: atoms_t;
+begin
+  n := 0;
+  for q: class_t do
+    for i: place_t do
+      if i < intake_n[q] then
+        if (by_src ? intake[q][i].src = s : intake[q][i].cls = c) then n := n + 1; end;
+      end;
+    end;
+  end;
+  for r: req_t do
+    if req[r].busy then
+      if is_atomic(r) & !req[r].answered then
+        if (by_src ? req[r].src = s : req[r].cls = c) then n := n + 1; end;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+invariant "counts equal the outstanding atomics" -- admit
+  forall s: src_t do n_src[s] = outstanding(s, 0, true) end -- admit
+  & forall c: class_t do n_cls[c] = outstanding(0, c, false) end; -- admit
+
+invariant "a class holds at most LINES_LIMIT tracker entries" -- admit
+  forall c: class_t do lines_of(c) <= LINES_LIMIT end; -- admit
+
+invariant "a class intake holds atomics of its class only" -- admit
+  RULE_CLASS_INTAKES -> forall q: class_t do forall i: place_t do -- admit
+    i < intake_n[q] -> intake[q][i].cls = q end end; -- admit
+
+-- The oldest atomic of a class that fits the resources can always be
+-- accepted next, whatever the other class waits for
+function class_free(c: class_t): boolean;
+var q: class_t; i: place_t;
+begin
+  if !oldest(c, q, i) then return false; end;
+  return fits(q, i);
+end;
+
+function class_goes(c: class_t): boolean;
+var q: class_t; i: place_t;
+begin
+  if !oldest(c, q, i) then return false; end;
+  return i = 0 & fits(q, 0) & !source_out(q);
+end;
+
+invariant "a class free to go is not held back by the other class" -- admit
+  forall c: class_t do class_free(c) -> class_goes(c) end; -- admit
+
+cover "both class intakes full" intake_n[0] = INTAKE & intake_n[1] = INTAKE; -- admit, class intakes
+cover "a class at its LINES limit" exists c: class_t do lines_of(c) = LINES_LIMIT end; -- admit
+cover "a request held while both classes have atomics outstanding" -- admit
+  held.busy & n_cls[0] > 0 & n_cls[1] > 0; -- admit
+cover "an atomic of line A refused by LINES" exists q: class_t do intake_n[q] > 0 -- admit, other entries
+  & entry[intake[q][0].line].state = E_MISS -- admit, other entries
+  & lines_of(intake[q][0].cls) = LINES_LIMIT end; -- admit, other entries
