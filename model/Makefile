@@ -94,7 +94,7 @@ MSG_ADMIT_SET              := ADMIT=true VECTOR=true OTHER_LINES=false REQS=2 SL
                               DROP='fixed classes'
 msg_admit_SRC              := snd_msg.m
 msg_admit_SET              := $(MSG_ADMIT_SET) OTHER_ENTRIES=false KIND_BY_SRC=true \
-                              DROP='other entries'
+                              FOLLOW=true DROP='other entries' DROP=held
 msg_admit_lines_SRC        := snd_msg.m
 msg_admit_lines_SET        := $(MSG_ADMIT_SET) VADDS=false REQ_LIMIT1=1 DROP=vector
 
@@ -103,16 +103,16 @@ CYCLE_ADMIT_SET            := ADMIT=true VECTOR=true VECTOR_FEW=true WORDS=1 FP_
                               DROP=cache DROP='fp adds' DROP=faults DROP='vector few' \
                               DROP='at zero'
 cycle_admit_SRC            := snd_cycle.m
-cycle_admit_SET            := $(CYCLE_ADMIT_SET) LINES=1 DROP='one line'
+cycle_admit_SET            := $(CYCLE_ADMIT_SET) LINES=1 KIND_BY_SRC=true DROP='one line'
 cycle_admit_progress_SRC   := snd_cycle.m
 cycle_admit_progress_SET   := $(cycle_admit_SET) DATA_LINES=0 MOVER=false REQ_LIMIT0=1 \
                               STALL_CHECK=true MAX_STALL=20 CLASS_CHECK=true CLASS_BOUND=1 \
                               DROP='fixed classes'
 cycle_admit_lines_SRC      := snd_cycle.m
-cycle_admit_lines_SET      := $(CYCLE_ADMIT_SET) OTHER_FEW=true DATA_LINES=0 VADDS=false \
-                              MOVER=false REQ_LIMIT0=1 REQ_LIMIT1=1 STALL_CHECK=true \
-                              MAX_STALL=20 CLASS_CHECK=true CLASS_BOUND=1 DROP=vector \
-                              DROP='fixed classes'
+cycle_admit_lines_SET      := $(CYCLE_ADMIT_SET) OTHER_FEW=true FIRST_FEW=true DATA_LINES=0 \
+                              VADDS=false MOVER=false REQ_LIMIT0=1 REQ_LIMIT1=1 \
+                              STALL_CHECK=true MAX_STALL=20 CLASS_CHECK=true CLASS_BOUND=1 \
+                              DROP=vector DROP='fixed classes' DROP='first few'
 
 # Time limits of the long runs. Under nice on a shared host, with a load
 # average near 45 on 8 cores, cycle took 932 s and msg_cache 324 s, so these

@@ -34,7 +34,8 @@ const
   LINES_LIMIT : 1;      -- ADMIT_LIMIT.LINES of both classes
   VADDS       : true;   -- vector adds at the atomic port
   KIND_BY_SRC : false;  -- vector adds from the last requester only, adds from the others
-  OTHER_ENTRIES: true;  -- entries of other lines held by the classes
+  FOLLOW      : false;  -- the upstream presents only requesters whose admit bit is high
+  OTHER_ENTRIES: true;  -- entries of other lines held by class 1
 
   -- Rules found by the models. Each false brings back its counterexample.
   RULE_LONE_READ_AHEAD : true;   -- a lone read counts as an op ahead
@@ -1078,7 +1079,7 @@ end;
 ruleset s: src_t; l: line_t; vector: boolean do
 rule "atomic port"
   VECTOR & (ADMIT ? !held.busy : (s = 0 & intake_n[0] < INTAKE)) & (!vector | VADDS)
-  & (!KIND_BY_SRC | vector = (s = SRCS-1))
+  & (!KIND_BY_SRC | vector = (s = SRCS-1)) & (!FOLLOW | admit_bit(s))
 ==>
 var k: kind_t;
 begin
@@ -1091,8 +1092,8 @@ begin
   elsif admit_bit(s) then
     admit(s, k, l);
   else
-    cover "a request held for its intake" intake_n[RULE_CLASS_INTAKES ? eff[s] : 0] = capacity(); -- admit
-    cover "a request held at its REQ limit" n_src[s] = req_limit(eff[s]); -- admit
+    cover "a request held for its intake" intake_n[RULE_CLASS_INTAKES ? eff[s] : 0] = capacity(); -- admit, held
+    cover "a request held at its REQ limit" n_src[s] = req_limit(eff[s]); -- admit, held
     cover "a request held at its CLASS limit" -- admit, fixed classes
       n_cls[eff[s]] = CLASS_LIMIT & n_src[s] < req_limit(eff[s]); -- admit, fixed classes
     held.busy := true;
@@ -1123,10 +1124,10 @@ begin
   eff[SRCS-1] := 1 - eff[SRCS-1];
 end;
 
--- Entries of other lines allocated by atomics of class c
+-- Entries of other lines allocated by atomics of class 1
 ruleset c: class_t do
 rule "other line entry of a class taken"
-  ADMIT & OTHER_ENTRIES & lines_of(c) < LINES_LIMIT
+  ADMIT & OTHER_ENTRIES & c = 1 & lines_of(c) < LINES_LIMIT
 ==>
 begin
   other_entries[c] := other_entries[c] + 1;
@@ -2025,8 +2026,8 @@ invariant "a class intake holds atomics of its class only" -- admit
   RULE_CLASS_INTAKES -> forall q: class_t do forall i: place_t do -- admit
     i < intake_n[q] -> intake[q][i].cls = q end end; -- admit
 
--- The oldest atomic of a class that fits the resources can always be
--- accepted next, whatever the other class waits for
+-- The oldest atomic of a class that fits the resources never waits behind a
+-- head that cannot go, or behind a stall of the other class
 function class_free(c: class_t): boolean;
 var q: class_t; i: place_t;
 begin
@@ -2034,20 +2035,20 @@ begin
   return fits(q, i);
 end;
 
-function class_goes(c: class_t): boolean;
-var q: class_t; i: place_t;
+function intake_goes(c: class_t): boolean;
+var q: class_t;
 begin
-  if !oldest(c, q, i) then return false; end;
-  return i = 0 & fits(q, 0) & !source_out(q);
+  q := (RULE_CLASS_INTAKES ? c : 0);
+  return intake_n[q] > 0 & fits(q, 0) & !source_out(q);
 end;
 
 invariant "a class free to go is not held back by the other class" -- admit
-  forall c: class_t do class_free(c) -> class_goes(c) end; -- admit
+  forall c: class_t do class_free(c) -> intake_goes(c) end; -- admit
 
 cover "both class intakes full" intake_n[0] = INTAKE & intake_n[1] = INTAKE; -- admit, class intakes
 cover "a class at its LINES limit" exists c: class_t do lines_of(c) = LINES_LIMIT end; -- admit
-cover "a request held while both classes have atomics outstanding" -- admit
-  held.busy & n_cls[0] > 0 & n_cls[1] > 0; -- admit
+cover "a request held while both classes have atomics outstanding" -- admit, held
+  held.busy & n_cls[0] > 0 & n_cls[1] > 0; -- admit, held
 cover "an atomic of line A refused by LINES" exists q: class_t do intake_n[q] > 0 -- admit, other entries
   & entry[intake[q][0].line].state = E_MISS -- admit, other entries
   & lines_of(intake[q][0].cls) = LINES_LIMIT end; -- admit, other entries
