@@ -29,9 +29,11 @@ checker.
 Both models can also hold the retained line cache of the Interface
 Specification, section 14, behind the constant ``CACHE`` (sections 2.4 and
 3.4), DRAM faults with the repair of a retained line that a patrol read finds
-uncorrectable behind ``FAULTS`` (sections 2.5 and 3.5), and the vector adds
+uncorrectable behind ``FAULTS`` (sections 2.5 and 3.5), the vector adds
 with the write data store and its limit behind ``VECTOR`` (sections 2.6 and
-3.6). Each run leaves the parts it does not name false, so the runs from
+3.6), and the requester classes, class intakes and admission limits of the
+Interface Specification, section 17, behind ``ADMIT`` (sections 2.7 and
+3.7). Each run leaves the parts it does not name false, so the runs from
 before a part are unchanged by it.
 
 Both models check the same properties against a reference memory that
@@ -67,11 +69,12 @@ they do not split states.
 1.1 Runs
 --------
 
-``make model`` makes the fifteen runs listed below. A line is one 64-byte
+``make model`` makes the twenty runs listed below. A line is one 64-byte
 line, and a request in flight is one accepted and not yet answered or
 applied. The four runs from ``msg_cache`` hold the retained line cache, the
-two repair runs hold the cache with DRAM faults, and the last three hold the
-vector adds.
+two repair runs hold the cache with DRAM faults, the three from
+``msg_vector`` hold the vector adds, and the last five hold the admission
+limits beside the vector adds.
 
 ==========================  =======  ======================================  ==========
 Run                         Model    Sizes                                   Checks
@@ -139,10 +142,38 @@ Run                         Model    Sizes                                   Che
 ``cycle_vector_progress``   cycle    As ``cycle_vector`` without values,     all but
                                      progress bound 20                       data,
                                                                              progress
+``msg_admit``               message  As ``msg_vector`` with an intake of 1   all, data
+                                     for each of 2 classes, requester 0 of
+                                     class 0 with adds and a REQ limit of
+                                     1, requester 1 of class 1 with vector
+                                     adds and a REQ limit of 2, CLASS 2,
+                                     LINES 1, an upstream that follows the
+                                     admit bits
+``msg_admit_lines``         message  As ``msg_admit`` with adds only, REQ    all, data
+                                     limits of 1, the input register and
+                                     entries of other lines held by class 1
+``cycle_admit``             cycle    As ``cycle_vector`` with an intake of   all, data
+                                     1 for each of 2 classes, requester 0
+                                     with adds, requester 1 with vector
+                                     adds and changing class, REQ 2, CLASS
+                                     2, LINES 1
+``cycle_admit_progress``    cycle    As ``cycle_admit`` without values and   all but
+                                     with fixed classes, REQ limits of 1     data,
+                                     and 2, progress bound 20, class bound   progress
+                                     1
+``cycle_admit_lines``       cycle    2 lines (atomics only on the first,     all but
+                                     partial writes and adds on the          data,
+                                     second), no values, adds only, fixed    progress
+                                     classes, REQ limits of 1, otherwise as
+                                     ``cycle_admit``, progress bound 20,
+                                     class bound 1
 ==========================  =======  ======================================  ==========
 
-In every run but ``cycle_cache_data`` a line has two words, and in every run
-a context yields after 1 op while another line waits. The cycle runs use
+A line has two words in the runs before the repair runs except
+``cycle_cache_data``, and one word from the repair runs on. In every run a
+context yields after 1 op while another line waits (YIELD_OPS of 1).
+With the admission limits ENABLE is set throughout, and the classes have
+the same CLASS and LINES limits. The cycle runs use
 ``WB_DELAY`` = 1, a watermark of 1 free buffer (a dirty line is written back
 at once, and an idle line early, when no buffer is free), a read latency of
 1 cycle (2 in ``cycle_cache`` and ``cycle_cache_progress``), a write latency
@@ -217,6 +248,34 @@ A message model run with three requests and an intake of 2 passed 3,250,000
 states in 300 s without a verdict, and the run with the other lines holding
 store entries (``msg_lines`` sizes, one word) passed 4,000,000 states in
 300 s without a verdict, so ``msg_vector`` holds line A alone (section 2.6).
+
+The admission runs are the smallest at which a class's head is refused for
+a resource while the oldest atomic of the other class can go. The store and
+vector limit of the vector runs give the refusal of a vector add at the
+limit, and the second line of ``cycle_admit_lines`` and the entries of other
+lines in ``msg_admit_lines`` give the refusals for a buffer and for LINES.
+Two requesters with REQ limits of 2 are the fewest with which a class write
+meets atomics outstanding. Larger sizes were cut, each after it ran past
+five minutes without a verdict under load averages between 60 and 220 on
+8 cores, which other jobs on the host gave. The first ``cycle_admit_progress``
+(two lines with vector adds, REQ limits of 2 and class writes) passed
+410,000 states in 229 s with 113,000 states queued. ``msg_admit`` with adds
+and vector adds from both requesters, REQ limits of 2, class writes and
+entries of other lines passed 3,200,000 states in 272 s with 600,000
+queued. Without class writes, with a REQ limit of 1 for class 0 and
+without the entries of other lines it passed 820,000 states in 561 s.
+With vector adds from requester 1 only it explored 1,026,653 states in
+508 s with no error and every cover hit, and its liveness check was
+stopped after four more minutes with 932,729 of its 1,026,653 constraints
+still open, so the run now takes an upstream that follows the admit bits.
+``msg_admit_lines`` with entries of other lines held by both classes passed
+820,000 states in 729 s. ``cycle_admit`` and ``cycle_admit_progress`` with
+adds and vector adds from both requesters were stopped after about 14
+minutes without a verdict, and ``cycle_admit_lines`` with every kind of
+``cycle_vector`` on its first line after 20 minutes. The runs now take
+vector adds from requester 1 and adds from requester 0 (``KIND_BY_SRC``),
+``cycle_admit_lines`` takes atomics only on its first line, and only
+``cycle_admit`` has class writes.
 
 2 Message Model
 ===============
@@ -455,6 +514,84 @@ answered (section 4). The message model leaves out, besides section 2.3:
   waits, which the cycle model holds (section 3.6, M34),
 * the lanes of a vector add and its adder latency (the add lands at issue),
 * a second pipeline and the atomic response channel.
+
+2.7 Requester admission limits
+------------------------------
+
+With ``ADMIT`` set, the message model holds the requester classes, the class
+intakes and the admission of the atomic port of the Interface
+Specification, section 17, for one pipeline, beside the vector adds of
+section 2.6. ENABLE is set throughout. The parts are listed below.
+
+=====================  =======================================================
+Part                   Model
+=====================  =======================================================
+Requesters             ``SRCS`` requesters (2). Requester 0 is of class 0 and
+                       requester 1 of class 1. With ``MOVER`` a class write
+                       moves requester 1 to the other class at any step at
+                       which it has nothing outstanding.
+Counts                 Outstanding atomics of each requester and each class,
+                       raised at admission and lowered at the atomic answer
+                       under the class of the admission
+Admission              The port presents a request of any requester at any
+                       step while its input register is empty. With the admit
+                       bit high (a free place in the class intake, counts
+                       below ``REQ_LIMIT0`` or ``REQ_LIMIT1`` and
+                       ``CLASS_LIMIT``) the request enters the intake of its
+                       requester's effective class. With the bit low it waits
+                       in the input register, the port takes nothing else, and
+                       it is admitted at any step after its bit is high. With
+                       ``FOLLOW`` the port presents only requesters whose bit
+                       is high.
+Class intakes          One FIFO of ``INTAKE`` atomics per class. The head of
+                       each can be accepted on its own, so a head that is
+                       refused never holds the other class.
+LINES limit            Every entry records the class of the atomic that
+                       allocated it. With ``OTHER_ENTRIES`` class 1 also
+                       holds entries of other lines, taken and freed at any
+                       step. An atomic that would allocate the entry of line
+                       A while its class holds ``LINES_LIMIT`` entries is
+                       refused.
+Stall rule             VL-1 per class. A vector add that can take no store
+                       entry holds back nothing outside its own intake.
+=====================  =======================================================
+
+Three rules are behind constants. ``RULE_CLASS_INTAKES`` false puts both
+classes into intake 0, of ``2 * INTAKE`` places, as the single atomic intake
+of release 1.3 did. ``RULE_VL1_PER_CLASS`` false lets a stalled vector add at
+the head of either intake hold back both, as VL-1 held back the whole atomic
+source of release 1.3. ``RULE_CLASS_AT_ZERO`` false lets a class write move a
+requester at any step, also with atomics outstanding.
+
+Each requester numbers its admitted atomics from the oldest one still
+waiting for the tracker, and the accept of any other than number 0 is an
+error. The message model has no cycles, so the isolation of the classes is
+checked as an invariant: whenever the oldest atomic of a class fits the
+resources of the tracker (request number, pool slot, buffer, store entry,
+vector limit and LINES), the head of its intake can be accepted, so the
+atomic waits only for atomics ahead of it that can go. The liveness
+property also needs the intakes and the input register empty.
+
+Two runs split the part, because one run with both ended past five minutes
+(section 1.1). ``msg_admit`` holds vector adds of requester 1 with a REQ
+limit of 2, so that one can wait at the store limit while another holds the
+limit, adds of requester 0 and no entries of other lines. Its upstream
+presents only requesters whose admit bit is high (``FOLLOW``), so nothing
+waits in the input register. ``msg_admit_lines`` holds adds only, REQ
+limits of 1, the input register and the entries of other lines, so that an
+atomic of line A is refused by LINES while its class holds another line.
+
+With the admission limits the message model leaves out, besides sections
+2.3 and 2.6:
+
+* fenced classes and the DECERR answers of REQ or CLASS 0, illegal requests
+  and the DECERR queue,
+* writes of the limits and of ENABLE, and the cycle by which the admit
+  vector lags the counts (a bit is taken from the state of its step),
+* the second pipeline, whose class intakes ROOM also needs,
+* class writes in ``msg_admit`` and ``msg_admit_lines`` (``MOVER`` false),
+  which only the cycle model checks,
+* ADMIT_CTRL.YIELD_OPS other than 1 and its writes.
 
 3 Cycle Model
 =============
@@ -720,6 +857,77 @@ atomic response channel, and a store and limit at their full sizes (128 and
 96). The message model holds reads and scrubs beside vector adds
 (``msg_vector``).
 
+3.7 Requester admission limits
+------------------------------
+
+With ``ADMIT`` set, the cycle model holds the requesters, counts, admission,
+class intakes and LINES limit of section 2.7 cycle by cycle, with one line
+or two. Requester 1 can change class while it has nothing outstanding
+(``MOVER``).
+The timing is listed below.
+
+======================  ======================================================
+Event                   Cycle
+======================  ======================================================
+Handshake and           Between two cycles, as the port fills the intakes. An
+admission               admitted atomic is in its class intake in the next
+                        cycle.
+Held request            Checked again at the end of every cycle against the
+                        counts and intakes of that point, and admitted for
+                        the next cycle when its bit is high
+Grant of the atomic     One class intake per cycle, round-robin from the class
+source                  after the last one granted. An intake takes part when
+                        its head can be accepted, or is a stalled vector add
+                        not yet presented.
+Refused head            Its intake is skipped in that cycle, and the other
+                        class is granted. No presentation is modelled, as for
+                        any stall of section 3.1.
+Stalled vector add      Presented in the first cycle in which its intake is
+                        granted and nothing else is accepted. That intake
+                        waits from the next cycle until an entry is free for
+                        its head (VL-1 per class), and the other goes on.
+LINES limit             Checked at the accept against the entries held at the
+                        start of the cycle. An entry freed in a cycle counts
+                        from the next.
+Intake place            Free for an admission from the end of the cycle of
+                        the accept
+Counts                  Lowered in the cycle of the atomic answer
+======================  ======================================================
+
+The intake granted in a cycle with no other accept must be accepted when its
+head can be, as in section 3.6. A cycle may still accept an AXI request or a
+scrub instead, because the model does not hold the round-robin of the
+tracker's four sources.
+
+With ``CLASS_CHECK`` set, a counter of each class counts the cycles in a row
+in which the oldest atomic of the class fits the resources at the start of
+the cycle (its LINES limit included) and is not accepted. A cycle in which an
+AXI request or a scrub is accepted is not counted and does not end the run.
+The counter must stay within ``CLASS_BOUND``. With the class intakes the
+wait is one turn of the other class, so the runs take a bound of 1.
+
+``cycle_admit`` and ``cycle_admit_progress`` hold one line with the kinds
+of ``cycle_vector`` (partial writes of word 0, full writes, adds and vector
+adds, no corrected fills), 1 buffer, 1 context, 1 write-pending slot, a
+store of 2 entries and a vector limit of 1. Requester 0 sends adds and
+requester 1 vector adds (``KIND_BY_SRC``). ``cycle_admit`` keeps values,
+class writes and REQ limits of 2. ``cycle_admit_progress`` has no values
+and fixed classes, REQ limits of 1 for class 0 and 2 for class 1, and
+checks the progress bound and the class bound. ``cycle_admit_lines`` holds
+two lines, atomics only on the first and partial writes of word 0 and adds
+on the second, adds only, fixed classes and REQ limits of 1, so that a head
+is refused for the buffer or for LINES, and checks both bounds.
+
+The admission runs leave out, besides sections 3.3 and 3.6:
+
+* fenced classes, DECERR answers and the DECERR queue, and writes of the
+  limits and of ENABLE,
+* the second pipeline, the response channel and the registered pulse that
+  gives an intake place back in the second cycle after the accept,
+* the round-robin of the tracker's sources (section 3.1 above),
+* a third line, more than two classes and intakes of more than 1 place,
+* ADMIT_CTRL.YIELD_OPS other than 1 and its writes.
+
 4 Properties
 ============
 
@@ -835,6 +1043,33 @@ in every state, and a cover must be hit at least once.
        line of the head re-reads or runs in a context. Message model: cover
        of a stalled head whose line leaves its context.
      - vector runs
+   * - Requester order
+     - Error when the tracker accepts an atomic of a requester while an
+       older admitted atomic of that requester waits in an intake
+       (section 2.7)
+     - admission runs (with class writes in ``cycle_admit`` only)
+   * - Counts and limits
+     - Invariant that the count of every requester and class equals its
+       atomics in the intakes and accepted but not answered, assertion that
+       no admission finds a count at its limit, invariant that no class holds
+       more than ``LINES_LIMIT`` entries and that a class intake holds atomics
+       of its class only
+     - admission runs
+   * - Isolation of the classes
+     - Message model: invariant that the oldest atomic of a class that fits
+       the resources of the tracker can be accepted next. Cycle model: a
+       counter of the cycles in a row in which the oldest atomic of a class
+       fits and is not accepted, in cycles with no AXI or scrub accept,
+       asserted to stay within ``CLASS_BOUND`` (1). Covers of an accept
+       while the other class is refused, waits at the store limit or is at
+       its LINES limit, and of a request held at the port for its intake and
+       at its REQ or CLASS limit.
+     - admission runs
+   * - No deadlock with the input register
+     - Message model: the liveness property also needs the input register
+       empty. Cycle model: the progress bound counts the cycles in which a
+       request waits in the input register as well.
+     - admission runs
 
 The liveness property of the message model says that the engine can always
 finish its requests. It does not say that it will under every schedule. The
@@ -848,7 +1083,9 @@ above their bounds before the write-pending table, when the models had a
 write latency of 1 cycle. ``cycle_vector_progress`` runs with a bound of
 20 cycles. Copies of it with lower bounds, run once outside ``make model``,
 pass at 12 and fail at 11, where the model without the presentation cycle of
-a stalled vector add (section 3.6) passed at 11 and failed at 10. Rumur's
+a stalled vector add (section 3.6) passed at 11 and failed at 10. The
+admission runs of the cycle model take the progress bound of 20 of the
+vector runs and a class bound of 1, and no lower bound was run. Rumur's
 liveness check was tried on the cycle model and did not end within five
 minutes.
 
@@ -1086,6 +1323,54 @@ behind a vector add while the other pipeline waits, because they hold one
 pipeline. With one pipeline the full intake only stops the atomic port,
 which the covers reach.
 
+5.5 Runs of the admission limits
+--------------------------------
+
+The admission runs and their counterexample runs were made on this
+revision by their own targets (``make -C model BUILD=build/model THREADS=2
+<run>.pass``, and ``THREADS=1`` for the counterexample runs), several at
+once, while other jobs kept the load average between 150 and 220 on 8
+cores. The times are wall times of the verifier and are about ten times
+those of an idle host. Their results are listed below.
+
+@@RESULTS@@
+
+The admission parts are behind ``ADMIT``, which the earlier runs leave
+false. ``cycle_vector``, ``cycle_vector_progress`` and ``msg_vector`` were
+run again on this revision and kept their 28,632, 19,074 and 256,361 states
+and the rules fired of section 5. The first twelve runs were not run again
+on this revision, and ``make model`` was not run in full.
+
+5.6 Found with the admission limits
+-----------------------------------
+
+The admission runs found no fault of the rules of section 17 at their
+sizes. The points below came up while the models were built. The choices
+that the specification should state are M37 to M41 of section 7.
+
+* The shortest counterexamples need no unusual state. With one shared
+  intake or with VL-1 over the whole atomic source, a free atomic of one
+  class waits from the cycle after the other class's head is refused, and
+  it waits until that head's resource frees. With the class intakes the
+  wait is at most one turn of the other class, which is the class bound
+  of 1 that the runs check. Lower bounds were not run.
+* The class write rule is needed for order without any refusal. A
+  requester with one atomic in the class 1 intake that is moved to class 0
+  sends a second atomic, and the round-robin accepts the second first. The
+  specification gives the rule with the fence case of AL-1, and it is also
+  what keeps a requester's order across class intakes (section 17.5).
+* The class intakes isolate a class only from refusals that its own head
+  does not share. A head refused for a pool slot, or in the models for a
+  free request number, refuses the other class's head as well, so both
+  wait. The specification (section 17.8) bounds those resources by the
+  CLASS limits, which the models hold at 2 and do not check as a bound.
+* An atomic that finds its line write-pending allocates an entry in
+  WB_WAIT, and the models count it against LINES (M39). Section 17.6 speaks
+  of an atomic that misses its tracker, which does not say so.
+* A request held in the input register never deadlocked the models. It
+  waits for the answers of atomics already admitted and for its own class
+  intake, and both progress without a new admission.
+
 6 Counterexamples and Rules
 ===========================
 
@@ -1177,11 +1462,37 @@ it is stated.
        cycle in which it stalls, so it never holds off a release,
        write-back, save or re-read of its line for longer.
      - Interface 15.5. Line pipeline 2.1 with the presentation cycle.
+   * - AL-2
+     - Each pipeline has one atomic intake per class, and the atomic source
+       takes the intakes round-robin. An intake whose head is refused for a
+       pool slot, a tracker entry, a buffer, a store entry, the vector limit
+       or its class's LINES limit is skipped, and the other classes go on.
+     - Interface 17.5. Design Review, AL-2.
+   * - VL-1c
+     - VL-1 holds per class intake. After the one refused presentation only
+       the intake of the waiting vector op is left out, until an entry is
+       free for it.
+     - Interface 17.5.
+   * - AL-1
+     - A class write takes effect for a requester only while its count is
+       zero, so all its outstanding atomics are of one class and keep their
+       order through one class intake.
+     - Interface 17.2. Design Review, AL-1.
 
 The cache rules are taken out of ``msg_cache`` (RC-1, RC-4, RC-5) and
 ``cycle_cache`` (all five), RP-1 out of both repair runs and VL-1 out of
-``msg_vector`` and ``cycle_vector_progress``. R7 and R8 have no counterpart
-in the message model, which has no cycles.
+``msg_vector`` and ``cycle_vector_progress``. AL-2 is taken out of
+``msg_admit``, ``msg_admit_lines``, ``cycle_admit_progress`` and
+``cycle_admit_lines``, VL-1c out of ``msg_admit`` and
+``cycle_admit_progress``, and AL-1 out of ``cycle_admit``, the one run with
+class writes. R7 and R8 have no counterpart in the message model, which has
+no cycles.
+
+None of the old rules gives a deadlock. Every resource that refuses a class
+head is freed by requests already accepted, which need no later accept, so
+the old rules give a bound violation of the class wait (cycle model) or a
+state in which a class free to go is held back (message model), and AL-1
+gives a reordered requester.
 
 R5 can no longer be taken out of the cycle model. The design now sends a
 corrected lone read through a context (Line pipeline, section 5.5), so a
@@ -1382,6 +1693,65 @@ table but not run with these models.
        queued, a partial write of X fills the store at 18, V3 of X is held
        at the limit from 19 and X never reads again).
      - none yet
+   * - AL-2
+     - ENABLE set. Requester 1 in class 1, requester 0 in class 0,
+       ADMIT_LIMIT1.LINES 1, the other limits at reset. A long read latency
+       (R = 120). Line Z of pipeline 0 buffered by an earlier read. Requester
+       1 sends an ADD to line X of pipeline 0 (absent), then an ADD to line
+       Y of pipeline 0 (absent). Then requester 0 sends ADDs to Z, presented
+       only while its admit bit is high. Repeat with a partial write of X
+       in place of requester 1's first ADD, so that Y is refused for the
+       buffer (one line buffer free).
+     - Y waits in the class 1 intake until X's entry is freed. Every ADD to
+       Z is accepted (``acc_class`` 0) while Y waits, and responds within
+       16 cycles of its presentation (Interface Specification, section
+       17.12). Y is accepted after X's residency ends.
+     - The ADD to Z waits behind Y until X's read returns and its entry or
+       buffer frees, about R + 10 cycles (message model: an ADD of class 1
+       to line A and an ADD of class 0 to A in the shared intake, then class
+       1 takes an entry of another line, so its head is refused by LINES.
+       Cycle model: a partial write of X takes the buffer at 1, an ADD of
+       class 0 to the absent second line and an ADD of class 1 to X wait in
+       the intake in that order, and the ADD to X, free to go, waits from 2
+       on)
+     - none yet
+   * - VL-1c
+     - ENABLE set. Requester 1 in class 1 with ADMIT_LIMIT1.CLASS above 96,
+       requester 0 in class 0. Line X of pipeline 0 absent, R = 120.
+       Requester 1 sends 96 VFADD32 ops to X, which queue behind its read
+       and hold VEC_STORE_MAX entries, then a 97th, which waits at the
+       limit. Then requester 0 sends ADDs to a buffered line Z of pipeline 0.
+       Repeat with the store filled by AXI partial writes of X.
+     - The 97th vector op is presented once and its class 1 intake waits.
+       Every ADD of requester 0 is accepted while it waits and responds
+       within 16 cycles of its presentation (section 17.12). The 97th is
+       accepted when the first vector op of X retires.
+     - The ADDs of class 0 wait until a vector op of X retires, after X's
+       read (cycle model, VL-1 over the whole source: a vector add of class
+       1 to X accepted at 1 holds the limit, a second one is presented and
+       refused at 2, and an ADD of class 0 to X, admitted after cycle 2 and
+       free to go, is not accepted at 3 and 4. With one shared intake the
+       ADD waits behind the second vector add from 2 on)
+     - none yet
+   * - AL-1
+     - ENABLE set. Requester 5 in class 1, the other requesters idle.
+       Requester 5 sends an ADD to line X of pipeline 0 and, in the cycle of
+       its handshake, software writes ADMIT_CLASS to move requester 5 to
+       class 0. Requester 5 then sends a second ADD to X before the first
+       responds. Repeat with the first ADD held in the class 1 intake by a
+       vector op at the store limit ahead of it (as in VL-1c).
+     - ADMIT_QUERY.CLASS of requester 5 reads 1 until both ADDs respond.
+       The second ADD is admitted under class 1 (``adm_class`` 1) and
+       accepted after the first (``acc_class`` 1), and the second returns
+       the first one's result as its old value. After both respond the
+       class reads 0, and the next ADD of requester 5 is admitted under
+       class 0.
+     - The second ADD enters the class 0 intake and the round-robin of the
+       atomic source accepts it ahead of the first, so its old value lacks
+       the first ADD (cycle model: a vector add of requester 1 in the class
+       1 intake, the class write, a second vector add of requester 1 in the
+       class 0 intake, and the second accepted at 1)
+     - none yet
 
 6.3 Counterexample runs
 -----------------------
@@ -1390,8 +1760,9 @@ The runs of ``make -C model counterexamples`` are listed below. Three of
 them take out rules that the Line pipeline document already has: the
 refusal of DR-2, the retire rule of DR-3 and the forwarding of an enqueue to
 a draining context (sections 4.1 and 5). Their runs show that the models
-need them. The next eight take out the rules of the cache, and the last
-four the repair rule RP-1 and the vector rule VL-1.
+need them. The next eight take out the rules of the cache, the next four
+the repair rule RP-1 and the vector rule VL-1, and the last seven the
+admission rules AL-2, VL-1c and AL-1.
 
 ================================================  ================================
 Run                                               Error found
@@ -1439,6 +1810,23 @@ Run                                               Error found
 ``cycle_vector_progress-no-RULE_VEC_LEFT_OUT``    More than the progress bound
                                                   of cycles without progress
                                                   (deadlock)
+``msg_admit-no-RULE_CLASS_INTAKES``               A class free to go held back by
+                                                  the other class
+``msg_admit-no-RULE_VL1_PER_CLASS``               A class free to go held back by
+                                                  the other class
+``msg_admit_lines-no-RULE_CLASS_INTAKES``         A class free to go held back by
+                                                  the other class
+``cycle_admit_progress-no-RULE_CLASS_INTAKES``    More than the class bound of
+                                                  cycles with the oldest atomic of
+                                                  a class free to go
+``cycle_admit_progress-no-RULE_VL1_PER_CLASS``    More than the class bound of
+                                                  cycles with the oldest atomic of
+                                                  a class free to go
+``cycle_admit_lines-no-RULE_CLASS_INTAKES``       More than the class bound of
+                                                  cycles with the oldest atomic of
+                                                  a class free to go
+``cycle_admit-no-RULE_CLASS_AT_ZERO``             Atomics of one requester
+                                                  accepted out of handshake order
 ================================================  ================================
 
 The run without DR-2 is a second case for the review's DR-2 test. A full
@@ -1643,6 +2031,30 @@ section 4.
      - Without VL-1 both causes of the stall keep the head presented. The
        models before the rule was stated presented a vector add at the
        limit only.
+   * - M37
+     - An intake whose head is refused for a resource other than the store
+       is skipped without a presentation, and the round-robin grants the
+       other class in that cycle. A presentation would hold off a grant or
+       re-read of the head's line for one cycle (DR-2), as the presentation
+       of a stalled vector op does (M33).
+   * - M38
+     - The round-robin pointer passes the class granted in a cycle, by an
+       accept or by the refused presentation of a stalled vector op. A class
+       that is skipped keeps its place, so a class whose head can go waits
+       at most one turn of each other class.
+   * - M39
+     - An atomic that finds its line in the write-pending table allocates an
+       entry in WB_WAIT, so it counts for LINES and is refused at the limit
+       like any miss. The entry keeps its class through WB_WAIT, REREAD and
+       the re-read until it is freed, whoever joins it.
+   * - M40
+     - A request in the input register is placed and counted under the
+       effective class of its requester in the cycle of its admission, also
+       when a class write changed that class while it was held.
+   * - M41
+     - An intake place is given back at the accept and is free for the next
+       admission. The design gives it back in the second cycle after the
+       accept, which delays an admission but holds nothing else.
 
 7.1 The models and the line pipeline design
 -------------------------------------------
