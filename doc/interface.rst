@@ -2475,7 +2475,10 @@ or its LINES limit (section 17.6) is left out of the pick until that
 resource frees, and the other classes go on. The rule of section 15.5 for a
 vector op at the store limit holds per class intake: the one refused
 presentation, and from the next cycle on only the intake of the waiting op
-left out, until it can take an entry.
+left out, until it can take an entry. The round-robin pointer moves past the
+class granted in a cycle, whether its head is accepted or refused, and a
+class left out keeps its place, so a class whose head can go waits at most
+one turn of each other class.
 
 The order of requests is listed below. It adds to section 6.1.
 
@@ -2500,8 +2503,12 @@ requests belong to no class. Each pipeline counts the entries that each
 class holds. With ENABLE set, an atomic that misses its tracker while its
 class holds LINES entries of the pipeline is refused as for an exhausted
 resource, and its class intake waits until an entry of its class is freed
-in that pipeline, or the limit or ENABLE changes. A request that joins an
-entry already held allocates nothing and is never refused by LINES.
+in that pipeline, or the limit or ENABLE changes. An atomic that finds its
+line write-pending allocates an entry that waits for the write completion
+(section 6.3), so it counts against LINES and can be refused by it. An entry
+keeps its class through the wait and the re-read until it is freed. A
+request that joins an entry already held allocates nothing and is never
+refused by LINES.
 
 A LINES limit also bounds the line buffers that the misses of one class can
 hold in a pipeline. With the LINES limits of all classes summing to at most
