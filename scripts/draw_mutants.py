@@ -43,6 +43,7 @@ TESTS_BY_FILE = {
     "rtl/amo/snd_fp_add.v": "fp_add_gaps",
     "rtl/amo/snd_amo_port.v": "amo_port_random",
     "rtl/amo/snd_resp_return.v": "resp_return_random",
+    "rtl/amo/snd_admit.v": "admit_random_1",
     "rtl/pipe/snd_sched_if.v": "pipe_random_retain",
     "rtl/pipe/snd_retain_cache.v": "retain_cache_random",
     "rtl/mgmt/snd_regs.v": "regs_apb",
