@@ -27,6 +27,7 @@ task automatic run_test(string name);
   end
   retain_from_args();
   x8_from_args();
+  admit_meas_from_args();
   test_go = 1;
   @(cycle_done);
   if (!test_claimed) begin
@@ -189,5 +190,14 @@ endtask
 `SND_TEST("vl1_store_full_strict", t_vl1(1, 0))
 `SND_TEST("vl1_vec_limit",       t_vl1(0, 1))
 `SND_TEST("vl1_vec_limit_strict", t_vl1(1, 1))
+
+`include "tb_tests_admit_meas.svh"
+`SND_TEST("admit_victims_fadd",  t_admit_victims(AGGR_FADD, 1, 64))
+`SND_TEST("admit_victims_fadd_off", t_admit_victims(AGGR_FADD, 0, 64))
+`SND_TEST("admit_victims_vector", t_admit_victims(AGGR_VECTOR, 1, 64))
+`SND_TEST("admit_victims_misses", t_admit_victims(AGGR_MISSES, 1, 64))
+`SND_TEST("admit_victims_yield", t_admit_victims(AGGR_FOUR_LINES, 1, 1))
+`SND_TEST("admit_victims_yield_reset", t_admit_victims(AGGR_FOUR_LINES, 1, 64))
+`SND_TEST("admit_rand",          t_admit_rand())
 
 `undef SND_TEST

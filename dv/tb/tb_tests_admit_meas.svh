@@ -1,0 +1,540 @@
+// ============================================================================
+// tb_tests_admit_meas.svh : admission limit figures and random limit traffic
+// ============================================================================
+
+// ============================================================================
+// Requesters, classes and targets
+// ============================================================================
+
+localparam int VICTIMS = 16;
+localparam int VICTIM_FIRST = 96;
+localparam int VICTIM_CLASS = 2;
+localparam int AGGRESSOR_FIRST = 8;
+localparam int AGGRESSOR_CLASS = 1;
+localparam int VICTIM_TARGET = 16;
+localparam int YIELD_TARGET = 64;
+
+// Aggressor kinds
+localparam int AGGR_FADD = 0;
+localparam int AGGR_VECTOR = 1;
+localparam int AGGR_MISSES = 2;
+localparam int AGGR_FOUR_LINES = 3;
+
+// Every lane of a binary64 or binary32 operand 1.0
+localparam bit [127:0] FP64_ONE = 128'h3ff0_0000_0000_0000;
+
+// ============================================================================
+// ENABLE at the start, for the measuring tests run again
+// ============================================================================
+
+// With +ADMIT_ENABLE=1 ADMIT_CTRL.ENABLE is set before the test starts, at
+// the reset values of the limits, and again after every reset the test
+// applies. The write after a reset runs beside the test, which may already
+// have started its traffic in the two cycles before the write lands.
+bit admit_meas_args = 0;
+
+task automatic admit_meas_from_args();
+  int on = 0;
+  if ($value$plusargs("ADMIT_ENABLE=%d", on)) admit_meas_args = (on != 0);
+  if (!admit_meas_args) return;
+  admit_ctrl(1);
+  fork
+    admit_meas_after_resets();
+  join_none
+endtask
+
+task automatic admit_meas_after_resets();
+  int seen = resets_done;
+  forever begin
+    @(cycle_done);
+    if (resets_done != seen && rst_n === 1'b1 && !in_reset) begin
+      seen = resets_done;
+      admit_ctrl(1);
+    end
+  end
+endtask
+
+// ============================================================================
+// Victims and aggressor
+// ============================================================================
+
+// Flags and lists read by join_none processes are static, because
+// Verilator copies an automatic variable that such a process only reads
+bit [39:0] victim_line[VICTIMS][2];
+amo_exp    victim_ops[$];
+int        victims_running = 0;
+bit        victims_stop = 0;
+
+int        aggressor_kind = AGGR_FADD;
+int        aggressor_sources = 1;
+int        aggressor_depth = 8;
+bit [39:0] aggressor_lines[$];
+amo_exp    aggressor_ops[$];
+bit        aggressor_stop = 0;
+bit        aggressor_running = 0;
+
+// Watch of the measurement window
+bit        window_on = 0;
+longint    window_cycles = 0;
+int        aggressor_peak = 0;
+longint    aggressor_at_limit = 0;
+int        store_peak = 0;
+longint    store_at_limit = 0;
+longint    store_wait_at_limit = 0;
+int        victim_wr_seen[VICTIMS][2];
+longint    victim_wr_cycles[$];
+int        victim_wr_index[$];
+
+function automatic bit is_aggressor(bit [7:0] src);
+  return int'(src) >= AGGRESSOR_FIRST && int'(src) < AGGRESSOR_FIRST + aggressor_sources;
+endfunction
+
+function automatic int vec_store_count0();
+  return int'(dut.u_pipe0.u_snd_vec_store_chk.vec_count);
+endfunction
+
+// One integer atomic of victim v to one of its two lines
+function automatic amo_exp victim_op(int v);
+  int         size = $urandom_range(2, 4);
+  bit  [39:0] line = victim_line[v][$urandom_range(0, 1)];
+  bit  [39:0] addr = line + 40'($urandom_range(0, 64 / (1 << size) - 1) * (1 << size));
+  bit  [ 3:0] op = 4'($urandom_range(int'(OP_SWAP), int'(OP_CAS)));
+  amo_exp     e = amo_op(op, 3'(size), addr, {$urandom(), $urandom(), $urandom(), $urandom()},
+                         {$urandom(), $urandom(), $urandom(), $urandom()});
+  e.src = 8'(VICTIM_FIRST + v);
+  return e;
+endfunction
+
+function automatic amo_exp aggressor_op(int k);
+  amo_exp e;
+  case (aggressor_kind)
+    AGGR_FADD:   e = amo_op(OP_FADD, 3, aggressor_lines[0] + 40'd8, FP64_ONE);
+    AGGR_VECTOR: e = vec_op(OP_VFADD32, aggressor_lines[0], vec_one(OP_VFADD32));
+    AGGR_MISSES: e = amo_op(OP_ADD, 3, fresh_line(k % 2) + 40'd8, 128'd1);
+    default:     e = amo_op(OP_FADD, 3, aggressor_lines[k%4] + 40'd8, FP64_ONE);
+  endcase
+  e.src = 8'(AGGRESSOR_FIRST + k % aggressor_sources);
+  return e;
+endfunction
+
+// The upstream always holds aggressor_depth aggressor requests not yet
+// presented
+task automatic aggressor_loop();
+  int k = 0;
+  aggressor_running = 1;
+  while (!aggressor_stop) begin
+    int queued = 0;
+    foreach (amo_q[i]) if (is_aggressor(amo_q[i].src)) queued++;
+    while (queued < aggressor_depth) begin
+      amo_exp e = aggressor_op(k);
+      k++;
+      amo_send(e);
+      aggressor_ops.push_back(e);
+      queued++;
+    end
+    @(cycle_done);
+  end
+  aggressor_running = 0;
+endtask
+
+task automatic victim_loop(int v, int n, int gap);
+  for (int i = 0; i < n && !victims_stop; i++) begin
+    amo_exp e = victim_op(v);
+    amo_send(e);
+    victim_ops.push_back(e);
+    wait_amo(e);
+    wait_cycles($urandom_range(0, gap));
+  end
+  victims_running--;
+endtask
+
+task automatic window_watch();
+  while (window_on) begin
+    int held = 0;
+    int store;
+    bit waiting = 0;
+    @(cycle_done);
+    window_cycles++;
+
+    // Aggressor counts as the testbench keeps them from the spec
+    for (int s = 0; s < aggressor_sources; s++) held += adm_count[AGGRESSOR_FIRST+s];
+    if (held > aggressor_peak) aggressor_peak = held;
+    if (aggressor_sources == 1 && adm_count[AGGRESSOR_FIRST] >= 32) aggressor_at_limit++;
+
+    // Vector store of pipeline 0, and a vector op admitted for it and waiting
+    store = vec_store_count0();
+    if (store > store_peak) store_peak = store;
+    foreach (model.exp_amo0[i]) begin
+      if (is_vector_op(model.exp_amo0[i].op)) begin
+        waiting = 1;
+        break;
+      end
+    end
+    if (store >= VEC_STORE_MAX) store_at_limit++;
+    if (store >= VEC_STORE_MAX && waiting) store_wait_at_limit++;
+
+    // Write commands of victim lines
+    for (int v = 0; v < VICTIMS; v++) begin
+      for (int p = 0; p < 2; p++) begin
+        bit [33:0] l = victim_line[v][p][39:6];
+        int        n = wr_cmd_count.exists(l) ? wr_cmd_count[l] : 0;
+        if (n != victim_wr_seen[v][p]) begin
+          victim_wr_seen[v][p] = n;
+          victim_wr_cycles.push_back(wr_cmd_cycle[l]);
+          victim_wr_index.push_back(2 * v + p);
+        end
+      end
+    end
+  end
+endtask
+
+// Lines of pipeline p with an op accepted and not answered in cycle a
+function automatic int busy_lines(int p, longint a);
+  bit busy[bit [33:0]];
+  foreach (victim_ops[i]) begin
+    amo_exp e = victim_ops[i];
+    if (e.pipe == p && e.t_acc != 0 && e.t_acc <= a && e.t_rsp > a) busy[e.addr[39:6]] = 1;
+  end
+  foreach (aggressor_ops[i]) begin
+    amo_exp e = aggressor_ops[i];
+    if (e.legal && e.pipe == p && e.t_acc != 0 && e.t_acc <= a && e.t_rsp > a) busy[e.addr[39:6]] = 1;
+  end
+  return busy.size();
+endfunction
+
+// Bound of the Interface Specification, section 17.7, for a victim op at
+// the head of its line's queue, accepted in cycle a. Every line of the
+// pipeline beyond the four in contexts is taken as waiting ahead of it, so
+// the bound is never tighter than the rule. The DECERR path stays idle, so
+// s is 2.
+function automatic longint yield_bound(int p, longint a, int yield_ops);
+  int y = (yield_ops == 0) ? 1 : yield_ops;
+  int s = 2;
+  int busy = busy_lines(p, a);
+  int groups = (busy > 4) ? (busy - 4 + 3) / 4 : 0;
+  int c = (busy > 4) ? 3 : busy - 1;
+  int turn = 4 * s > 6 ? 4 * s : 6;
+  if (c < 0) c = 0;
+  return amo_bound(a + longint'(groups) * (y * turn + 8), c, 1, s, 0, 0);
+endfunction
+
+// ============================================================================
+// Victim latency beside an aggressor
+// ============================================================================
+
+// Sixteen victims of class 2 send integer atomics, one at a time with short
+// gaps, to their own lines of both pipelines, each made idle in its buffer
+// by a first add. The aggressor, of class 1, keeps requests waiting in the
+// upstream, which presents only requesters whose admit bits are high. Each
+// victim atomic is timed from its first cycle on amo_req_valid to its
+// response, with amo_rsp_ready high and AXI idle.
+task automatic t_admit_victims(int kind, bit enable, int yield_ops);
+  string     label;
+  amo_exp    warm[$];
+  int        n_per_victim = 24;
+  int        gap = 12;
+  int        worst = 0;
+  int        worst_pipe[2] = '{0, 0};
+  int        over = 0;
+  int        bound_late = -1000;
+  int        n_bound_over = 0;
+  longint    sum = 0;
+  longint    t_window;
+  bit        target_case = enable && !(kind == AGGR_FOUR_LINES && yield_ops != 1);
+
+  void'($value$plusargs("VICTIM_OPS=%d", n_per_victim));
+  void'($value$plusargs("VICTIM_GAP=%d", gap));
+  case (kind)
+    AGGR_FADD: label = "aggressor at its REQ limit of 32 binary64 FADDs on one hot line of pipeline 0";
+    AGGR_VECTOR: label = "aggressor VFADD32 ops holding VEC_STORE_MAX entries of pipeline 0";
+    AGGR_MISSES: label = "aggressor missing on distinct lines, LINES 32";
+    default: label = $sformatf("aggressor queued on four hot lines of pipeline 0, YIELD_OPS %0d", yield_ops);
+  endcase
+  if (!enable) label = {label, ", limits disabled"};
+
+  set_fixed_latency(120, 60);
+  set_wb_delay(kind == AGGR_MISSES ? 400 : 20000);
+  amo_follow_admit = 1;
+  rsp_ready_pct    = 100;
+  valid_pct        = 100;
+
+  // Classes, limits and ENABLE, all before the first request
+  aggressor_kind    = kind;
+  aggressor_sources = (kind == AGGR_VECTOR) ? 4 : 1;
+  apb_write(REG_ADMIT_CLASS + 12'(4 * (VICTIM_FIRST / 16)), {16{2'(VICTIM_CLASS)}});
+  for (int s = 0; s < aggressor_sources; s++) admit_class(AGGRESSOR_FIRST + s, AGGRESSOR_CLASS);
+  case (kind)
+    AGGR_VECTOR: admit_limit(AGGRESSOR_CLASS, 32, 112);
+    AGGR_MISSES: admit_limit(AGGRESSOR_CLASS, ADMIT_LIMIT_MAX, ADMIT_LIMIT_MAX, 32);
+    default:     admit_limit(AGGRESSOR_CLASS, 32);
+  endcase
+  admit_ctrl(enable, yield_ops);
+
+  // Victim lines, idle and dirty in their buffers
+  for (int v = 0; v < VICTIMS; v++) begin
+    for (int p = 0; p < 2; p++) begin
+      amo_exp e;
+      victim_line[v][p] = fresh_line(p);
+      e = amo_op(OP_ADD, 3, victim_line[v][p] + 40'(8 * $urandom_range(0, 7)), 128'd1);
+      e.src = 8'(VICTIM_FIRST + v);
+      amo_send(e);
+      warm.push_back(e);
+    end
+  end
+  foreach (warm[i]) wait_amo(warm[i]);
+  wait_cycles(20);
+  for (int v = 0; v < VICTIMS; v++) begin
+    for (int p = 0; p < 2; p++) begin
+      bit [33:0] l = victim_line[v][p][39:6];
+      victim_wr_seen[v][p] = wr_cmd_count.exists(l) ? wr_cmd_count[l] : 0;
+    end
+  end
+
+  // Aggressor in its steady state
+  aggressor_lines.delete();
+  if (kind == AGGR_FOUR_LINES) repeat (4) aggressor_lines.push_back(fresh_line(0));
+  else aggressor_lines.push_back(fresh_line(0));
+  aggressor_stop = 0;
+  fork
+    aggressor_loop();
+  join_none
+  if (kind == AGGR_MISSES) begin
+    wait_cycles(800);
+  end else begin
+    foreach (aggressor_lines[i]) while (!rd_data_cycle.exists(aggressor_lines[i][39:6])) @(cycle_done);
+    wait_cycles(enable ? 300 : 800);
+  end
+
+  // Victims
+  t_window  = cycle;
+  window_on = 1;
+  fork
+    window_watch();
+  join_none
+  victims_stop    = 0;
+  victims_running = VICTIMS;
+  for (int v = 0; v < VICTIMS; v++) begin
+    automatic int vv = v;
+    fork
+      victim_loop(vv, n_per_victim, gap);
+    join_none
+  end
+  while (victims_running > 0) @(cycle_done);
+  window_on      = 0;
+  aggressor_stop = 1;
+  while (aggressor_running) @(cycle_done);
+  wait_idle();
+
+  // Latency from presentation to the response
+  foreach (victim_ops[i]) begin
+    amo_exp e = victim_ops[i];
+    int     lat = int'(e.t_rsp - e.t_shown);
+    sum += lat;
+    if (lat > worst) worst = lat;
+    if (lat > worst_pipe[e.pipe]) worst_pipe[e.pipe] = lat;
+    if (lat > VICTIM_TARGET) over++;
+    if (kind == AGGR_FOUR_LINES) begin
+      longint bound = yield_bound(e.pipe, e.t_acc, yield_ops);
+      if (int'(e.t_rsp - bound) > bound_late) bound_late = int'(e.t_rsp - bound);
+      if (e.t_rsp > bound) begin
+        n_bound_over++;
+        if (target_case && n_bound_over <= 5)
+          fail($sformatf("victim tag %h requester %0d pipe %0d: presented %0d, accepted %0d, response %0d, bound of section 17.7 %0d",
+                         e.tag, e.src, e.pipe, e.t_shown, e.t_acc, e.t_rsp, bound));
+      end
+    end
+  end
+  $display("MEASURED %s: %0d victim atomics from cycle %0d over %0d cycles, mean %0.2f, worst %0d (pipe 0 %0d, pipe 1 %0d), %0d above %0d cycles",
+           label, victim_ops.size(), t_window, window_cycles,
+           real'(sum) / real'(victim_ops.size()), worst, worst_pipe[0], worst_pipe[1], over,
+           VICTIM_TARGET);
+  $display("MEASURED aggressor: %0d requests sent, at most %0d outstanding, %0d cycles of the window at a count of 32",
+           aggressor_ops.size(), aggressor_peak, aggressor_at_limit);
+
+  // The condition each case is meant to create
+  if (enable) begin
+    case (kind)
+      AGGR_FADD, AGGR_FOUR_LINES: begin
+        if (aggressor_at_limit < window_cycles / 2)
+          fail($sformatf("the aggressor was at its REQ limit of 32 in only %0d of %0d cycles",
+                         aggressor_at_limit, window_cycles));
+      end
+      AGGR_VECTOR: begin
+        $display("MEASURED vector store of pipeline 0: at most %0d entries, %0d cycles at %0d, %0d of them with a vector op waiting",
+                 store_peak, store_at_limit, VEC_STORE_MAX, store_wait_at_limit);
+        if (store_wait_at_limit < window_cycles / 2)
+          fail($sformatf("vector ops held the store limit with an op waiting in only %0d of %0d cycles",
+                         store_wait_at_limit, window_cycles));
+      end
+      default: ;
+    endcase
+  end
+
+  // Write-backs of victim lines, early when the line had a request within
+  // WB_DELAY cycles
+  if (kind == AGGR_MISSES) begin
+    int n_early = 0;
+    foreach (victim_wr_cycles[i]) begin
+      int     v = victim_wr_index[i] / 2;
+      int     p = victim_wr_index[i] % 2;
+      longint last = t_window;
+      foreach (victim_ops[j])
+        if (victim_ops[j].addr[39:6] == victim_line[v][p][39:6] && victim_ops[j].t_acc <= victim_wr_cycles[i] &&
+            victim_ops[j].t_acc > last)
+          last = victim_ops[j].t_acc;
+      if (victim_wr_cycles[i] - last < 400) begin
+        n_early++;
+        fail($sformatf("victim line %h of requester %0d written back early in cycle %0d, %0d cycles after its last request",
+                       victim_line[v][p], VICTIM_FIRST + v, victim_wr_cycles[i],
+                       victim_wr_cycles[i] - last));
+      end
+    end
+    $display("MEASURED victim lines written back in the window: %0d, early %0d", victim_wr_cycles.size(),
+             n_early);
+    $display("figure: victim lines written back early, %s: %0d", label, n_early);
+  end
+
+  $display("figure: worst victim latency from presentation, %s: %0d cycles", label, worst);
+  if (kind == AGGR_FOUR_LINES)
+    $display("figure: worst victim response against the bound of section 17.7, %s: %0d cycles %s", label,
+             bound_late < 0 ? -bound_late : bound_late, bound_late <= 0 ? "inside" : "late");
+  if (target_case) begin
+    int target = (kind == AGGR_FOUR_LINES) ? YIELD_TARGET : VICTIM_TARGET;
+    measured({"victim atomic latency from presentation, ", label}, real'(worst), "cycles",
+             $sformatf("<= %0d", target), worst <= target);
+    if (kind == AGGR_FOUR_LINES)
+      measured({"victim response against the bound of section 17.7, ", label}, real'(bound_late),
+               "cycles late", "<= 0", bound_late <= 0);
+  end else begin
+    $display("MEASURED comparison run, no target: %s", label);
+  end
+  set_wb_delay(0);
+  finish_test();
+endtask
+
+// ============================================================================
+// Random traffic of many requesters and classes
+// ============================================================================
+
+bit admit_rand_done = 0;
+bit admit_writer_on = 0;
+int n_rand_limit_writes = 0;
+int n_rand_fences = 0;
+int n_rand_class_writes = 0;
+int n_rand_enable_writes = 0;
+int n_rand_yield_writes = 0;
+int n_rand_follow_flips = 0;
+
+function automatic int admit_draw(int low, int high, int largest);
+  int r = $urandom_range(0, 9);
+  if (r == 0) return largest;
+  if (r < 5) return $urandom_range(1, low);
+  return $urandom_range(1, high);
+endfunction
+
+// LINES is never drawn 0, which would hold a class's misses until the next
+// write of its limits and could outlast the traffic
+task automatic admit_rand_limit(int c, int fence_pct);
+  int req = admit_draw(4, 48, ADMIT_LIMIT_MAX);
+  int cls = admit_draw(8, 160, ADMIT_LIMIT_MAX);
+  int lines = admit_draw(4, 48, ADMIT_LINES_MAX);
+  if (roll(fence_pct)) begin
+    if ($urandom_range(0, 1)) req = 0;
+    else cls = 0;
+    n_rand_fences++;
+  end
+  admit_limit(c, req, cls, lines);
+  n_rand_limit_writes++;
+endtask
+
+// Table registers of requesters up to +SRC_MAX only
+int admit_rand_src_max = 255;
+
+task automatic admit_rand_table(int i);
+  apb_write(REG_ADMIT_CLASS + 12'(4 * i), $urandom());
+  n_rand_class_writes++;
+endtask
+
+task automatic admit_rand_writer(int gap, int fence_pct, bit flip_follow);
+  admit_writer_on = 1;
+  while (!admit_rand_done) begin
+    int r;
+    wait_cycles($urandom_range(gap / 2, gap * 3 / 2));
+    if (admit_rand_done) break;
+    r = $urandom_range(0, 99);
+    if (r < 40) begin
+      admit_rand_limit($urandom_range(0, 3), fence_pct);
+    end else if (r < 70) begin
+      admit_rand_table($urandom_range(0, admit_rand_src_max / 16));
+    end else if (r < 80) begin
+      admit_ctrl(!adm_enable(rm_admit_ctrl), adm_yield_ops(rm_admit_ctrl));
+      n_rand_enable_writes++;
+    end else if (r < 90) begin
+      admit_ctrl(adm_enable(rm_admit_ctrl), $urandom_range(0, 127));
+      n_rand_yield_writes++;
+    end else if (flip_follow) begin
+      amo_follow_admit = !amo_follow_admit;
+      n_rand_follow_flips++;
+    end else begin
+      admit_rand_limit($urandom_range(0, 3), fence_pct);
+    end
+  end
+  admit_writer_on = 0;
+endtask
+
+// Plusargs: +SRC_MAX (highest requester), +FOLLOW (0 queue order, 1 follow
+// the admit vector, 2 switch between them), +LIMIT_GAP (mean cycles between
+// register writes), +FENCE (percent of limit writes that fence a class),
+// +STRICT, +BP, +HOT, +MANY, +PCT_READ, +PCT_WRITE, and +PCT_VEC
+task automatic t_admit_rand();
+  int       src_max = 255;
+  int       follow = 0;
+  int       gap = 150;
+  int       fence_pct = 20;
+  int       hot = 4;
+  int       many = 32;
+  int       pct_read = 25;
+  int       pct_write = 25;
+  int       bp = 85;
+  line_pool p;
+  vec_mix(6);
+  void'($value$plusargs("SRC_MAX=%d", src_max));
+  void'($value$plusargs("FOLLOW=%d", follow));
+  void'($value$plusargs("LIMIT_GAP=%d", gap));
+  void'($value$plusargs("FENCE=%d", fence_pct));
+  void'($value$plusargs("HOT=%d", hot));
+  void'($value$plusargs("MANY=%d", many));
+  void'($value$plusargs("PCT_READ=%d", pct_read));
+  void'($value$plusargs("PCT_WRITE=%d", pct_write));
+  void'($value$plusargs("BP=%d", bp));
+  gen.src_max        = src_max;
+  admit_rand_src_max = src_max;
+  if ($test$plusargs("STRICT")) set_mode(1, 0);
+  amo_follow_admit = (follow == 1);
+
+  // Random table and limits, ENABLE set
+  for (int i = 0; i < ADMIT_TABLE_REGS; i++) admit_rand_table(i);
+  for (int c = 0; c < ADMIT_CLASSES; c++) admit_rand_limit(c, 0);
+  admit_ctrl(1, $urandom_range(0, 3) == 0 ? $urandom_range(0, 127) : 64);
+
+  p = mixed_pool(hot, many);
+  set_backpressure(bp);
+  admit_rand_done = 0;
+  fork
+    admit_rand_writer(gap, fence_pct, follow == 2);
+  join_none
+  run_random(n_ops, p, pct_read, pct_write);
+  admit_rand_done = 1;
+  while (admit_writer_on) @(cycle_done);
+
+  $display("MEASURED admission register writes in traffic: limits %0d (%0d fencing), class table %0d, ENABLE %0d, YIELD_OPS %0d, upstream switches %0d, requests passed over by the upstream %0d",
+           n_rand_limit_writes, n_rand_fences, n_rand_class_writes, n_rand_enable_writes,
+           n_rand_yield_writes, n_rand_follow_flips, n_follow_skipped);
+  finish_test();
+
+  // Each row must reach the cases it is listed for
+  if (n_adm_rule_checked == 0) fail("no admission was checked against limits in force");
+  if (follow == 0 && n_adm_waited == 0) fail("no request waited in the input register");
+  if (fence_pct > 0 && n_adm_fenced + n_adm_fenced_held == 0) fail("no request was fenced");
+  if (n_adm_class_deferred == 0) fail("no class write met a requester with requests outstanding");
+endtask
