@@ -417,7 +417,7 @@ endtask
 // ============================================================================
 
 bit admit_rand_done = 0;
-bit admit_writer_on = 0;
+bit admit_rand_writer_on = 0;
 int n_rand_limit_writes = 0;
 int n_rand_fences = 0;
 int n_rand_class_writes = 0;
@@ -456,7 +456,7 @@ task automatic admit_rand_table(int i);
 endtask
 
 task automatic admit_rand_writer(int gap, int fence_pct, bit flip_follow);
-  admit_writer_on = 1;
+  admit_rand_writer_on = 1;
   while (!admit_rand_done) begin
     int r;
     wait_cycles($urandom_range(gap / 2, gap * 3 / 2));
@@ -479,7 +479,7 @@ task automatic admit_rand_writer(int gap, int fence_pct, bit flip_follow);
       admit_rand_limit($urandom_range(0, 3), fence_pct);
     end
   end
-  admit_writer_on = 0;
+  admit_rand_writer_on = 0;
 endtask
 
 // Plusargs: +SRC_MAX (highest requester), +FOLLOW (0 queue order, 1 follow
@@ -525,7 +525,7 @@ task automatic t_admit_rand();
   join_none
   run_random(n_ops, p, pct_read, pct_write);
   admit_rand_done = 1;
-  while (admit_writer_on) @(cycle_done);
+  while (admit_rand_writer_on) @(cycle_done);
 
   $display("MEASURED admission register writes in traffic: limits %0d (%0d fencing), class table %0d, ENABLE %0d, YIELD_OPS %0d, upstream switches %0d, requests passed over by the upstream %0d",
            n_rand_limit_writes, n_rand_fences, n_rand_class_writes, n_rand_enable_writes,
