@@ -1961,3 +1961,100 @@ compiled and run against a build of release 1.3 in which the new ports of
 with the limits off. The tests of the earlier sections passed on it. The
 tests of section 12.2 have not yet run against the RTL of the admission
 limits, and ``make coverage`` has not been run with the cover points above.
+
+12.5 Figures and random tests
+-----------------------------
+
+The figures of the Interface Specification, section 17.12, are measured by
+the tests of ``dv/lists/admit_meas.list``. In each of them 16 victims
+(requesters 96 to 111, class 2) send integer atomics of random op, size and
+offset, one at a time with gaps of 0 to 12 cycles, to two lines each, one in
+each pipeline. Every victim line is made idle and dirty in its buffer by a
+first add before the aggressor (requester 8, or 8 to 11, class 1) starts.
+The aggressor keeps 8 requests queued at the upstream, which follows the
+admit vector. AXI is idle, ``amo_rsp_ready`` is high and R is 120 cycles.
+Each of the 384 victim atomics is timed from its first cycle on
+``amo_req_valid`` to its ``amo_rsp_valid``, and the worst is printed as a
+``figure:`` line.
+
+The tests of the figures are listed below.
+
+.. list-table:: Tests of the admission figures
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - Case and check
+     - Target
+   * - ``admit_victims_fadd``
+     - Aggressor at its REQ limit of 32 with binary64 FADDs to one word of a
+       hot line of pipeline 0. The aggressor's count must be 32 in at least
+       half of the cycles of the measurement
+     - 16 cycles
+   * - ``admit_victims_fadd_off``
+     - The same with ENABLE clear, for comparison. It passes whatever it
+       prints
+     - None
+   * - ``admit_victims_vector``
+     - Four aggressor requesters at REQ 32 and CLASS 112 with VFADD32 ops to
+       one hot line of pipeline 0. The store entries held by vector ops,
+       read from the vector store checker of pipeline 0, must be at 96 with
+       a vector op admitted and waiting in at least half of the cycles
+     - 16 cycles
+   * - ``admit_victims_misses``
+     - Aggressor at LINES 32 adding to distinct lines that miss, in both
+       pipelines, WB_DELAY 400. A write command of a victim line within 400
+       cycles of the line's last acceptance fails the test as an early
+       write-back
+     - 16 cycles, no victim line written back early
+   * - ``admit_victims_yield``
+     - Aggressor at REQ 32 with binary64 FADDs to one word of each of four
+       hot lines of pipeline 0, YIELD_OPS 1. Each victim response is also
+       checked against the bound of section 17.7 with s = 2, taking every
+       line of the pipeline with an op accepted and not answered, beyond
+       the four in contexts, as waiting ahead
+     - 64 cycles and the bound of section 17.7
+   * - ``admit_victims_yield_reset``
+     - The same at YIELD_OPS 64, for comparison. It passes whatever it
+       prints
+     - None
+
+``dv/lists/admitmeas.list`` runs the measuring tests of the top-level,
+cache, vector and x8 lists again with ``+ADMIT_ENABLE=1``, which sets
+ADMIT_CTRL.ENABLE at the reset values of the limits before the test starts
+and again after each reset that the test applies. They must print the
+figures of their own lines, apart from the cycles of the register write at
+their start. The write after a test's reset runs beside the test, so up to
+two cycles of its traffic may meet ENABLE still clear. The two lines of
+``meas_vec_rmw`` keep the known issue of their own list. The pipeline unit
+tests of the rates are not rerun, because their testbench drives the
+admission settings at the ports of ``snd_pipe``.
+
+The random tests of ``admit_meas.list`` draw requesters 0 to 255 (0 to 5 in
+``admit_rand_few``) over a random class table, with ENABLE set and random
+limits at the start. Every 75 to 225 cycles (30 to 90 in
+``admit_rand_switch``) one of the writes below lands in traffic, and the
+reference model and the checks of section 12.1 run throughout. Each run
+must show at least one admission checked against limits in force, one
+fenced request, one class write deferred by a count above zero and, with
+the upstream in queue order, one request held in the input register.
+
+.. list-table:: Register writes of the random admission tests
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Share
+     - Write
+   * - 40%
+     - One class's limits: REQ 1 to 4 or 1 to 48, CLASS 1 to 8 or 1 to 160,
+       LINES 1 to 4 or 1 to 48, each at its largest value in one draw of
+       ten. One write in five sets REQ or CLASS to 0 instead
+   * - 30%
+     - One ADMIT_CLASSn register, random
+   * - 10%
+     - ENABLE inverted
+   * - 10%
+     - YIELD_OPS 0 to 127
+   * - 10%
+     - With ``+FOLLOW=2`` the upstream switches between queue order and
+       following the vector, otherwise another limit write
