@@ -137,8 +137,8 @@ task automatic aggressor_loop();
   aggressor_running = 0;
 endtask
 
-task automatic victim_loop(int v, int n, int gap);
-  for (int i = 0; i < n && !victims_stop; i++) begin
+task automatic victim_loop(int v, int gap);
+  while (!victims_stop) begin
     amo_exp e = victim_op(v);
     amo_send(e);
     victim_ops.push_back(e);
@@ -147,6 +147,13 @@ task automatic victim_loop(int v, int n, int gap);
   end
   victims_running--;
 endtask
+
+// Victim atomics presented from cycle t0 on
+function automatic int victim_ops_since(longint t0);
+  int n = 0;
+  foreach (victim_ops[i]) if (victim_ops[i].t_shown >= t0) n++;
+  return n;
+endfunction
 
 task automatic window_watch();
   while (window_on) begin
@@ -202,6 +209,36 @@ function automatic int busy_lines(int p, longint a);
   return busy.size();
 endfunction
 
+// Cycles of [t0, t1) in which a line holds an aggressor op accepted and not
+// answered
+function automatic longint hot_line_busy(bit [39:0] line, longint t0, longint t1);
+  int     step[longint];
+  int     depth = 0;
+  longint busy = 0;
+  longint prev = -1;
+  foreach (aggressor_ops[i]) begin
+    amo_exp e = aggressor_ops[i];
+    if (e.addr[39:6] != line[39:6] || e.t_acc == 0) continue;
+    if (!step.exists(e.t_acc)) step[e.t_acc] = 0;
+    if (!step.exists(e.t_rsp)) step[e.t_rsp] = 0;
+    step[e.t_acc]++;
+    step[e.t_rsp]--;
+  end
+  foreach (step[t]) begin
+    if (prev >= 0 && depth > 0) busy += span(prev, t, t0, t1);
+    depth += step[t];
+    prev = t;
+  end
+  return busy;
+endfunction
+
+// Length of [a, b) inside [t0, t1)
+function automatic longint span(longint a, longint b, longint t0, longint t1);
+  longint lo = (a > t0) ? a : t0;
+  longint hi = (b < t1) ? b : t1;
+  return (hi > lo) ? hi - lo : 0;
+endfunction
+
 // Bound of the Interface Specification, section 17.7, for a victim op at
 // the head of its line's queue, accepted in cycle a. Every line of the
 // pipeline beyond the four in contexts is taken as waiting ahead of it, so
@@ -239,7 +276,9 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
   int        bound_late = -1000;
   int        n_bound_over = 0;
   longint    sum = 0;
+  longint    t_warm;
   longint    t_window;
+  int        n_measured = 0;
   bit        target_case = enable && !(kind == AGGR_FOUR_LINES && yield_ops != 1);
 
   void'($value$plusargs("VICTIM_OPS=%d", n_per_victim));
@@ -290,6 +329,18 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
     end
   end
 
+  // Victims from here on, so that their lines stay in use while the
+  // aggressor settles
+  t_warm          = cycle;
+  victims_stop    = 0;
+  victims_running = VICTIMS;
+  for (int v = 0; v < VICTIMS; v++) begin
+    automatic int vv = v;
+    fork
+      victim_loop(vv, gap);
+    join_none
+  end
+
   // Aggressor in its steady state
   aggressor_lines.delete();
   if (kind == AGGR_FOUR_LINES) repeat (4) aggressor_lines.push_back(fresh_line(0));
@@ -305,20 +356,14 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
     wait_cycles(enable ? 300 : 800);
   end
 
-  // Victims
-  t_window  = cycle;
+  // Measurement window
+  t_window  = cycle + 1;
   window_on = 1;
   fork
     window_watch();
   join_none
-  victims_stop    = 0;
-  victims_running = VICTIMS;
-  for (int v = 0; v < VICTIMS; v++) begin
-    automatic int vv = v;
-    fork
-      victim_loop(vv, n_per_victim, gap);
-    join_none
-  end
+  while (victim_ops_since(t_window) < VICTIMS * n_per_victim) @(cycle_done);
+  victims_stop = 1;
   while (victims_running > 0) @(cycle_done);
   window_on      = 0;
   aggressor_stop = 1;
@@ -329,6 +374,8 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
   foreach (victim_ops[i]) begin
     amo_exp e = victim_ops[i];
     int     lat = int'(e.t_rsp - e.t_shown);
+    if (e.t_shown < t_window) continue;
+    n_measured++;
     sum += lat;
     if (lat > worst) worst = lat;
     if (lat > worst_pipe[e.pipe]) worst_pipe[e.pipe] = lat;
@@ -345,26 +392,38 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
     end
   end
   $display("MEASURED %s: %0d victim atomics from cycle %0d over %0d cycles, mean %0.2f, worst %0d (pipe 0 %0d, pipe 1 %0d), %0d above %0d cycles",
-           label, victim_ops.size(), t_window, window_cycles,
-           real'(sum) / real'(victim_ops.size()), worst, worst_pipe[0], worst_pipe[1], over,
+           label, n_measured, t_window, window_cycles, real'(sum) / real'(n_measured), worst, worst_pipe[0], worst_pipe[1], over,
            VICTIM_TARGET);
   $display("MEASURED aggressor: %0d requests sent, at most %0d outstanding, %0d cycles of the window at a count of 32",
            aggressor_ops.size(), aggressor_peak, aggressor_at_limit);
 
-  // The condition each case is meant to create
+  // The condition each case is meant to create. A response lowers the
+  // aggressor's count for the one cycle before its next admission, and a
+  // retired vector op frees its store entry until the next one is
+  // accepted, so a third of the window is asked for.
   if (enable) begin
     case (kind)
-      AGGR_FADD, AGGR_FOUR_LINES: begin
-        if (aggressor_at_limit < window_cycles / 2)
+      AGGR_FADD: begin
+        if (aggressor_at_limit < window_cycles / 3)
           fail($sformatf("the aggressor was at its REQ limit of 32 in only %0d of %0d cycles",
                          aggressor_at_limit, window_cycles));
       end
       AGGR_VECTOR: begin
         $display("MEASURED vector store of pipeline 0: at most %0d entries, %0d cycles at %0d, %0d of them with a vector op waiting",
                  store_peak, store_at_limit, VEC_STORE_MAX, store_wait_at_limit);
-        if (store_wait_at_limit < window_cycles / 2)
+        if (store_wait_at_limit < window_cycles / 3)
           fail($sformatf("vector ops held the store limit with an op waiting in only %0d of %0d cycles",
                          store_wait_at_limit, window_cycles));
+      end
+      AGGR_FOUR_LINES: begin
+        foreach (aggressor_lines[h]) begin
+          longint busy = hot_line_busy(aggressor_lines[h], t_window, t_window + window_cycles);
+          $display("MEASURED hot line %0d: ops accepted and not answered in %0d of %0d cycles", h,
+                   busy, window_cycles);
+          if (busy < window_cycles * 9 / 10)
+            fail($sformatf("hot line %h held accepted ops in only %0d of %0d cycles",
+                           aggressor_lines[h], busy, window_cycles));
+        end
       end
       default: ;
     endcase
@@ -377,7 +436,7 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
     foreach (victim_wr_cycles[i]) begin
       int     v = victim_wr_index[i] / 2;
       int     p = victim_wr_index[i] % 2;
-      longint last = t_window;
+      longint last = t_warm;
       foreach (victim_ops[j])
         if (victim_ops[j].addr[39:6] == victim_line[v][p][39:6] && victim_ops[j].t_acc <= victim_wr_cycles[i] &&
             victim_ops[j].t_acc > last)
