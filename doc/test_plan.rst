@@ -1968,14 +1968,16 @@ limits, and ``make coverage`` has not been run with the cover points above.
 The figures of the Interface Specification, section 17.12, are measured by
 the tests of ``dv/lists/admit_meas.list``. In each of them 16 victims
 (requesters 96 to 111, class 2) send integer atomics of random op, size and
-offset, one at a time with gaps of 0 to 12 cycles, to two lines each, one in
-each pipeline. Every victim line is made idle and dirty in its buffer by a
-first add before the aggressor (requester 8, or 8 to 11, class 1) starts.
-The aggressor keeps 8 requests queued at the upstream, which follows the
-admit vector. AXI is idle, ``amo_rsp_ready`` is high and R is 120 cycles.
-Each of the 384 victim atomics is timed from its first cycle on
-``amo_req_valid`` to its ``amo_rsp_valid``, and the worst is printed as a
-``figure:`` line.
+offset to two lines each, one in each pipeline, one atomic at a time with
+gaps of 16 to 48 cycles, about 0.4 atomics per cycle together. Every victim
+line is made idle and dirty in its buffer by a first add. The victims then
+run on while the aggressor (requester 8, or 8 to 11, class 1) starts and
+settles, which keeps their lines in use. The aggressor keeps 8 requests
+queued at the upstream, which follows the admit vector. AXI is idle,
+``amo_rsp_ready`` is high and R is 120 cycles. The victim atomics presented
+after the aggressor has settled, 384 or a few more, are timed from the
+first cycle on ``amo_req_valid`` to ``amo_rsp_valid``, and the worst is
+printed as a ``figure:`` line.
 
 The tests of the figures are listed below.
 

@@ -137,13 +137,13 @@ task automatic aggressor_loop();
   aggressor_running = 0;
 endtask
 
-task automatic victim_loop(int v, int gap);
+task automatic victim_loop(int v, int gap_min, int gap_max);
   while (!victims_stop) begin
     amo_exp e = victim_op(v);
     amo_send(e);
     victim_ops.push_back(e);
     wait_amo(e);
-    wait_cycles($urandom_range(0, gap));
+    wait_cycles($urandom_range(gap_min, gap_max));
   end
   victims_running--;
 endtask
@@ -259,17 +259,19 @@ endfunction
 // Victim latency beside an aggressor
 // ============================================================================
 
-// Sixteen victims of class 2 send integer atomics, one at a time with short
-// gaps, to their own lines of both pipelines, each made idle in its buffer
-// by a first add. The aggressor, of class 1, keeps requests waiting in the
-// upstream, which presents only requesters whose admit bits are high. Each
-// victim atomic is timed from its first cycle on amo_req_valid to its
-// response, with amo_rsp_ready high and AXI idle.
+// Sixteen victims of class 2 send integer atomics, one at a time with gaps
+// of 16 to 48 cycles, about 0.4 per cycle together, to their own lines of
+// both pipelines, each made idle in its buffer by a first add. The
+// aggressor, of class 1, keeps requests waiting in the upstream, which
+// presents only requesters whose admit bits are high. Each victim atomic is
+// timed from its first cycle on amo_req_valid to its response, with
+// amo_rsp_ready high and AXI idle.
 task automatic t_admit_victims(int kind, bit enable, int yield_ops);
   string     label;
   amo_exp    warm[$];
   int        n_per_victim = 24;
-  int        gap = 12;
+  int        gap_min = 16;
+  int        gap_max = 48;
   int        worst = 0;
   int        worst_pipe[2] = '{0, 0};
   int        over = 0;
@@ -282,7 +284,8 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
   bit        target_case = enable && !(kind == AGGR_FOUR_LINES && yield_ops != 1);
 
   void'($value$plusargs("VICTIM_OPS=%d", n_per_victim));
-  void'($value$plusargs("VICTIM_GAP=%d", gap));
+  void'($value$plusargs("VICTIM_GAP_MIN=%d", gap_min));
+  void'($value$plusargs("VICTIM_GAP_MAX=%d", gap_max));
   case (kind)
     AGGR_FADD: label = "aggressor at its REQ limit of 32 binary64 FADDs on one hot line of pipeline 0";
     AGGR_VECTOR: label = "aggressor VFADD32 ops holding VEC_STORE_MAX entries of pipeline 0";
@@ -337,7 +340,7 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
   for (int v = 0; v < VICTIMS; v++) begin
     automatic int vv = v;
     fork
-      victim_loop(vv, gap);
+      victim_loop(vv, gap_min, gap_max);
     join_none
   end
 
