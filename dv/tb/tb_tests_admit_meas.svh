@@ -209,6 +209,32 @@ function automatic int busy_lines(int p, longint a);
   return busy.size();
 endfunction
 
+// The slowest victim atomics of the window, step by step
+function automatic void victim_worst_show(longint t0, int n);
+  amo_exp order[$];
+  foreach (victim_ops[i]) if (victim_ops[i].t_shown >= t0) order.push_back(victim_ops[i]);
+  order.sort(e) with (e.t_rsp - e.t_shown);
+  order.reverse();
+  for (int i = 0; i < n && i < order.size(); i++)
+    $display("MEASURED slow victim tag %h requester %0d pipe %0d line %h op %0d: presented %0d, handshake %0d, accepted %0d, response %0d",
+             order[i].tag, order[i].src, order[i].pipe, order[i].addr[39:6], order[i].op,
+             order[i].t_shown, order[i].t_req, order[i].t_acc, order[i].t_rsp);
+endfunction
+
+// Aggressor lines of pipeline p between their acceptance and their write
+// command in cycle t, an upper bound of the line buffers they hold
+function automatic int aggressor_lines_held(int p, longint t);
+  bit held[bit [33:0]];
+  foreach (aggressor_ops[i]) begin
+    amo_exp    e = aggressor_ops[i];
+    bit [33:0] l = e.addr[39:6];
+    if (e.pipe != p || e.t_acc == 0 || e.t_acc > t) continue;
+    if (wr_cmd_cycle.exists(l) && wr_cmd_cycle[l] < t) continue;
+    held[l] = 1;
+  end
+  return held.size();
+endfunction
+
 // Cycles of [t0, t1) in which a line holds an aggressor op accepted and not
 // answered
 function automatic longint hot_line_busy(bit [39:0] line, longint t0, longint t1);
@@ -281,6 +307,7 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
   longint    t_warm;
   longint    t_window;
   int        n_measured = 0;
+  int        credits = 64;
   bit        target_case = enable && !(kind == AGGR_FOUR_LINES && yield_ops != 1);
 
   void'($value$plusargs("VICTIM_OPS=%d", n_per_victim));
@@ -294,6 +321,14 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
   endcase
   if (!enable) label = {label, ", limits disabled"};
 
+  // Credits as the RMW rate tests grant them, taken at a reset, which
+  // comes ahead of every register write
+  void'($value$plusargs("CREDITS=%d", credits));
+  foreach (sched[s]) begin
+    sched[s].rd_credits = credits;
+    sched[s].wr_credits = credits;
+  end
+  apply_reset(3);
   set_fixed_latency(120, 60);
   set_wb_delay(kind == AGGR_MISSES ? 400 : 20000);
   amo_follow_admit = 1;
@@ -399,6 +434,7 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
            VICTIM_TARGET);
   $display("MEASURED aggressor: %0d requests sent, at most %0d outstanding, %0d cycles of the window at a count of 32",
            aggressor_ops.size(), aggressor_peak, aggressor_at_limit);
+  victim_worst_show(t_window, 4);
 
   // The condition each case is meant to create. A response lowers the
   // aggressor's count for the one cycle before its next admission, and a
@@ -446,6 +482,8 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
           last = victim_ops[j].t_acc;
       if (victim_wr_cycles[i] - last < 400) begin
         n_early++;
+        $display("MEASURED early write-back of a victim line of pipe %0d in cycle %0d: %0d aggressor lines of that pipe between acceptance and write command",
+                 p, victim_wr_cycles[i], aggressor_lines_held(p, victim_wr_cycles[i]));
         fail($sformatf("victim line %h of requester %0d written back early in cycle %0d, %0d cycles after its last request",
                        victim_line[v][p], VICTIM_FIRST + v, victim_wr_cycles[i],
                        victim_wr_cycles[i] - last));
@@ -453,6 +491,15 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
     end
     $display("MEASURED victim lines written back in the window: %0d, early %0d", victim_wr_cycles.size(),
              n_early);
+    for (int p = 0; p < 2; p++) begin
+      int most = 0;
+      for (longint t = t_window; t < t_window + window_cycles; t += 4) begin
+        int n = aggressor_lines_held(p, t);
+        if (n > most) most = n;
+      end
+      $display("MEASURED aggressor lines of pipe %0d between acceptance and write command, most in the window: %0d",
+               p, most);
+    end
     $display("figure: victim lines written back early, %s: %0d", label, n_early);
   end
 
@@ -517,6 +564,15 @@ task automatic admit_rand_table(int i);
   n_rand_class_writes++;
 endtask
 
+// Half of the class writes go to the register of a requester with requests
+// outstanding, when there is one
+function automatic int admit_rand_table_pick();
+  int busy[$];
+  for (int r = 0; r <= admit_rand_src_max && r < ADMIT_REQUESTERS; r++) if (adm_count[r] > 0) busy.push_back(r);
+  if (busy.size() > 0 && $urandom_range(0, 1)) return busy[$urandom_range(0, busy.size() - 1)] / 16;
+  return $urandom_range(0, admit_rand_src_max / 16);
+endfunction
+
 task automatic admit_rand_writer(int gap, int fence_pct, bit flip_follow);
   admit_rand_writer_on = 1;
   while (!admit_rand_done) begin
@@ -527,9 +583,13 @@ task automatic admit_rand_writer(int gap, int fence_pct, bit flip_follow);
     if (r < 40) begin
       admit_rand_limit($urandom_range(0, 3), fence_pct);
     end else if (r < 70) begin
-      admit_rand_table($urandom_range(0, admit_rand_src_max / 16));
+      admit_rand_table(admit_rand_table_pick());
     end else if (r < 80) begin
-      admit_ctrl(!adm_enable(rm_admit_ctrl), adm_yield_ops(rm_admit_ctrl));
+      // ENABLE clear for a spell, so that the limits are in force in most
+      // of the run
+      admit_ctrl(0, adm_yield_ops(rm_admit_ctrl));
+      wait_cycles($urandom_range(gap / 2, gap * 2));
+      admit_ctrl(1, adm_yield_ops(rm_admit_ctrl));
       n_rand_enable_writes++;
     end else if (r < 90) begin
       admit_ctrl(adm_enable(rm_admit_ctrl), $urandom_range(0, 127));
@@ -594,9 +654,11 @@ task automatic t_admit_rand();
            n_rand_yield_writes, n_rand_follow_flips, n_follow_skipped);
   finish_test();
 
-  // Each row must reach the cases it is listed for
+  // Each row must reach the cases it is listed for. An upstream that
+  // follows the vector presents no fenced requester, so only the rows in
+  // queue order are asked for a fence.
   if (n_adm_rule_checked == 0) fail("no admission was checked against limits in force");
   if (follow == 0 && n_adm_waited == 0) fail("no request waited in the input register");
-  if (fence_pct > 0 && n_adm_fenced + n_adm_fenced_held == 0) fail("no request was fenced");
+  if (follow == 0 && fence_pct > 0 && n_adm_fenced + n_adm_fenced_held == 0) fail("no request was fenced");
   if (n_adm_class_deferred == 0) fail("no class write met a requester with requests outstanding");
 endtask
