@@ -1974,7 +1974,8 @@ line is made idle and dirty in its buffer by a first add. The victims then
 run on while the aggressor (requester 8, or 8 to 11, class 1) starts and
 settles, which keeps their lines in use. The aggressor keeps 8 requests
 queued at the upstream, which follows the admit vector. AXI is idle,
-``amo_rsp_ready`` is high and R is 120 cycles. The victim atomics presented
+``amo_rsp_ready`` is high, R is 120 cycles, W is 60 cycles and the
+scheduler grants 64 read and 64 write credits per subchannel. The victim atomics presented
 after the aggressor has settled, 384 or a few more, are timed from the
 first cycle on ``amo_req_valid`` to ``amo_rsp_valid``, and the worst is
 printed as a ``figure:`` line.
@@ -2034,12 +2035,17 @@ admission settings at the ports of ``snd_pipe``.
 
 The random tests of ``admit_meas.list`` draw requesters 0 to 255 (0 to 5 in
 ``admit_rand_few``) over a random class table, with ENABLE set and random
-limits at the start. Every 75 to 225 cycles (30 to 90 in
+limits at the start, in folding and strict mode, with the retained line
+cache, vector ops and the x8 mode in some rows, and with response
+backpressure in every row. Every 75 to 225 cycles (30 to 90 in
 ``admit_rand_switch``) one of the writes below lands in traffic, and the
 reference model and the checks of section 12.1 run throughout. Each run
-must show at least one admission checked against limits in force, one
-fenced request, one class write deferred by a count above zero and, with
-the upstream in queue order, one request held in the input register.
+must show at least one admission checked against limits in force and one
+class write deferred by a count above zero. A run whose upstream keeps
+queue order must also show a fenced request and a request held in the input
+register. An upstream that follows the vector presents no fenced requester.
+
+The writes are listed below.
 
 .. list-table:: Register writes of the random admission tests
    :header-rows: 1
@@ -2052,11 +2058,46 @@ the upstream in queue order, one request held in the input register.
        LINES 1 to 4 or 1 to 48, each at its largest value in one draw of
        ten. One write in five sets REQ or CLASS to 0 instead
    * - 30%
-     - One ADMIT_CLASSn register, random
+     - One ADMIT_CLASSn register, random. Half of them hold a requester
+       with requests outstanding, when there is one
    * - 10%
-     - ENABLE inverted
+     - ENABLE cleared, and set again 75 to 300 cycles later
    * - 10%
      - YIELD_OPS 0 to 127
    * - 10%
      - With ``+FOLLOW=2`` the upstream switches between queue order and
        following the vector, otherwise another limit write
+
+The rows of the random admission tests are listed below. Each has a fixed
+seed in its list line, and every row runs with ``amo_rsp_ready`` high in 85%
+of cycles unless stated.
+
+.. list-table:: Rows of the random admission tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Setting
+   * - ``admit_rand``
+     - Folding, upstream in queue order
+   * - ``admit_rand_follow``
+     - Folding, upstream following the vector
+   * - ``admit_rand_switch``
+     - Folding, upstream switching, writes every 30 to 90 cycles
+   * - ``admit_rand_few``
+     - Folding, upstream switching, requesters 0 to 5
+   * - ``admit_rand_bp``
+     - Folding, upstream switching, ``amo_rsp_ready`` high in 40% of cycles
+   * - ``admit_rand_strict``, ``admit_rand_strict_follow``
+     - Strict, upstream in queue order and following the vector
+   * - ``admit_rand_retain``, ``admit_rand_retain_strict``
+     - Retained line cache on, folding with the upstream switching, and
+       strict in queue order
+   * - ``admit_rand_vec``, ``admit_rand_vec_strict``
+     - 30% of the atomics vector ops, folding with the upstream switching,
+       and strict in queue order
+   * - ``admit_rand_x8``
+     - MODE.ECC_X8 set, folding, upstream switching
+   * - ``admit_rand_x8_vec_retain``
+     - MODE.ECC_X8 set, retained line cache on, 20% vector ops, folding,
+       upstream switching
