@@ -342,7 +342,12 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
   for (int s = 0; s < aggressor_sources; s++) admit_class(AGGRESSOR_FIRST + s, AGGRESSOR_CLASS);
   case (kind)
     AGGR_VECTOR: admit_limit(AGGRESSOR_CLASS, 32, 112);
-    AGGR_MISSES: admit_limit(AGGRESSOR_CLASS, ADMIT_LIMIT_MAX, ADMIT_LIMIT_MAX, 32);
+    AGGR_MISSES: begin
+      // The victims' LINES makes the sum 56, below which misses alone
+      // leave 8 buffers free. Their 16 lines per pipeline never reach it.
+      admit_limit(AGGRESSOR_CLASS, ADMIT_LIMIT_MAX, ADMIT_LIMIT_MAX, 32);
+      admit_limit(VICTIM_CLASS, ADMIT_LIMIT_MAX, ADMIT_LIMIT_MAX, 24);
+    end
     default:     admit_limit(AGGRESSOR_CLASS, 32);
   endcase
   admit_ctrl(enable, yield_ops);
@@ -648,6 +653,10 @@ task automatic t_admit_rand();
   run_random(n_ops, p, pct_read, pct_write);
   admit_rand_done = 1;
   while (admit_rand_writer_on) @(cycle_done);
+
+  // A following upstream would keep a fenced requester's requests forever,
+  // so the rest go in queue order and are answered DECERR
+  amo_follow_admit = 0;
 
   $display("MEASURED admission register writes in traffic: limits %0d (%0d fencing), class table %0d, ENABLE %0d, YIELD_OPS %0d, upstream switches %0d, requests passed over by the upstream %0d",
            n_rand_limit_writes, n_rand_fences, n_rand_class_writes, n_rand_enable_writes,
