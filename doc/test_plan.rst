@@ -2101,3 +2101,72 @@ of cycles unless stated.
    * - ``admit_rand_x8_vec_retain``
      - MODE.ECC_X8 set, retained line cache on, 20% vector ops, folding,
        upstream switching
+
+12.6 Figures measured
+---------------------
+
+The figures below were printed by the tests named, each run with
+``make test TESTS=<test>`` at the seed of its list line, on the RTL of this
+revision. The targets are those of the Interface Specification, section
+17.12.
+
+.. list-table:: Figures of the admission limits
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - Worst victim latency from presentation, aggressor at its REQ limit
+       of 32 binary64 FADDs on one hot line of pipeline 0
+     - 16 cycles
+     - 10 cycles, the aggressor at 32 in 719 of 1,045 cycles
+     - ``admit_victims_fadd``
+   * - The same with ENABLE clear, the aggressor at up to 516 outstanding
+     - None
+     - 15 cycles
+     - ``admit_victims_fadd_off``
+   * - Worst victim latency from presentation, aggressor VFADD32 ops
+       holding the 96 entries of pipeline 0
+     - 16 cycles
+     - 9 cycles, 96 entries with a vector op waiting in 639 of 1,018
+       cycles
+     - ``admit_victims_vector``
+   * - Worst victim latency from presentation, aggressor missing on
+       distinct lines at LINES 32
+     - 16 cycles
+     - 20 cycles, 5 of 384 above 16 (missed, known issue)
+     - ``admit_victims_misses``
+   * - Victim lines written back early in that run
+     - 0
+     - 1, 9 cycles after its last request (missed, known issue)
+     - ``admit_victims_misses``
+   * - Worst victim latency from presentation, aggressor on four hot lines
+       of pipeline 0, YIELD_OPS 1
+     - 64 cycles
+     - 27 cycles
+     - ``admit_victims_yield``
+   * - Worst victim response against the bound of section 17.7 in that run
+     - 0 cycles or less
+     - 0 cycles inside
+     - ``admit_victims_yield``
+   * - The same at YIELD_OPS 64
+     - None
+     - 466 cycles, 2 cycles inside the bound
+     - ``admit_victims_yield_reset``
+
+In ``admit_victims_misses`` the victim line was written back while at most
+35 aggressor lines of its pipeline lay between acceptance and write
+command, so with the 16 victim lines fewer than 64 buffers can have been
+held. The slowest victims were accepted 2 cycles after their presentation
+and answered 18 cycles after acceptance, in both pipelines.
+
+Every test of ``admitmeas.list`` passed, and the two lines of
+``meas_vec_rmw`` failed as in their own list. Each printed the figure of
+the tables of the README with ENABLE clear, except the strict total of
+``meas_modes``, 14,021 cycles against 14,025. The same test run with ENABLE
+clear on this revision also printed 14,021 cycles, so the change does not
+come from ENABLE. ``meas_vec_contexts`` retired 119 ops in 119 cycles,
+1.00 per cycle, against 120 in 120 in its own figure, and was not run with
+ENABLE clear on this revision.
