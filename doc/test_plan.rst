@@ -2158,8 +2158,8 @@ revision. The targets are those of the Interface Specification, section
 
 In ``admit_victims_misses`` the victim line was written back while at most
 35 aggressor lines of its pipeline lay between acceptance and write
-command, so with the 16 victim lines fewer than 64 buffers can have been
-held. The slowest victims were accepted 2 cycles after their presentation
+command. With the 16 victim lines that leaves at least 13 of the 64 buffers
+free, if a line frees its buffer no later than its write command. The slowest victims were accepted 2 cycles after their presentation
 and answered 18 cycles after acceptance, in both pipelines.
 
 Every test of ``admitmeas.list`` passed, and the two lines of
