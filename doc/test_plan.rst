@@ -2056,7 +2056,8 @@ The writes are listed below.
    * - 40%
      - One class's limits: REQ 1 to 4 or 1 to 48, CLASS 1 to 8 or 1 to 160,
        LINES 1 to 4 or 1 to 48, each at its largest value in one draw of
-       ten. One write in five sets REQ or CLASS to 0 instead
+       ten. One write in five at random, and the third of every five, sets
+       REQ or CLASS to 0 instead
    * - 30%
      - One ADMIT_CLASSn register, random. Half of them hold a requester
        with requests outstanding, when there is one

@@ -547,12 +547,13 @@ function automatic int admit_draw(int low, int high, int largest);
 endfunction
 
 // LINES is never drawn 0, which would hold a class's misses until the next
-// write of its limits and could outlast the traffic
+// write of its limits and could outlast the traffic. The third of every five
+// limit writes fences, so that a short run fences too.
 task automatic admit_rand_limit(int c, int fence_pct);
   int req = admit_draw(4, 48, ADMIT_LIMIT_MAX);
   int cls = admit_draw(8, 160, ADMIT_LIMIT_MAX);
   int lines = admit_draw(4, 48, ADMIT_LINES_MAX);
-  if (roll(fence_pct)) begin
+  if (roll(fence_pct) || (fence_pct > 0 && n_rand_limit_writes % 5 == 2)) begin
     if ($urandom_range(0, 1)) req = 0;
     else cls = 0;
     n_rand_fences++;
