@@ -204,6 +204,7 @@ endtask
 `SND_TEST("admit_lines",          t_admit_lines())
 `SND_TEST("admit_rsp_backpressure", t_admit_rsp_backpressure())
 `SND_TEST("admit_reset_waiting",  t_admit_reset_waiting())
+`SND_TEST("reread_wb",            t_reread())
 
 `include "tb_tests_admit_meas.svh"
 `SND_TEST("admit_victims_fadd",  t_admit_victims(AGGR_FADD, 1, 64))
