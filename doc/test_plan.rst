@@ -2279,46 +2279,49 @@ revision. The targets are those of the Interface Specification, section
    * - Worst victim latency from presentation, aggressor at its REQ limit
        of 32 binary64 FADDs on one hot line of pipeline 0
      - 16 cycles
-     - 10 cycles, the aggressor at 32 in 719 of 1,045 cycles
+     - 7 cycles, the aggressor at 32 in 693 of 1,012 cycles
      - ``admit_victims_fadd``
    * - The same with ENABLE clear, the aggressor at up to 516 outstanding
      - None
-     - 15 cycles
+     - 16 cycles
      - ``admit_victims_fadd_off``
    * - Worst victim latency from presentation, aggressor VFADD32 ops
        holding the 96 entries of pipeline 0
      - 16 cycles
-     - 9 cycles, 96 entries with a vector op waiting in 639 of 1,018
+     - 10 cycles, 96 entries with a vector op waiting in 624 of 1,002
        cycles
      - ``admit_victims_vector``
    * - Worst victim latency from presentation, aggressor missing on
        distinct lines at LINES 32
      - 16 cycles
-     - 20 cycles, 5 of 384 above 16 (missed, known issue)
+     - 130 cycles, 1 of 384 above 16 (missed, known issue)
      - ``admit_victims_misses``
    * - Victim lines written back early in that run
      - 0
-     - 1, 9 cycles after its last request (missed, known issue)
+     - 0 in this run, 1 in an earlier run (known issue)
      - ``admit_victims_misses``
    * - Worst victim latency from presentation, aggressor on four hot lines
        of pipeline 0, YIELD_OPS 1
      - 64 cycles
-     - 27 cycles
+     - 26 cycles
      - ``admit_victims_yield``
    * - Worst victim response against the bound of section 17.7 in that run
      - 0 cycles or less
-     - 0 cycles inside
+     - 1 cycle inside
      - ``admit_victims_yield``
    * - The same at YIELD_OPS 64
      - None
-     - 466 cycles, 2 cycles inside the bound
+     - 790 cycles, 2 cycles inside the bound
      - ``admit_victims_yield_reset``
 
-In ``admit_victims_misses`` the victim line was written back while at most
-35 aggressor lines of its pipeline lay between acceptance and write
+In an earlier run of ``admit_victims_misses``, on the RTL before the last
+change of the replay contexts, victims were answered in up to 20 cycles and
+one victim line was written back 9 cycles after its last request, while at
+most 35 aggressor lines of its pipeline lay between acceptance and write
 command. With the 16 victim lines that leaves at least 13 of the 64 buffers
-free, if a line frees its buffer no later than its write command. The slowest victims were accepted 2 cycles after their presentation
-and answered 18 cycles after acceptance, in both pipelines.
+free, if a line frees its buffer no later than its write command. In the
+run above one victim atomic of pipeline 1 took 130 cycles, the time of a
+miss, and no write command of a victim line was seen in the window.
 
 Every test of ``admitmeas.list`` passed, and the two lines of
 ``meas_vec_rmw`` failed as in their own list. Each printed the figure of
