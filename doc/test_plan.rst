@@ -2119,6 +2119,219 @@ the earlier sections, 22 of the top list (``smoke_read``, ``smoke_amo``,
 were run with the checks of section 12.1 on the same RTL and passed. The
 other lists were not run for this section.
 
+12.5 Figures and random tests
+-----------------------------
+
+The figures of the Interface Specification, section 17.12, are measured by
+the tests of ``dv/lists/admit_meas.list``. In each of them 16 victims
+(requesters 96 to 111, class 2) send integer atomics of random op, size and
+offset to two lines each, one in each pipeline, one atomic at a time with
+gaps of 16 to 48 cycles, about 0.4 atomics per cycle together. Every victim
+line is made idle and dirty in its buffer by a first add. The victims then
+run on while the aggressor (requester 8, or 8 to 11, class 1) starts and
+settles, which keeps their lines in use. The aggressor keeps 8 requests
+queued at the upstream, which follows the admit vector. AXI is idle,
+``amo_rsp_ready`` is high, R is 120 cycles, W is 60 cycles and the
+scheduler grants 64 read and 64 write credits per subchannel. The victim atomics presented
+after the aggressor has settled, 384 or a few more, are timed from the
+first cycle on ``amo_req_valid`` to ``amo_rsp_valid``, and the worst is
+printed as a ``figure:`` line.
+
+The tests of the figures are listed below.
+
+.. list-table:: Tests of the admission figures
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - Case and check
+     - Target
+   * - ``admit_victims_fadd``
+     - Aggressor at its REQ limit of 32 with binary64 FADDs to one word of a
+       hot line of pipeline 0. The aggressor's count must be 32 in at least
+       half of the cycles of the measurement
+     - 16 cycles
+   * - ``admit_victims_fadd_off``
+     - The same with ENABLE clear, for comparison. It passes whatever it
+       prints
+     - None
+   * - ``admit_victims_vector``
+     - Four aggressor requesters at REQ 32 and CLASS 112 with VFADD32 ops to
+       one hot line of pipeline 0. The store entries held by vector ops,
+       read from the vector store checker of pipeline 0, must be at 96 with
+       a vector op admitted and waiting in at least half of the cycles
+     - 16 cycles
+   * - ``admit_victims_misses``
+     - Aggressor at LINES 32 adding to distinct lines that miss, in both
+       pipelines, WB_DELAY 400. A write command of a victim line within 400
+       cycles of the line's last acceptance fails the test as an early
+       write-back
+     - 16 cycles, no victim line written back early
+   * - ``admit_victims_yield``
+     - Aggressor at REQ 32 with binary64 FADDs to one word of each of four
+       hot lines of pipeline 0, YIELD_OPS 1. Each victim response is also
+       checked against the bound of section 17.7 with s = 2, taking every
+       line of the pipeline with an op accepted and not answered, beyond
+       the four in contexts, as waiting ahead
+     - 64 cycles and the bound of section 17.7
+   * - ``admit_victims_yield_reset``
+     - The same at YIELD_OPS 64, for comparison. It passes whatever it
+       prints
+     - None
+
+``dv/lists/admitmeas.list`` runs the measuring tests of the top-level,
+cache, vector and x8 lists again with ``+ADMIT_ENABLE=1``, which sets
+ADMIT_CTRL.ENABLE at the reset values of the limits before the test starts
+and again after each reset that the test applies. They must print the
+figures of their own lines, apart from the cycles of the register write at
+their start. The write after a test's reset runs beside the test, so up to
+two cycles of its traffic may meet ENABLE still clear. The two lines of
+``meas_vec_rmw`` keep the known issue of their own list. The pipeline unit
+tests of the rates are not rerun, because their testbench drives the
+admission settings at the ports of ``snd_pipe``.
+
+The random tests of ``admit_meas.list`` draw requesters 0 to 255 (0 to 5 in
+``admit_rand_few``) over a random class table, with ENABLE set and random
+limits at the start, in folding and strict mode, with the retained line
+cache, vector ops and the x8 mode in some rows, and with response
+backpressure in every row. Every 75 to 225 cycles (30 to 90 in
+``admit_rand_switch``) one of the writes below lands in traffic, and the
+reference model and the checks of section 12.1 run throughout. Each run
+must show at least one admission checked against limits in force and one
+class write deferred by a count above zero. A run whose upstream keeps
+queue order must also show a fenced request and a request held in the input
+register. An upstream that follows the vector presents no fenced requester.
+
+The writes are listed below.
+
+.. list-table:: Register writes of the random admission tests
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Share
+     - Write
+   * - 40%
+     - One class's limits: REQ 1 to 4 or 1 to 48, CLASS 1 to 8 or 1 to 160,
+       LINES 1 to 4 or 1 to 48, each at its largest value in one draw of
+       ten. One write in five at random, and the third of every five, sets
+       REQ or CLASS to 0 instead
+   * - 30%
+     - One ADMIT_CLASSn register, random. Half of them hold a requester
+       with requests outstanding, when there is one
+   * - 10%
+     - ENABLE cleared, and set again 75 to 300 cycles later
+   * - 10%
+     - YIELD_OPS 0 to 127
+   * - 10%
+     - With ``+FOLLOW=2`` the upstream switches between queue order and
+       following the vector, otherwise another limit write
+
+The rows of the random admission tests are listed below. Each has a fixed
+seed in its list line, and every row runs with ``amo_rsp_ready`` high in 85%
+of cycles unless stated.
+
+.. list-table:: Rows of the random admission tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Setting
+   * - ``admit_rand``
+     - Folding, upstream in queue order
+   * - ``admit_rand_follow``
+     - Folding, upstream following the vector
+   * - ``admit_rand_switch``
+     - Folding, upstream switching, writes every 30 to 90 cycles
+   * - ``admit_rand_few``
+     - Folding, upstream switching, requesters 0 to 5
+   * - ``admit_rand_bp``
+     - Folding, upstream switching, ``amo_rsp_ready`` high in 40% of cycles
+   * - ``admit_rand_strict``, ``admit_rand_strict_follow``
+     - Strict, upstream in queue order and following the vector
+   * - ``admit_rand_retain``, ``admit_rand_retain_strict``
+     - Retained line cache on, folding with the upstream switching, and
+       strict in queue order
+   * - ``admit_rand_vec``, ``admit_rand_vec_strict``
+     - 30% of the atomics vector ops, folding with the upstream switching,
+       and strict in queue order
+   * - ``admit_rand_x8``
+     - MODE.ECC_X8 set, folding, upstream switching
+   * - ``admit_rand_x8_vec_retain``
+     - MODE.ECC_X8 set, retained line cache on, 20% vector ops, folding,
+       upstream switching
+
+12.6 Figures measured
+---------------------
+
+The figures below were printed by the tests named, each run with
+``make test TESTS=<test>`` at the seed of its list line, on the RTL of this
+revision. The targets are those of the Interface Specification, section
+17.12.
+
+.. list-table:: Figures of the admission limits
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - Worst victim latency from presentation, aggressor at its REQ limit
+       of 32 binary64 FADDs on one hot line of pipeline 0
+     - 16 cycles
+     - 7 cycles, the aggressor at 32 in 693 of 1,012 cycles
+     - ``admit_victims_fadd``
+   * - The same with ENABLE clear, the aggressor at up to 516 outstanding
+     - None
+     - 16 cycles
+     - ``admit_victims_fadd_off``
+   * - Worst victim latency from presentation, aggressor VFADD32 ops
+       holding the 96 entries of pipeline 0
+     - 16 cycles
+     - 10 cycles, 96 entries with a vector op waiting in 624 of 1,002
+       cycles
+     - ``admit_victims_vector``
+   * - Worst victim latency from presentation, aggressor missing on
+       distinct lines at LINES 32
+     - 16 cycles
+     - 130 cycles, 1 of 384 above 16 (missed, known issue)
+     - ``admit_victims_misses``
+   * - Victim lines written back early in that run
+     - 0
+     - 0 in this run, 1 in an earlier run (known issue)
+     - ``admit_victims_misses``
+   * - Worst victim latency from presentation, aggressor on four hot lines
+       of pipeline 0, YIELD_OPS 1
+     - 64 cycles
+     - 26 cycles
+     - ``admit_victims_yield``
+   * - Worst victim response against the bound of section 17.7 in that run
+     - 0 cycles or less
+     - 1 cycle inside
+     - ``admit_victims_yield``
+   * - The same at YIELD_OPS 64
+     - None
+     - 790 cycles, 2 cycles inside the bound
+     - ``admit_victims_yield_reset``
+
+In an earlier run of ``admit_victims_misses``, on the RTL before the last
+change of the replay contexts, victims were answered in up to 20 cycles and
+one victim line was written back 9 cycles after its last request, while at
+most 35 aggressor lines of its pipeline lay between acceptance and write
+command. With the 16 victim lines that leaves at least 13 of the 64 buffers
+free, if a line frees its buffer no later than its write command. In the
+run above one victim atomic of pipeline 1 took 130 cycles, the time of a
+miss, and no write command of a victim line was seen in the window.
+
+Every test of ``admitmeas.list`` passed, and the two lines of
+``meas_vec_rmw`` failed as in their own list. Each printed the figure of
+the tables of the README with ENABLE clear, except the strict total of
+``meas_modes``, 14,021 cycles against 14,025. The same test run with ENABLE
+clear on this revision also printed 14,021 cycles, so the change does not
+come from ENABLE. ``meas_vec_contexts`` retired 119 ops in 119 cycles,
+1.00 per cycle, against 120 in 120 in its own figure, and was not run with
+ENABLE clear on this revision.
+
 13 Admission Unit Test
 ======================
 
