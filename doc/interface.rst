@@ -2529,8 +2529,9 @@ ends at its next op boundary. YIELD_OPS acts whether or not ENABLE is set.
 With Y the value in force, the bounds of section 12.2 become the following.
 Each group of four waiting lines ahead of a READY line adds at most
 Y·max(4s, 6) + 8 cycles to T, and a line that yields with ops still queued
-adds the same for each further Y of its ops. At the reset value 64 this is
-the bound of release 1.3 for integer ops. A small value shortens the wait of
+adds the same for each further Y of its ops. The term max(4s, 6) is the
+issue period of one of four busy contexts, 6 when their ops are dependent FP
+adds and the response channel is not shared. A small value shortens the wait of
 a line for a context and lowers the rate of a hot line, whose ops then share
 the contexts with every waiting line.
 
