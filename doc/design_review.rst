@@ -934,3 +934,104 @@ at the ports. The write-back row of the Interface Specification, section
        bound and on a copy of the RTL with a deliberate one-cycle delay of
        the completion.
      - Passes
+
+12 Review of the Admission Limits
+=================================
+
+The plan of the requester admission limits was reviewed by one reviewer who
+had only the requirements and the whole plan. Each finding below was shown
+with a concrete failing case, and the plan was changed as the fix column
+says. Section numbers refer to the Interface Specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 7 24 25 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - AL-1
+     - Class 3 has a limit of 0. In cycle t software moves requester 5 into
+       class 3. Its admit bit was registered in t-1 and is high, so the
+       upstream presents a request, which the port then checks against
+       class 3 and holds in its input register forever, stopping every
+       atomic. An upstream that ignores the vector and presents a fenced
+       requester hangs the channel the same way.
+     - high
+     - The admit bit is captured at the handshake, and a request taken with
+       it high is admitted with no further check. A request of a fenced
+       requester or class is answered DECERR and not counted. A class write
+       takes effect for a requester only when it has nothing outstanding
+       (sections 17.2 and 17.4).
+     - ``admit_al1``: class and limit writes every second cycle around
+       presentations with requests outstanding, requester 5 moved into a
+       fenced class, an upstream that ignores the vector. ``admit_fenced``,
+       ``admit_class_writes``, ``admit_limit_writes`` and the random
+       ``admit_rand*`` rows with limit and class writes. Unit tests
+       ``admit_class_defer`` and ``admit_fence``. Protocol model run
+       ``cycle_admit``, whose old rule (a class write at once) reorders a
+       requester.
+     - Passes. ``admit_al1``: 75 admitted at once, 10 after a wait, 68
+       fenced at the handshake and 4 while held, 156 class writes deferred
+   * - AL-2
+     - Three requesters of one class send 96 ADDs to distinct missing lines
+       of pipeline 0. The 64 buffers fill, the head of the one atomic intake
+       waits for a buffer, the intake and the input register fill, and a
+       victim of another class waits over 200 cycles against a budget of
+       16. Queued AXI writes filling the store hold a vector op the same
+       way below the vector limit.
+     - high
+     - One atomic intake per class per pipeline, taken round-robin, a
+       refused class left out, the intake room in the admit bit, and the
+       LINES limit on the tracker entries of a class (sections 17.5 and
+       17.6).
+     - ``admit_al2`` and ``admit_lines`` (functional), ``admit_victims_misses``
+       (the figure), ``admit_victims_vector``, the pipe tests
+       ``pipe_class_lines``, ``pipe_lines_release`` and ``pipe_class_vec``,
+       and the protocol model runs ``msg_admit``, ``msg_admit_lines`` and
+       ``cycle_admit_lines``, whose old rule (one shared intake) fails the
+       isolation check.
+     - Partly passes. The victims of vector ops at the store limit answer
+       within 10 cycles and ``admit_al2`` within 6. At the LINES limit of 32
+       one victim of 384 took 130 cycles, because a burst of the
+       aggressor's fills waits READY ahead of the victim's line
+       (``admit_victims_misses`` and ``pipe_class_lines``, known issues)
+   * - AL-3
+     - An aggressor at its limit keeps 8 FADDs queued on each of four lines
+       of pipeline 0, which hold all four contexts. A victim's READY line
+       waits until a context has issued 64 ops, about 256 cycles.
+     - high
+     - The yield count becomes ADMIT_CTRL.YIELD_OPS, reset 64, smallest
+       legal value 1, and the bounds are restated with it (section 17.7).
+     - ``admit_al3`` and ``admit_victims_yield``, the pipe tests
+       ``pipe_yield_*``, ``pipe_hot_yield1`` and ``pipe_fold_yield1``.
+     - Passes. ``admit_victims_yield``: victims within 26 cycles of
+       presentation at YIELD_OPS 1, against 64 and the section 17.7 bound,
+       and 790 cycles at 64
+   * - AL-4
+     - The plan's check that a count is never above its limit while enabled
+       fails whenever software lowers a limit below a count, enables the
+       limits with counts above them, or moves a requester to a lower limit,
+       all of which the plan allows.
+     - medium
+     - The check is the admission rule: an admission raises only counts
+       below the limits in force at its handshake, and a count above its
+       limit never rises (sections 17.9 and 17.12).
+     - Assertions of ``snd_admit_chk`` and the testbench's count check in
+       every top-level test, ``admit_al4``, ``admit_limit_writes``,
+       ``admit_enable_toggle``, the unit test ``admit_lower`` and the
+       bounded proof of ``snd_admit``.
+     - Passes. ``admit_al4``: 740 held cycles, no admission above a limit
+   * - AL-5
+     - The admit vector is held low in reset and is still low in the first
+       cycle after it, while the limits are off and the port accepts, so it
+       disagrees with the rule and an upstream that follows it cannot make
+       the first-cycle access.
+     - low
+     - The vector's flops reset to all ones (sections 17.3 and 17.10).
+     - ``admit_al5`` and ``admit_reset_waiting``, the unit test
+       ``admit_random_reset``.
+     - Passes. ``admit_al5``: presented in cycle 0, taken in cycle 1

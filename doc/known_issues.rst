@@ -7,14 +7,15 @@ Soundings-AMO Known Issues
 ==========================
 
 Every feature of the Interface Specification is built and wired into
-``snd_top``, the ECC mode for x8 RDIMMs included, and every test of ``make
-test`` passes except the lines marked as known issues in section 4, which
-run and do not count. The issues below are open.
+``snd_top``, the requester admission limits included, and every test of
+``make test`` passes except the lines marked as known issues in sections 4
+and 6, which run and do not count. The issues below are open.
 
 1 Missed Targets
 ================
 
-One figure of the vector reduce ops is missed (below). The whole engine
+One figure of the vector reduce ops and one of the admission limits are
+missed (below and section 6.1). The whole engine
 with the ECC mode for x8 RDIMMs meets 320 MHz at the ASAP7 slow corner with
 5 ps to spare by the estimate of synthesis (``make synth``). The estimate
 of one path has moved by 20 ps to 25 ps between runs of equal logic, so a
@@ -58,8 +59,9 @@ and Timing document, sections 4.2 and 5.
 ==============================
 
 The checks below have not been run, or cover less than the whole design.
-The synthesis, layout, equivalence and gate-level runs named were made on
-the RTL of this revision.
+The layout, equivalence and gate-level runs named were made on the RTL of
+release 1.3. None of them has been run on the RTL of this revision, which
+adds the requester admission limits (section 6.2).
 
 .. list-table::
    :header-rows: 1
@@ -72,7 +74,7 @@ the RTL of this revision.
        entries, 32 buffers, 64 pool slots, 16 store entries of which
        vector ops may hold 12, 16 reorder slots, 32 write-pending slots,
        16-line retained line caches, 16-lane vector adders), not at full
-       size. Its run on this revision passed: every net routed, no router
+       size. Its run on release 1.3 passed: every net routed, no router
        DRC violation, setup and hold met at WC and BC, with 222.1 ps and
        46.0 ps at WC, and no pin above the slew or capacitance limit at
        either corner (Synthesis and Timing, section 6.4).
@@ -85,14 +87,14 @@ the RTL of this revision.
        routing hold no entry in that run.
    * - Equivalence of the routed netlist
      - ``make equiv`` proved the routed netlist (in 1,995 s) and the
-       synthesized netlist (in 566 s) of the reduced engine of this
-       revision equal to the RTL at the same sizes, and the routed netlist
+       synthesized netlist (in 566 s) of the reduced engine of release
+       1.3 equal to the RTL at the same sizes, and the routed netlist
        equal to the synthesized one register by register (in 18 s). The
        engine at full size, power connections and timing are not covered
        (Synthesis and Timing, section 7).
    * - Gate-level simulation
      - ``make synth gate`` passed all 8 tests of the gate list on the
-       643,124-cell netlist of this revision: reset from an unknown state
+       643,124-cell netlist of release 1.3: reset from an unknown state
        with idle and with unknown payload inputs, ``rand_mixed``,
        ``err_correctable`` and ``reset_mid`` of the top-level list,
        ``vec_smoke`` and a shortened ``vec_rand_shared`` of the vector
@@ -505,3 +507,105 @@ The checks below cover less than the plan of the x8 mode asks for.
        its offset. No copy of the design with a planted fault was run
        against the top-level x8 tests. The mutant rows M72 to M79 of the
        new lines are killed by the unit tests.
+
+6 Requester Admission Limits
+============================
+
+6.1 Missed target and failing tests
+-----------------------------------
+
+The tests below are marked as known issues in their lists. They run in
+every ``make test`` and do not count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - State
+   * - ``admit_victims_misses``: victims within 16 cycles of presentation
+       beside an aggressor missing on distinct lines at LINES 32
+       (Interface Specification, section 17.12)
+     - Missed. Worst victim 130 cycles, 1 of 384 above 16, and no victim
+       line written back early in that run. The aggressor's fills come
+       back in a burst, those that find no free context wait READY, and the
+       READY lines are loaded into the contexts in entry order whatever
+       their class, so a victim's buffered line waits behind them. The
+       pipe test ``pipe_class_lines`` shows the same, 25 cycles after
+       acceptance against 14. One attempt was made: loading READY lines
+       round-robin by class brought the pipe test's victims within 8 cycles
+       except those of one line, which was written back at a context end
+       that found no free buffer in its bank and then waited 309 cycles
+       for its re-read. That change also broke the entry table's proof
+       and assertion that every READY entry is loaded within 128 cycles,
+       so it was not taken into this revision. No second attempt has been
+       made.
+   * - ``pipe_hot_retain2_yield1``
+     - With YIELD_OPS below RETAIN_CTRL.MIN_OPS, a context turn cut short by
+       a waiting line never counts as hot, so hot lines are seldom retained
+       (19 hits against 123 at YIELD_OPS 64 on the same seed). The
+       specification does not yet say which of the two settings wins.
+   * - ``admit_rand_retain_strict``
+     - The row checks that its stimulus fences at least one request, and
+       at its seed no request met a fenced class. No reference model or
+       admission check failed. The stimulus needs stronger fencing.
+
+6.2 Checks not run or partly run
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - State
+   * - Layout, equivalence and gate-level simulation
+     - ``make pnr``, ``make equiv`` and ``make synth gate`` have not been
+       run on this revision. The gate-level testbench does not yet drive
+       ``amo_req_src`` or read ``amo_req_admit``, so it has no gate test
+       with the limits on.
+   * - Proof of the admission unit
+     - ``dv/formal/snd_admit.sby`` proves its 13 properties to a depth of
+       10 cycles at 4 requesters, 3-bit counts and 2 places per class. Two
+       unbounded attempts stopped at 900 s with 4 of 13 proved.
+   * - Mutants of the tenth draw
+     - M80, M81, M82, M84 (class entry counts at fills and write
+       completions) and M86 (the reset value of the held requester number)
+       survive ``pipe_class_random`` and ``amo_port_random`` and are listed
+       as open in the Mutant Table. The class count paths of M80 to M84 may
+       not be reachable by an entry that an atomic allocated, and no proof
+       of that is written.
+   * - Protocol models
+     - The five new runs passed, four of them only with a limit of 1,800 s
+       on a loaded machine, so ``make model`` with its 300 s limit can stop
+       them. The models leave out fenced classes and DECERR, writes of the
+       limits and of ENABLE, the second pipeline, YIELD_OPS other than 1,
+       reset, more than two classes and intakes of more than one place. The
+       other earlier runs were not run again (Protocol Models document).
+   * - Cover points inferred at the ports
+     - ``c_admit_lines_refused`` and ``c_admit_yield`` are taken from port
+       and pipe signals, so a class short of another resource counts as a
+       LINES refusal. The wait of a held fenced or illegal request for the
+       DECERR queue was never seen.
+
+6.3 Limits and weak points
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Limit
+     - Reason
+   * - READY lines of all classes share the context load
+     - The limits keep one class's misses from holding another class's
+       requests at the port, the intakes and the tracker, but a burst of
+       fills of one class that finds no free context still waits READY in
+       entry order ahead of another class's buffered lines (section 6.1).
+   * - YIELD_OPS lowered in mid-turn
+     - The contexts count the ops they take, so after a lowering up to 3
+       ops already fetched into a context still issue before its turn ends.
+   * - File sizes
+     - ``snd_regs.v`` holds about 626 lines of logic, ``snd_pipe.v``,
+       ``snd_hazard_tracker.v`` and ``snd_entry_table.v`` more, past the
+       600 lines at which a unit is split. None was split in this revision.
