@@ -1444,7 +1444,7 @@ pipeline unless noted.
      - Write: fills (first), immediate merges, saves. Read: fill merges
        (first), context loads, write-backs of idle lines.
    * - Pool payload
-     - 512 x 288 bits
+     - 512 x 299 bits
      - 20 macros of 128 x 64 (4 deep, 5 wide)
      - Write: enqueue. Read: queue walk.
    * - Write data store
