@@ -2547,7 +2547,8 @@ acceptance between its four sources and the classes, and DRAM bandwidth is
 the scheduler's, so a class at its limits still takes its share of both.
 Lines that wait READY for a context are loaded in entry order whatever
 their class, so a burst of fills of one class that finds every context busy
-can still delay a buffered line of another class (Known Issues).
+can still delay a buffered line of another class (Known Issues document,
+section 6.3).
 
 AXI traffic is not limited. The AXI channels carry no requester number, and
 a held AXI transfer would hold every transfer behind it on the channel,
