@@ -148,7 +148,7 @@ bitor-to-bitand     ``|``        ``&``
 xor-to-or           ``^``        ``|``
 ==================  ===========  ===========
 
-The table holds nine draws, listed below.
+The table holds ten draws, listed below.
 
 =====  ==========  =====================  =========================  ==========
 Draw   Rows        Seed                   Class                      Command
@@ -162,6 +162,7 @@ Draw   Rows        Seed                   Class                      Command
 7      M64 to M67  ``soundings-draw-7``   4 control, 0 data          ``draw_mutants.py --files rtl/pipe/snd_sched_if.v --lines dv/mutants/draw7.lines TABLE 4 soundings-draw-7 4``
 8      M68 to M71  ``soundings-draw-8``   4 control, 0 data          ``draw_mutants.py --lines dv/mutants/draw8.lines TABLE 4 soundings-draw-8 4``
 9      M72 to M79  ``soundings-draw-9``   4 control, 4 data          ``draw_mutants.py --lines dv/mutants/draw9.lines TABLE 8 soundings-draw-9``
+10     M80 to M87  ``soundings-draw-10``  4 control, 4 data          ``draw_mutants.py --lines dv/mutants/draw10.lines TABLE 8 soundings-draw-10``
 =====  ==========  =====================  =========================  ==========
 
 Three rows of the first draw had left the table (section 5), two control and
@@ -276,7 +277,21 @@ assignment, and its partial rows were removed from the table before any
 run. The script now takes the first ``=`` as the assignment, and the same
 seed drew the rows M72 to M79. The encoder, whose vector tests pass, was
 added to the files whose rows run, and the table was committed before any
-of the rows ran. The table now holds 76 rows, 42 control and 34 data.
+of the rows ran.
+
+The tenth draw was taken on the lines of the requester admission limits.
+``dv/mutants/draw10.lines`` holds the 991 lines that ``scripts/mutant_lines.py
+9347e1b HEAD`` lists in the admission unit, the atomic port, the response
+return, the registers, the entry table, the tracker, the pipeline, the
+sequencer, the contexts and the top level, of which 149 are candidates. The
+admission unit's rows name ``admit_random_1``, a unit test of its own. The
+rows drawn in the pipeline files name ``pipe_class_random`` instead of the
+default ``pipe_random_1``, which runs one class with the limits off, and
+their notes say so. Before the draw every row was relocated (``make
+mutants-relocate``): 30 had moved within their files and M15 had lost its
+line (section 5). The admission unit and the atomic port were added to the
+files whose rows run, and the table was committed before any of the rows
+ran. The table now holds 83 rows, 45 control and 38 data.
 
 3 Locating a Row
 ================
@@ -335,7 +350,8 @@ the RTL of this revision, with the retained line cache in both pipelines,
 those of M42 to M49 by the run of the fourth draw, those of M50 to M63
 by the run of the fifth and sixth draws, those of M64 to M67 by the run
 of the seventh draw, those of M68 to M71 by the run of the eighth and those
-of M72 to M79 by the run of the ninth, all described after the table.
+of M72 to M79 by the run of the ninth and those of M80 to M87 by the run of
+the tenth, all described after the table.
 Every row was located at its line in its named file, so none moved. File
 paths are relative to ``rtl/``, and runs of spaces in the old and new text are
 shown as one space. The table file holds the exact text, with the line
@@ -422,12 +438,6 @@ numbers, contexts and notes.
      - ``wire log_pop = cmd_log_pop && (log_level_q != {LEVEL_W{1'b0}});``
      - ``wire log_pop = cmd_log_pop && (log_level_q == {LEVEL_W{1'b0}});``
      - ``error_log_random``
-     - killed
-   * - M15
-     - ``pipe/snd_hazard_tracker.v``
-     - ``wire tk_go = req_valid && !tk_collide && (tk_hit || tk_free_any) && (!tk_need_buf || tk_alloc_req_ok) && tk_port_ok &&``
-     - ``wire tk_go = req_valid || !tk_collide && (tk_hit || tk_free_any) && (!tk_need_buf || tk_alloc_req_ok) && tk_port_ok &&``
-     - ``pipe_random_1``
      - killed
    * - M16
      - ``mgmt/snd_error_log.v``
@@ -807,6 +817,54 @@ numbers, contexts and notes.
      - ``single_dq = 1'b1;``
      - ``ecc_vectors_b2b``
      - killed
+   * - M80
+     - ``pipe/snd_entry_table.v``
+     - ``if (et_done_free_v[v] && ent_classed_q[v] && (ent_class_q[v] == k[CLASS_W-1:0])) begin``
+     - ``if (et_done_free_v[v] && ent_classed_q[v] && (ent_class_q[v] != k[CLASS_W-1:0])) begin``
+     - ``pipe_class_random``
+     - open
+   * - M81
+     - ``pipe/snd_entry_table.v``
+     - ``et_class_dec[k] = et_dec_free && ent_classed_q[dec_entry] && (ent_class_q[dec_entry] == k[CLASS_W-1:0]);``
+     - ``et_class_dec[k] = et_dec_free && ent_classed_q[dec_entry] && (ent_class_q[dec_entry] != k[CLASS_W-1:0]);``
+     - ``pipe_class_random``
+     - open
+   * - M82
+     - ``pipe/snd_entry_table.v``
+     - ``et_done_free_v[v] = et_done_hit_v[v] && (ent_len_q[v] == {QLEN_W{1'b0}});``
+     - ``et_done_free_v[v] = et_done_hit_v[v] && (ent_len_q[v] != {QLEN_W{1'b0}});``
+     - ``pipe_class_random``
+     - open
+   * - M83
+     - ``pipe/snd_hazard_tracker.v``
+     - ``tk_lines_full[k] = cfg_admit_enable &&``
+     - ``tk_lines_full[k] = cfg_admit_enable ||``
+     - ``pipe_class_random``
+     - killed
+   * - M84
+     - ``pipe/snd_entry_table.v``
+     - ``et_class_done[k] = 1'b1;``
+     - ``et_class_done[k] = 1'b0;``
+     - ``pipe_class_random``
+     - open
+   * - M85
+     - ``amo/snd_admit.v``
+     - ``admit_q <= 1'b1;``
+     - ``admit_q <= 1'b0;``
+     - ``admit_random_1``
+     - killed
+   * - M86
+     - ``amo/snd_amo_port.v``
+     - ``amp_hold_src_q <= {SRC_W{1'b0}};``
+     - ``amp_hold_src_q <= {SRC_W{1'b1}};``
+     - ``amo_port_random``
+     - open
+   * - M87
+     - ``pipe/snd_pipe.v``
+     - ``cl_index_next = cl_index_next | cls[CLASS_W-1:0];``
+     - ``cl_index_next = cl_index_next & cls[CLASS_W-1:0];``
+     - ``pipe_class_random``
+     - killed
 
 Of the 38 rows of the first three draws, 36 were killed by their test and 2
 survived and are proved equivalent (sections 6.2 and 6.3).
@@ -934,10 +992,22 @@ printed ``mutants: 12 killed, 1 proved equivalent, 0 open, 0 failed (none),
 0 not yet run, 629 s`` and exited 0. The other 17 rows mutate files that did
 not change and were not run again.
 
+The eight rows of the tenth draw were run on their own, after the table was
+committed, with ``make mutants MUTANTS='M80 M81 M82 M83 M84 M85 M86 M87'``.
+Three were killed: M83 (the LINES refusal with the limits off) by the cycle
+watchdog of ``pipe_class_random``, M85 (the admit bits reset low) by the
+checks of ``admit_random_1``, and M87 (the class pick index) by the checks
+of ``pipe_class_random``. M80, M81, M82 and M84, on the class entry counts
+at an entry freed by its fill or at its write completion, and M86, on the
+reset value of the held requester number, survived. The run printed
+``mutants: 3 killed, 0 proved equivalent, 0 waived, 0 open, 5 failed (M80
+M81 M82 M84 M86), 0 not yet run, 114 s`` and exited 1. The five survivors
+are listed as open in ``dv/mutants/open.txt`` (section 6.9).
+
 5 Rows That Left the Table
 ==========================
 
-Three rows of the first draw left the table because their line is gone.
+Three rows of the first draw and M15 left the table because their line is gone.
 They stay in the table file as comment lines with their reason, as listed
 below.
 
@@ -948,6 +1018,8 @@ M07   ``pipe/snd_rsp_queue.v``         File removed from the design
 M13   ``pipe/snd_rsp_queue.v``         File removed from the design
 M27   ``pipe/snd_hazard_tracker.v``    Statement rewritten for the
                                        write-pending table
+M15   ``pipe/snd_hazard_tracker.v``    Statement rewritten for the LINES
+                                       limit of the admission limits
 ====  ===============================  ======================================
 
 The split of ``snd_hazard_tracker.v`` into the tracker, the entry table
@@ -1438,6 +1510,22 @@ cut reads the faulted value. The forward cone of ``rt_end_ctx``, followed throug
 and stopped at ``rt_go`` and the encoder inputs, must hold no output port
 and no register other than ``rt_ctx_q``, else the proof stops.
 
+6.9 Survivors of the Tenth Draw
+-------------------------------
+
+M80, M81, M82 and M84 change how the class entry counts of the tracker are
+lowered when an entry is freed by its fill or at its write completion with
+an empty queue. An entry that an atomic allocated is never a lone read, and
+no run showed one freed at its write completion with an empty queue, so
+these paths may not be reachable with a class. ``pipe_class_random``, with
+four classes and LINES limits, passed with each of them, and its checker,
+which compares every class count with the live entries of the class in
+every cycle, did not fire. A proof that no classed entry takes these paths,
+or a test that reaches them, is not yet written. M86 changes the reset value
+of the requester number held in the port's input register, which is read
+only while the register holds a request, so it is likely equivalent. No
+proof is written yet. All five are listed as open.
+
 7 Waivers
 =========
 
@@ -1497,6 +1585,8 @@ The following limits are known.
   and 30 data. The ninth draw, on the x8 ECC mode, adds four of each, for
   42 control and 34 data. Of the 116 lines of the x8 mode only 19 are
   candidates, because most are ports, declarations and connections.
+* The tenth draw, on the admission limits, adds four of each after M15
+  left the table, for 45 control and 38 data.
 * M55 lies in a generate branch that no build elaborates, and is waived
   (section 7). A row drawn on such a branch can only be waived or read by
   hand, because the draw does not know which branches a build elaborates.
