@@ -16,8 +16,8 @@ and 6, which run and do not count. The issues below are open.
 
 One figure of the vector reduce ops and one of the admission limits are
 missed (below and section 6.1). The whole engine
-with the ECC mode for x8 RDIMMs meets 320 MHz at the ASAP7 slow corner with
-5 ps to spare by the estimate of synthesis (``make synth``). The estimate
+with the admission limits meets 320 MHz at the ASAP7 slow corner with
+6 ps to spare by the estimate of synthesis (``make synth``). The estimate
 of one path has moved by 20 ps to 25 ps between runs of equal logic, so a
 change elsewhere in the engine can make it miss. Release 1.2 met it with
 88 ps, and the run before its last change of the RTL missed it by 88 ps. The runs of
@@ -32,10 +32,11 @@ and Timing document, sections 4.2 and 5.
      - State
    * - 320 MHz for the whole engine at full size, by the estimate of
        synthesis at the ASAP7 slow corner
-     - Met with 5 ps to spare (``make synth`` on this revision, 643,124
-       cells), on a path of the source arbiter into a tracker entry that
-       the x8 mode does not touch. Release 1.2 met it with 88 ps, and
-       release 1.0 missed by 26 ps on the read pick.
+     - Met with 6 ps to spare (``make synth`` on this revision, 754,548
+       cells), on a path from a fill leaving the decoder into the op pool
+       that the admission limits do not touch. Release 1.3 met it with 5 ps,
+       release 1.2 with 88 ps, and release 1.0 missed by 26 ps on the read
+       pick.
    * - Each line buffer held at most 128 cycles from allocation to encoder
        capture, with one vector op per line at R = W = 120 (Interface
        Specification, section 15.6)
