@@ -9,6 +9,16 @@ replayed against one copy of the line instead of being nacked.
 The RTL is Verilog-2005 and runs on one clock, with a target of 320 MHz on
 ASAP7. The testbenches are SystemVerilog.
 
+This revision adds requester admission limits to release 1.3 and is not
+a release. Each atomic request now carries a requester number, software
+puts each of 256 requesters in one of four classes with limits on what the
+requester, the class and the misses of the class may hold, and a registered
+admit vector tells the upstream which requesters can send without waiting.
+Each pipeline keeps one atomic intake per class, so a class that waits for
+a resource no longer holds the others back. One of the four victim figures
+of the feature is missed, and the layout, equivalence and gate-level runs
+have not been made on this revision (Known issues).
+
 Release 1.3 is tagged `v1.3`. It adds an ECC mode for x8 RDIMMs to
 release 1.2: with `MODE.ECC_X8` set, the same codewords are decoded for
 five x8 devices per subchannel, single-DQ and single-nibble faults are
@@ -37,8 +47,8 @@ the estimate of synthesis, and named the tracker's signals in whole words.
         AXI4 slave              atomic request              APB4
             |                         |                       |
     +-------v--------+        +-------v-------+        +------v------+
-    |   axi_front    |        |   amo_port    |        |    regs     |---> irq
-    | bursts, reorder|        | decode, route |        +--+-------^--+
+    |   axi_front    |        |amo_port, admit|        |    regs     |---> irq
+    | bursts, reorder|        | limits, route |        +--+-------^--+
     +---+--------^---+        +---+-------+---+           |cfg    |
         |beats   |lines           |       | DECERR    +---v----+  |
         |        |                |       |           |scrubber|  |
@@ -86,6 +96,17 @@ the estimate of synthesis, and named the tracker's signals in whole words.
   modes, and a failed x8 device is detected and poisoned except in three
   stated miscorrection cases. Events, records and counters name the x8
   device, and each record carries its decode mode.
+- Requester admission limits, off after reset (`ADMIT_CTRL.ENABLE`): an
+  8-bit requester number on every atomic, a class of four for each of 256
+  requesters, and per class the most atomics outstanding per requester and
+  for the class, and the most tracker entries its misses hold in a
+  pipeline. The registered 256-bit `amo_req_admit` says which requesters
+  are admitted without waiting, a request taken with its bit low waits in
+  the port's input register, and a request of a fenced requester or class
+  is answered DECERR. One atomic intake per class in each pipeline, a class
+  short of a resource passed over, counts, held cycles and a query per
+  requester in registers, and the context yield count as a register field
+  (`YIELD_OPS`, smallest value 1).
 - Poisoned lines returned with RUSER set or answered with SLVERR, by mode.
 - Demand scrub, and patrol scrub with a programmable interval and range.
 - Error log with per-device counters, a 16-entry record FIFO, a threshold
@@ -170,6 +191,23 @@ figures with `MODE.ECC_X8` set (`dv/lists/x8meas.list`), apart from the
 3 cycles of the register write at their start. The other measuring tests
 were not run in x8 mode.
 
+The requester admission limits add the figures below, targets of the
+Interface Specification, section 17.12. Victims are 16 requesters of
+another class sending integer atomics to their own buffered lines on both
+pipelines, behind an upstream that follows `amo_req_admit`, and each figure
+is the worst victim latency from presentation to `amo_rsp_valid`.
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| Aggressor keeping its REQ limit of 32 binary64 FADDs queued on one hot line | 16 cycles | 7 cycles (16 with the limits off) | `admit_victims_fadd`, `admit_victims_fadd_off` |
+| Aggressor's vector ops holding the 96 store entries of `VEC_STORE_MAX` | 16 cycles | 10 cycles | `admit_victims_vector` |
+| Aggressor missing on distinct lines at LINES 32 | 16 cycles, no victim line written back early | 130 cycles (missed), none written back early | `admit_victims_misses` |
+| Aggressor keeping ops queued on four hot lines, `YIELD_OPS` 1 | 64 cycles and the bound of section 17.7 | 26 cycles, 1 inside the bound (790 at `YIELD_OPS` 64) | `admit_victims_yield`, `admit_victims_yield_reset` |
+
+The measuring tests of the tables above were run again with
+`ADMIT_CTRL.ENABLE` set at the reset values of the limits
+(`dv/lists/admitmeas.list`) and print the same figures as without it.
+
 The random test `vec_limit` holds the vector store limit of 96 entries for
 3,645 and 3,646 cycles in pipelines 0 and 1 among random traffic, and
 `vec_limit_strict` for 39,457 and 24,412 cycles.
@@ -190,22 +228,22 @@ RTL: 69 are killed by their tests, 5 are proved equivalent and 2 are
 waived (Mutant Table document). M47 is proved at reduced size.
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
-(`make synth-units`). The whole engine at full size, with the x8 ECC mode,
-meets 320 MHz with 5 ps to spare by the estimate of synthesis
-(`make synth`), 643,124 cells. The margin is below the 20 ps to 25 ps by
+(`make synth-units`). The whole engine at full size, with the admission
+limits, meets 320 MHz with 6 ps to spare by the estimate of synthesis
+(`make synth`), 754,548 cells. The margin is below the 20 ps to 25 ps by
 which the estimate has moved between runs of equal logic (Known issues). Figures and paths are in the Synthesis and Timing document
 in `syn/`.
 
 ## Layout
 
-The whole engine has 643,124 cells after synthesis, more than ten times the
+The whole engine has 754,548 cells after synthesis, more than ten times the
 40,000 cells up to which a block is laid out whole, so `make pnr` lays it out
 at reduced sizes: 32 tracker entries, 32 line buffers, 64 pool slots,
 16 store entries (12 of them for vector ops), 16 reorder slots and 32
 write-pending slots per pipeline. Every unit and every datapath is kept, the
 retained line caches at their full 16 lines and the vector adders at their
-16 lanes. The table gives the run of `make pnr` on the RTL of this revision
-(commit 1f3d1a4), at 320 MHz, with slacks in picoseconds after routing and
+16 lanes. The table gives the run of `make pnr` on the RTL of release 1.3
+(commit 1f3d1a4), which has not been repeated on this revision, at 320 MHz, with slacks in picoseconds after routing and
 extraction.
 
 | Run | Cells | Core area | Utilization | WC setup | WC hold | BC setup | BC hold | Slew and load over limit | Unrouted nets | Router DRC |
@@ -222,7 +260,7 @@ inside the limit. It took about 21 minutes on 4 cores.
 `make equiv` proved the routed netlist of the layout above, and its
 synthesized netlist, equal to the RTL at the same sizes, and the routed
 netlist equal to the synthesized one. `make synth gate` ran eight tests on
-the full-size netlist of synthesis of this revision from an unknown state:
+the full-size netlist of synthesis of release 1.3 from an unknown state:
 every control output was known through and after reset, and `rand_mixed`,
 `err_correctable`, `reset_mid`, `vec_smoke`, a shortened `vec_rand_shared`
 and a random x8 run with mode writes every 40 cycles passed against the
@@ -261,7 +299,8 @@ netlists equal to the RTL, `make gate` runs the gate-level tests on the
 netlist of `make synth`, and `make model` runs the protocol models of the
 ordering protocol, the retained line cache with the repair of a line that
 patrol finds uncorrectable, and the vector adds with the write data store
-limit and the wait of the atomic source at it (Protocol Models document),
+limit and the wait of the atomic source at it, and the class intakes of the
+admission limits (Protocol Models document),
 which need the Debian package `rumur`. `make equiv-release` synthesizes the hazard tracker and the
 write-pending table from the RTL of a released revision (`RELEASE`, `v1.0` by
 default) and proves each netlist equal to the same unit of the work tree.
@@ -286,7 +325,15 @@ the tools document in `tools/`.
 
 The Known Issues document in `doc/` holds, in short:
 
-- the whole engine meets 320 MHz by the estimate of synthesis with 5 ps to
+- victims of an aggressor class missing on distinct lines at its LINES
+  limit answer within 130 cycles against 16, because the aggressor's fills
+  wait READY ahead of their buffered lines, one attempt at a fix made;
+- `make pnr`, `make equiv` and `make synth gate` have not been run on the
+  admission limits, the proof of the admission unit is bounded to 10
+  cycles, five mutants of its lines are open, and two new tests are
+  marked as known issues, one of the yield count below the cache's hot
+  count and one of a random row's own stimulus check;
+- the whole engine meets 320 MHz by the estimate of synthesis with 6 ps to
   spare, where the estimate has moved 20 ps to 25 ps between runs of equal
   logic;
 - the vector reduce ops hold a line 130 cycles from allocation to encoder
