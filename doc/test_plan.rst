@@ -2515,8 +2515,10 @@ The following was not run or not reached:
   figures of ``snd_admit`` and the hit counts of the points of section 13.4
   were not measured. The tests that the table names were chosen from the
   outcome counts that ``tb_admit`` prints, not from the coverage data.
-* The top-level tests were not run with the checker bound, because the
-  engine of this revision does not yet instantiate ``snd_admit``.
+* The checker is bound in every top-level test of ``make test`` through
+  ``dv/tb/tb.f``, and the top-level admission tests of section 12 passed
+  with it. No top-level run was made with a planted fault in the port or
+  the pipelines to show that its neighbour assertions fire.
 * A held counter was never driven to saturation in simulation, which needs
   2^32 held cycles. Saturation is reached only in the bounded proof, with
   2-bit counters.
