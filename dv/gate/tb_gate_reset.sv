@@ -68,6 +68,7 @@ module tb_gate_reset;
   logic [127:0] amo_req_operand1;
   logic [127:0] amo_req_operand2;
   logic [127:0] amo_req_operand3;
+  logic [  7:0] amo_req_src;
   logic [  6:0] sch0_rd_data_id;
   logic [639:0] sch0_rd_data;
   logic [  6:0] sch0_wr_done_id;
@@ -93,6 +94,7 @@ module tb_gate_reset;
   wire          axi_ruser;
   wire          axi_rvalid;
   wire          amo_req_ready;
+  wire  [255:0] amo_req_admit;
   wire          amo_rsp_valid;
   wire  [  9:0] amo_rsp_tag;
   wire  [127:0] amo_rsp_data;
@@ -171,6 +173,8 @@ module tb_gate_reset;
       .amo_req_operand1  (amo_req_operand1),
       .amo_req_operand2  (amo_req_operand2),
       .amo_req_operand3  (amo_req_operand3),
+      .amo_req_src       (amo_req_src),
+      .amo_req_admit     (amo_req_admit),
       .amo_rsp_valid     (amo_rsp_valid),
       .amo_rsp_ready     (amo_rsp_ready),
       .amo_rsp_tag       (amo_rsp_tag),
@@ -255,6 +259,10 @@ module tb_gate_reset;
     "axi_awready"
   };
 
+  // The admit vector resets to all ones and stays so while idle, with
+  // ENABLE at its reset value 0 and every class intake empty
+  localparam int REQUESTERS = 256;
+
   // Readies that rise in cycle 1 after reset and stay high while idle.
   // PSLVERR is defined in access phases alone, so it must only be known here.
   localparam logic [CONTROLS-1:0] EARLY_READY = 14'b10_1110_0000_0000;
@@ -293,6 +301,18 @@ module tb_gate_reset;
     end
     if (unknown != 0) fail({"unknown:", names_of(unknown)});
     if (wrong != 0) fail({"wrong value:", names_of(wrong)});
+    check_admit();
+  endfunction
+
+  function automatic void check_admit();
+    int unknown = 0;
+    int low = 0;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      if (amo_req_admit[r] !== 1'b0 && amo_req_admit[r] !== 1'b1) unknown++;
+      else if (amo_req_admit[r] === 1'b0) low++;
+    end
+    if (unknown != 0 || low != 0)
+      fail($sformatf("amo_req_admit is %h, %0d bits unknown and %0d low", amo_req_admit, unknown, low));
   endfunction
 
   function automatic void check_prdata_zero();
@@ -334,6 +354,7 @@ module tb_gate_reset;
     amo_req_operand1 = {128{value}};
     amo_req_operand2 = {128{value}};
     amo_req_operand3 = {128{value}};
+    amo_req_src      = {8{value}};
     sch0_rd_data_id  = {7{value}};
     sch0_rd_data     = {640{value}};
     sch0_wr_done_id  = {7{value}};
@@ -396,7 +417,8 @@ module tb_gate_reset;
     hold_reset(4);
     release_and_idle(IDLE_CYCLES / 4);
 
-    $display("reset check: %0d checks of %0d control outputs in %0d cycles", checks, CONTROLS, cycles);
+    $display("reset check: %0d checks of %0d control outputs and the %0d admit bits in %0d cycles", checks,
+             CONTROLS, REQUESTERS, cycles);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
