@@ -24,6 +24,7 @@ wire          rtl_amo_rsp_valid;
 wire  [  9:0] rtl_amo_rsp_tag;
 wire  [127:0] rtl_amo_rsp_data;
 wire  [  1:0] rtl_amo_rsp_status;
+wire  [255:0] rtl_amo_req_admit;
 wire          rtl_sch_rd_cmd_valid[2];
 wire  [ 32:0] rtl_sch_rd_cmd_addr [2];
 wire  [  6:0] rtl_sch_rd_cmd_id   [2];
@@ -87,6 +88,8 @@ snd_top dut (
     .amo_req_operand1  (amo_req_operand1),
     .amo_req_operand2  (amo_req_operand2),
     .amo_req_operand3  (amo_req_operand3),
+    .amo_req_src       (amo_req_src),
+    .amo_req_admit     (rtl_amo_req_admit),
     .amo_rsp_valid     (rtl_amo_rsp_valid),
     .amo_rsp_ready     (amo_rsp_ready),
     .amo_rsp_tag       (rtl_amo_rsp_tag),
@@ -137,8 +140,8 @@ snd_top dut (
 // Comparison on the falling edge
 // ----------------------------------------------------------------------------
 
-// Every valid, ready and irq is compared in every cycle, reset included, so
-// an unknown control output of the netlist fails at once. A payload is
+// Every valid, ready, admit bit and irq is compared in every cycle, reset
+// included, so an unknown control output of the netlist fails at once. A payload is
 // compared while its valid is high, PSLVERR in access phases.
 longint gate_cycles = 0;
 int     gate_mismatches = 0;
@@ -159,6 +162,7 @@ always @(negedge clk) begin
   gate_compare("axi_rvalid", axi_rvalid, rtl_axi_rvalid);
   gate_compare("amo_req_ready", amo_req_ready, rtl_amo_req_ready);
   gate_compare("amo_rsp_valid", amo_rsp_valid, rtl_amo_rsp_valid);
+  gate_compare("amo_req_admit", amo_req_admit, rtl_amo_req_admit);
   gate_compare("apb_pready", apb_pready, rtl_apb_pready);
   gate_compare("apb_prdata", apb_prdata, rtl_apb_prdata);
   gate_compare("irq", irq, rtl_irq);
@@ -198,3 +202,5 @@ always @(negedge clk) begin
 end
 
 final $display("summary: netlist against RTL over %0d cycles, %0d mismatches", gate_cycles, gate_mismatches);
+
+`include "tb_gate_tests.svh"
