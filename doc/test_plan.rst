@@ -947,7 +947,7 @@ branch taken in one pipeline counts for both.
 ``make gate`` runs the tests of ``dv/gate/gate.list`` on the netlist of the
 whole engine that ``make synth`` writes into the same build folder
 (``$(BUILD)/syn/snd_top/snd_top.v``). It is not part of CI, because synthesis
-takes six to ten minutes and each netlist run holds about 2 GB. The target
+takes about half an hour and each netlist run holds about 2 GB. The target
 fails when the netlist is missing, when its synthesis run wrote no summary, or
 when an RTL file is newer than the netlist. In ``make synth gate`` a synthesis
 run that misses timing still hands its netlist to the tests.
@@ -964,14 +964,45 @@ The top-level tests need the accept interface and the error event outputs of
 each pipeline (Interface Specification, sections 6.2 and 9.5), which the flat
 netlist does not keep. With ``SND_GATE`` defined, as ``dv/gate/gate.f`` does,
 ``tb_top`` puts the netlist on its ports and an RTL copy beside it on the same
-inputs, under the instance name that the monitors read. The reference model
-checks every response of the netlist as it does at RTL, and takes the arrival
-order from the RTL copy. That order holds for the netlist only while the two
-agree, so every output of the netlist is compared with the RTL copy at each
-falling clock edge. Valids, readies and ``irq`` are compared in every cycle,
-reset included, so an unknown control output fails at once. Payloads are
-compared while their valid is high, and PSLVERR in access phases. The bound
-checkers are left out, because they bind into RTL modules.
+inputs, ``amo_req_src`` included, under the instance name that the monitors
+read. The reference model checks every response of the netlist as it does at
+RTL, and takes the arrival order from the RTL copy. That order holds for the
+netlist only while the two agree, so every output of the netlist is compared
+with the RTL copy at each falling clock edge. Valids, readies, the 256 bits of
+``amo_req_admit`` and ``irq`` are compared in every cycle, reset included, so
+an unknown control output fails at once. Payloads are compared while their
+valid is high, and PSLVERR in access phases. The admission checks of section
+12.1 read the netlist's ``amo_req_admit`` and the intake room and admission
+observation points of the RTL copy. The bound checkers are left out, because
+they bind into RTL modules.
+
+The admission test ``gate_admit`` is written for the netlist and lives in
+``dv/gate/tb_gate_tests.svh``, which only the gate build includes. It sets
+the limits listed below, with ADMIT_CTRL.ENABLE set and YIELD_OPS 4, before
+any request is sent.
+
+.. table:: Classes and limits of gate_admit
+
+   ==========  ==========  =====  =====  =====
+   Class       Requesters  REQ    CLASS  LINES
+   ==========  ==========  =====  =====  =====
+   0           10, 11      2,047  2,047  255
+   1           0 to 3      2      5      4
+   2           4 to 7      1      3      255
+   3           8, 9        0      2,047  255
+   ==========  ==========  =====  =====  =====
+
+It sends 300 random atomics over a block of 8 lines, 15% of them to fresh
+lines, with ``amo_rsp_ready`` high in half the cycles. The first 150 come from
+all 12 requesters and are presented in queue order, so requests of a requester
+at its limit are held in the input register and those of class 3 are fenced.
+Once all of them are taken, the upstream follows the admit vector for the
+other 150, which come from the requesters of classes 0 to 2 only, because a
+following upstream never presents a fenced requester. The queries of
+requesters 0 and 1 and the counts and held cycles of every class are read in
+mid-traffic, and the queries of all 12 requesters at the end, each read
+checked by the register monitor. The test fails unless some request was held
+and some fenced, and unless the fenced requests are exactly those of class 3.
 
 The tests of the list are given below.
 
@@ -991,10 +1022,12 @@ The tests of the list are given below.
        ARREADY, ``amo_req_ready`` and PREADY must be high, the others low,
        PSLVERR known and PRDATA 0. Reset is then asserted between two edges
        and checked before the next one, held for 4 edges, and released for
-       16 idle cycles.
+       16 idle cycles. At every one of these checks all 256 bits of
+       ``amo_req_admit`` must be known and high.
    * - ``gate_reset_x_payload``
      - ``tb_gate_reset``
-     - The same, with every payload input unknown while its valid is low
+     - The same, with every payload input unknown while its valid is low,
+       ``amo_req_src`` included
    * - ``gate_rand_mixed``
      - ``tb_top``
      - ``rand_mixed`` of the top-level list, seed 13, ``+N=800``
@@ -1004,6 +1037,10 @@ The tests of the list are given below.
    * - ``gate_reset_mid``
      - ``tb_top``
      - ``reset_mid`` of the top-level list, seed 33, ``+N=800``
+   * - ``gate_admit``
+     - ``tb_top``
+     - The admission limits enabled as described above, seed 1431,
+       ``+N=300``
    * - ``gate_vec_smoke``
      - ``tb_top``
      - ``vec_smoke`` of the vector list, seed 402
@@ -1020,11 +1057,14 @@ The tests of the list are given below.
 8.2 Results
 -----------
 
-The netlist was written by ``make synth BUILD=build/lead SYN_THREADS=4``
-from the RTL of this revision, and ``make gate BUILD=build/lead`` ran the
-list on it. It has 643,124 cells, 123,739 of them registers, and 158 RAM
-macros. Synthesis met the 3,125 ps clock by the estimate of the layout, with
-5 ps to spare. ``make gate`` exited 0 after about 9 minutes.
+The netlist in ``build/syn`` was written by ``make synth`` from the RTL with
+the admission limits, and the gate target found no RTL file newer than it. It
+has 754,548 cells, 146,406 of them registers, and 158 RAM macros. Synthesis
+met the 3,125 ps clock by the estimate of the layout, with 6 ps to spare. The
+slack of the netlist itself, with ideal clocks and before any repair, is
+-444 ps. The list was run in two parts on it, ``make gate BUILD=build/syn
+GATE_TESTS='gate_reset gate_admit'``, which exited 0 after 69 s, and ``make
+gate`` with the other seven tests, which exited 0 after 7 minutes.
 
 The results are listed below. The netlist differed from the RTL copy in no
 compared cycle of any ``tb_top`` test.
@@ -1041,59 +1081,69 @@ compared cycle of any ``tb_top`` test.
      - Time
    * - ``gate_reset``
      - 1
-     - None (96 checks of 14 outputs)
+     - None (96 checks of 14 outputs and the admit vector)
      - 94
      - Pass
-     - 12.0 s
+     - 4.5 s
    * - ``gate_reset_x_payload``
      - 1
-     - None (96 checks of 14 outputs)
+     - None (96 checks of 14 outputs and the admit vector)
      - 94
      - Pass
-     - 10.4 s
+     - 4.4 s
    * - ``gate_rand_mixed``
      - 13
-     - 867 read beats, 1,421 partial writes, 54 full writes, 566 atomics
-     - 2,858
+     - 983 read beats, 957 partial writes, 36 full writes, 601 atomics
+     - 2,432
      - Pass
-     - 156.6 s
+     - 105.3 s
    * - ``gate_err_correctable``
      - 21
-     - 766 read beats, 917 partial writes, 62 full writes, 385 atomics,
-       93 error events
-     - 2,114
+     - 825 read beats, 774 partial writes, 56 full writes, 432 atomics,
+       80 error events
+     - 2,206
      - Pass
-     - 94.9 s
+     - 79.8 s
    * - ``gate_reset_mid``
      - 33
-     - 962 read beats, 1,068 partial writes, 63 full writes, 518
-       atomics, 52 error events
-     - 2,929
+     - 985 read beats, 956 partial writes, 33 full writes, 517
+       atomics, 44 error events
+     - 2,514
      - Pass
-     - 38.3 s
+     - 73.2 s
+   * - ``gate_admit``
+     - 1431
+     - 275 atomics. Of the 300 requests, 241 were admitted at once, 37
+       after a wait in the input register and 22 fenced, and 3 illegal
+       ones were answered DECERR. The class counts peaked at 7, 5, 3 and 0.
+     - 2,905
+     - Pass
+     - 62.2 s
    * - ``gate_vec_smoke``
      - 402
      - 8 read beats, 4 full writes, 16 atomics
-     - 1,643
+     - 1,592
      - Pass
-     - 12.0 s
+     - 42.2 s
    * - ``gate_vec_rand_shared``
      - 425
-     - 285 read beats, 294 partial writes, 15 full writes, 212 atomics
-     - 1,258
+     - 333 read beats, 286 partial writes, 30 full writes, 220 atomics
+     - 1,289
      - Pass
-     - 20.9 s
+     - 48.8 s
    * - ``gate_rand_x8_flip``
      - 530
-     - 767 read beats, 471 partial writes, 48 full writes, 260 atomics,
-       113 error events, 38 mode writes, 6 events of the other mode
-     - 1,838
+     - 490 read beats, 768 partial writes, 24 full writes, 297 atomics,
+       79 error events, 37 mode writes, 6 events of the other mode
+     - 1,926
      - Pass
-     - 152.2 s
+     - 66.0 s
 
-To show that the checks can fail, two deliberate test faults were applied by
-hand to copies of the netlist and run outside ``make gate``. They are listed
-below and are not part of the product or of any list.
+To show that the checks can fail, deliberate test faults were applied by hand
+to copies of the netlist and run outside ``make gate``. They are listed below
+and are not part of the product or of any list. The first two were applied to
+the netlist of the revision before the admission limits and were not repeated
+on this one.
 
 .. list-table:: Deliberate test faults in copies of the netlist
    :header-rows: 1
@@ -1111,6 +1161,16 @@ below and are not part of the product or of any list.
      - ``gate_rand_mixed``
      - Failed with 648 errors, 350 of them port mismatches, the first in
        cycle 51
+   * - The set pin of the admit flop of requester 5 tied inactive
+     - ``gate_reset``
+     - Failed with 1 error. Bit 5 of ``amo_req_admit`` was unknown before
+       the first edge, and known from the first edge in reset on.
+   * - The input of the inverter that drives ``amo_req_admit[2]`` tied
+       low, so that the port bit is stuck high while the flop and its
+       loads inside the engine are unchanged
+     - ``gate_admit``
+     - Failed with 861 errors, 417 of them port mismatches, the first in
+       cycle 311, where class 1 reached its CLASS limit of 5
 
 8.3 Limits
 ----------
@@ -1122,6 +1182,14 @@ netlist is held to it only through the port comparison. No test of the list
 runs the patrol scrubber (0 scrub requests in each run), and no test starts
 the engine from a random state. Unknown payload inputs are driven only in
 ``gate_reset_x_payload``.
+
+``gate_admit`` is the only test of the list with ENABLE set. It writes the
+classes and limits once, before traffic, so no gate test writes them with
+requests held or outstanding, moves a requester between classes, fences a
+held request or toggles ENABLE. These cases and the design review rows AL-1
+to AL-5 are run at RTL only (section 12.2). The test does not report whether
+the LINES limit of class 1 refused an allocation, so the LINES refusal is not
+shown to have been run on the netlist.
 
 9 Retained Line Cache Figures
 =============================
