@@ -203,4 +203,8 @@ end
 
 final $display("summary: netlist against RTL over %0d cycles, %0d mismatches", gate_cycles, gate_mismatches);
 
+// ----------------------------------------------------------------------------
+// Tests of the netlist
+// ----------------------------------------------------------------------------
+
 `include "tb_gate_tests.svh"
