@@ -143,7 +143,7 @@ Targets are those of the requirements.
 | RMW lines per cycle per pipeline, lone reads beside | 0.5 | 0.50 | `meas_rmw_reads`, `pipe_rmw_mixed` |
 | Reads and RMW lines per cycle, one pipeline, 2:1 mix | none | 0.92 | `mixed_read_rmw` |
 | AXI AR, AW, W and R transfers per cycle | none | 1.00 each | `meas_axi_ports` |
-| 256 adds on 4 hot lines, folding against strict | none | 387 and 14,025 cycles | `meas_modes` |
+| 256 adds on 4 hot lines, folding against strict | none | 387 and 14,021 cycles | `meas_modes` |
 
 The retained line cache adds the figures below. The first two are budgets of
 its plan, stated in the Interface Specification, section 14.2.
@@ -166,7 +166,7 @@ Test Plan, section 11.3.
 | Vector op that hits a buffered line, handshake to `amo_rsp_valid` | 9 cycles | 7 cycles | `meas_vec_hit` |
 | k-th of 64 vector ops to one filling line, from the line's data | 3k + 8 cycles | 5 cycles inside | `meas_vec_fold` |
 | Dependent vector ops to one line | one every 3 cycles | one every 3.00 cycles | `meas_vec_fold` |
-| Four lines of one pipeline in contexts with vector ops queued | one op per cycle | 120 ops in 120 cycles | `meas_vec_contexts` |
+| Four lines of one pipeline in contexts with vector ops queued | one op per cycle | 119 ops in 119 cycles | `meas_vec_contexts` |
 | One vector op per line, R = W = 120, lines per cycle per pipeline | 0.5 | 0.50 at the ports, 0.504 at the pipeline | `meas_vec_rmw`, `pipe_vec_rmw` |
 | Line hold in that run, allocation to encoder capture | 128 cycles | 130 to 137 cycles at the pipeline (missed), 129 to 136 from read command to write command | `pipe_vec_hold`, `meas_vec_rmw` |
 | AXI partial writes beside a line with 97 vector ops queued | accepted before a vector op retires | last accepted 765 cycles before the first vector op is answered | `meas_vec_pwrite_beside` |
@@ -207,6 +207,10 @@ is the worst victim latency from presentation to `amo_rsp_valid`.
 The measuring tests of the tables above were run again with
 `ADMIT_CTRL.ENABLE` set at the reset values of the limits
 (`dv/lists/admitmeas.list`) and print the same figures as without it.
+Two figures moved in this revision with the limits off as well: the strict
+run of `meas_modes` takes 14,021 cycles where release 1.3 took 14,025, and
+`meas_vec_contexts` counts 119 ops in 119 cycles where it counted 120 in
+120. Which change of the revision moved them was not traced.
 
 The random test `vec_limit` holds the vector store limit of 96 entries for
 3,645 and 3,646 cycles in pipelines 0 and 1 among random traffic, and
