@@ -135,18 +135,24 @@ def start_compile(benches, build, jobs, opt):
              "globals:",
              f"\t+$(MAKE) -C {donor_dir} -f V{donor[1]}.mk {opt} {' '.join(objects[donor])} "
              f"> {os.path.abspath(os.path.join(build, 'logs', 'compile_runtime.log'))} 2>&1"]
+    # One large file at -O0 takes about 10 GB, so testbenches with one are
+    # compiled one after another and never two of those files at once
+    previous_large = ""
     for bench in benches:
         name = bench_name(bench)
         folder = os.path.abspath(bench_dir(build, bench))
         log = os.path.abspath(os.path.join(build, "logs", f"compile_{name}.log"))
         copies = " ".join(os.path.join(donor_dir, obj) for obj in objects[bench])
-        lines.append(f"{name}: globals")
+        large = large_sources(bench, build)
+        lines.append(f"{name}: globals {previous_large}".rstrip())
+        if large:
+            previous_large = name
         lines.append(f"\trm -f {folder}/built.stamp")
         if bench != donor:
             lines.append(f"\tcp -p {copies} {folder}/")
-        large_sources(bench, build)
+        # A failed build leaves no stamp and holds back no later testbench
         lines.append(f"\t+$(MAKE) -C {folder} -f V{bench[1]}.mk -f large.mk {opt} > {log} 2>&1 "
-                     f"&& touch {folder}/built.stamp")
+                     f"&& touch {folder}/built.stamp || true")
     makefile = os.path.join(build, "compile.mk")
     with open(makefile, "w") as handle:
         handle.write("\n".join(lines) + "\n")

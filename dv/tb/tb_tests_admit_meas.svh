@@ -58,8 +58,8 @@ endtask
 // Victims and aggressor
 // ============================================================================
 
-// Flags and lists read by join_none processes are static, because
-// Verilator copies an automatic variable that such a process only reads
+// Flags and lists read by join_none processes are static, because the
+// coverage build copies an automatic variable that such a process only reads
 bit [39:0] victim_line[VICTIMS][2];
 amo_exp    victim_ops[$];
 int        victims_running = 0;
