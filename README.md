@@ -225,11 +225,13 @@ the rate tests above).
 `make coverage` measured 99.9% of the RTL's lines (1,651 of 1,653) and 99.8%
 of its branches (1,087 of 1,089) over every test list, against 90%, and hit
 all 148 cover points of the test plan.
-`make formal` proves 95 properties in 17 tasks at reduced sizes, 94 of them
-for every reachable state and the AXI read order to a depth of 10 cycles.
-`make mutants` runs 76 deliberate one-line faults, each on a copy of the
-RTL: 69 are killed by their tests, 5 are proved equivalent and 2 are
-waived (Mutant Table document). M47 is proved at reduced size.
+`make formal` proves 108 properties in 18 tasks at reduced sizes, 94 of
+them for every reachable state, the AXI read order and the 13 properties of
+the admission unit to a depth of 10 cycles.
+`make mutants` runs 83 deliberate one-line faults, each on a copy of the
+RTL: 71 are killed by their tests, 5 are proved equivalent, 2 are waived
+and 5 of the admission limits' draw are open (Mutant Table document). M47
+is proved at reduced size.
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
 (`make synth-units`). The whole engine at full size, with the admission
