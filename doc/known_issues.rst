@@ -60,9 +60,10 @@ and Timing document, sections 4.2 and 5.
 ==============================
 
 The checks below have not been run, or cover less than the whole design.
-The layout, equivalence and gate-level runs named were made on the RTL of
-release 1.3. None of them has been run on the RTL of this revision, which
-adds the requester admission limits (section 6.2).
+The layout and equivalence runs named were made on the RTL of release 1.3
+and have not been repeated on the RTL of this revision, which adds the
+requester admission limits (section 6.2). The gate-level runs were repeated
+on it.
 
 .. list-table::
    :header-rows: 1
@@ -94,8 +95,10 @@ adds the requester admission limits (section 6.2).
        engine at full size, power connections and timing are not covered
        (Synthesis and Timing, section 7).
    * - Gate-level simulation
-     - ``make synth gate`` passed all 8 tests of the gate list on the
-       643,124-cell netlist of release 1.3: reset from an unknown state
+     - ``make gate`` passed all 9 tests of the gate list on the
+       754,548-cell netlist of this revision, ``gate_admit`` with the
+       admission limits on among them. Release 1.3 passed the other 8 on its
+       643,124-cell netlist: reset from an unknown state
        with idle and with unknown payload inputs, ``rand_mixed``,
        ``err_correctable`` and ``reset_mid`` of the top-level list,
        ``vec_smoke`` and a shortened ``vec_rand_shared`` of the vector
@@ -560,11 +563,13 @@ every ``make test`` and do not count.
 
    * - Check
      - State
-   * - Layout, equivalence and gate-level simulation
-     - ``make pnr``, ``make equiv`` and ``make synth gate`` have not been
-       run on this revision. The gate-level testbench does not yet drive
-       ``amo_req_src`` or read ``amo_req_admit``, so it has no gate test
-       with the limits on.
+   * - Layout and equivalence
+     - ``make pnr`` and ``make equiv`` have not been run on this revision. A
+       ``make pnr`` run was started and stopped during its layout, because
+       together with a coverage build it ran the machine out of memory.
+       ``make gate`` passed all 9 gate tests, ``gate_admit`` with the limits
+       on among them, on the netlist of ``make synth`` of this RTL, with no
+       mismatch against the RTL copy (Test Plan, section 8).
    * - Proof of the admission unit
      - ``dv/formal/snd_admit.sby`` proves its 13 properties to a depth of
        10 cycles at 4 requesters, 3-bit counts and 2 places per class. Two

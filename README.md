@@ -265,8 +265,11 @@ inside the limit. It took about 21 minutes on 4 cores.
 
 `make equiv` proved the routed netlist of the layout above, and its
 synthesized netlist, equal to the RTL at the same sizes, and the routed
-netlist equal to the synthesized one. `make synth gate` ran eight tests on
-the full-size netlist of synthesis of release 1.3 from an unknown state:
+netlist equal to the synthesized one. `make gate` ran nine tests on the
+full-size netlist of synthesis of this revision from an unknown state,
+among them `gate_admit` with the admission limits on, and all passed with
+the netlist equal to an RTL copy in every compared cycle. On release 1.3
+eight tests ran from an unknown state:
 every control output was known through and after reset, and `rand_mixed`,
 `err_correctable`, `reset_mid`, `vec_smoke`, a shortened `vec_rand_shared`
 and a random x8 run with mode writes every 40 cycles passed against the
@@ -334,8 +337,7 @@ The Known Issues document in `doc/` holds, in short:
 - victims of an aggressor class missing on distinct lines at its LINES
   limit answer within 130 cycles against 16, because the aggressor's fills
   wait READY ahead of their buffered lines, one attempt at a fix made;
-- `make pnr`, `make equiv` and `make synth gate` have not been run on the
-  admission limits, the proof of the admission unit is bounded to 10
+- `make pnr` and `make equiv` have not been run on the admission limits, the proof of the admission unit is bounded to 10
   cycles, five mutants of its lines are open, and two new tests are
   marked as known issues, one of the yield count below the cache's hot
   count and one of a random row's own stimulus check;
