@@ -549,6 +549,17 @@ every ``make test`` and do not count.
        a waiting line never counts as hot, so hot lines are seldom retained
        (19 hits against 123 at YIELD_OPS 64 on the same seed). The
        specification does not yet say which of the two settings wins.
+   * - ``admit_victims_yield``, ``admit_rand_vec_strict`` and
+       ``admit_rand_x8`` in the coverage build
+     - They pass in the simulator and fail in the coverage build, whose
+       random streams differ, so they are listed in
+       ``dv/coverage/known_failures.txt``. In ``admit_victims_yield`` one
+       victim answered 29 cycles after its presentation, inside 64 cycles
+       but 4 cycles past the bound of Interface 17.7 as the test works it
+       out from the ports, so that bound is not yet shown to hold. The
+       other two rows miss their own stimulus checks (a fenced request, a
+       class write with requests outstanding); no reference model or
+       admission check failed.
    * - ``admit_rand_retain_strict``
      - The row checks that its stimulus fences at least one request, and
        at its seed no request met a fenced class. No reference model or
