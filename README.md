@@ -343,7 +343,9 @@ The Known Issues document in `doc/` holds, in short:
 - `make pnr` and `make equiv` have not been run on the admission limits, the proof of the admission unit is bounded to 10
   cycles, five mutants of its lines are open, and two new tests are
   marked as known issues, one of the yield count below the cache's hot
-  count and one of a random row's own stimulus check;
+  count and one of a random row's own stimulus check, and three fail in the
+  coverage build only, one of them a victim 4 cycles past the yield bound
+  of the specification;
 - the whole engine meets 320 MHz by the estimate of synthesis with 6 ps to
   spare, where the estimate has moved 20 ps to 25 ps between runs of equal
   logic;
