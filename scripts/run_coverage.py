@@ -136,7 +136,8 @@ def start_compile(benches, build, jobs, opt):
              f"\t+$(MAKE) -C {donor_dir} -f V{donor[1]}.mk {opt} {' '.join(objects[donor])} "
              f"> {os.path.abspath(os.path.join(build, 'logs', 'compile_runtime.log'))} 2>&1"]
     # One large file at -O0 takes about 10 GB, so testbenches with one are
-    # compiled one after another and never two of those files at once
+    # compiled one after another and never two of those files at once. The
+    # others start as soon as the run-time library is built.
     previous_large = ""
     for bench in benches:
         name = bench_name(bench)
@@ -144,9 +145,11 @@ def start_compile(benches, build, jobs, opt):
         log = os.path.abspath(os.path.join(build, "logs", f"compile_{name}.log"))
         copies = " ".join(os.path.join(donor_dir, obj) for obj in objects[bench])
         large = large_sources(bench, build)
-        lines.append(f"{name}: globals {previous_large}".rstrip())
         if large:
+            lines.append(f"{name}: globals {previous_large}".rstrip())
             previous_large = name
+        else:
+            lines.append(f"{name}: globals")
         lines.append(f"\trm -f {folder}/built.stamp")
         if bench != donor:
             lines.append(f"\tcp -p {copies} {folder}/")
