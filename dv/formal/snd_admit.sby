@@ -1,10 +1,10 @@
 # ============================================================================
-# snd_admit.sby : admission rule, counts and admit vector, bounded
+# snd_admit.sby : admission rule, counts and admit vector, unbounded
 # ============================================================================
 
 [options]
-mode bmc
-depth 10
+mode prove
+depth 2
 
 [engines]
 smtbmc yices

@@ -299,6 +299,41 @@ module snd_admit_formal #(
   end
 
   // --------------------------------------------------------------------------
+  // Strengthening invariants
+  // --------------------------------------------------------------------------
+
+  // The unit's own counts, classes, places and fences equal the shadow state,
+  // and every class count is the sum of the counts of the requesters in it.
+  // The induction step starts from any state that meets the properties, so
+  // without these it starts from states that no trace from reset reaches.
+  localparam int SUM_W = N_CNT_W + $clog2(N_REQ) + 1;
+
+  logic [  N_REQ-1:0] req_match;
+  logic [CLASSES-1:0] places_match;
+  logic [CLASSES-1:0] sum_match;
+
+  for (genvar r = 0; r < N_REQ; r++) begin : g_req_state
+    assign req_match[r] = u_admit.g_req[r].count_q == req_count_q[r*N_CNT_W+:N_CNT_W] &&
+        u_admit.g_req[r].class_q == eff_q[r*CLASS_W+:CLASS_W];
+  end
+
+  for (genvar c = 0; c < CLASSES; c++) begin : g_class_state
+    assign places_match[c] =
+        PLACE_W'(u_admit.g_class[c].places0_q) == places0_q[c*PLACE_W+:PLACE_W] &&
+        PLACE_W'(u_admit.g_class[c].places1_q) == places1_q[c*PLACE_W+:PLACE_W];
+  end
+
+  always @(*) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      logic [SUM_W-1:0] sum;
+      sum = '0;
+      for (int r = 0; r < N_REQ; r++)
+        if (eff_q[r*CLASS_W+:CLASS_W] == CLASS_W'(c)) sum = sum + SUM_W'(req_count_q[r*N_CNT_W+:N_CNT_W]);
+      sum_match[c] = sum == SUM_W'(class_count_q[c*N_CNT_W+:N_CNT_W]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
 
@@ -321,5 +356,10 @@ module snd_admit_formal #(
   f_adm_held : assert property (@(posedge clk) !rst_n || held_count == held_q);
   f_adm_no_wrap : assert property (@(posedge clk) !rst_n || !check_q || (class_step_bad == '0 &&
       !(req_rise && adm_req_count == COUNT_MAX) && !(class_rise && adm_class_count == COUNT_MAX)));
+  f_adm_inv_req : assert property (@(posedge clk) !rst_n || req_match == '1);
+  f_adm_inv_places : assert property (@(posedge clk) !rst_n || places_match == '1);
+  f_adm_inv_fenced : assert property (@(posedge clk) !rst_n || u_admit.adu_fenced_q == rule_fenced);
+  f_adm_inv_sum : assert property (@(posedge clk) !rst_n || (sum_match == '1 &&
+      total <= (N_CNT_W + 2)'(COUNT_MAX)));
 
 endmodule
