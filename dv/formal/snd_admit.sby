@@ -9,11 +9,8 @@ depth 2
 [engines]
 smtbmc yices
 
-[sizes]
-HELD_W 2
-
 [script]
-read_slang -Irtl/include rtl/amo/snd_admit.v dv/formal/snd_admit_formal.sv --top snd_admit_formal -G N_REQ=4 -G N_SRC_W=2 -G N_CNT_W=3 -G N_DEPTH=2 -G HELD_W=2
+read_slang -Irtl/include rtl/amo/snd_admit.v dv/formal/snd_admit_formal.sv --top snd_admit_formal -G N_REQ=4 -G N_SRC_W=2 -G N_CNT_W=3 -G N_DEPTH=4 -G HELD_W=32
 prep -top snd_admit_formal
 # Indexed part-selects of the flattened tables leave x bits for indices out
 # of range once they are mapped to gates, which the AIGER writer refuses.
