@@ -18,7 +18,8 @@ limits or in its rare interleavings. They are grouped as follows:
   free lists, the free list, the write-pending table and the flop FIFO.
 * Order: the queue links and payloads of the op pool, the flop FIFO, and the
   per-ID order of read beats through the AXI reorder buffer.
-* Progress: the round-robin arbiter and the wide round-robin pick.
+* Progress: the round-robin arbiter, the class intake pick and the wide
+  round-robin pick.
 * Counters: the credit counters of the scheduler interface and the counters
   of the error log.
 * Admission: the outstanding counts, effective classes, class intake places
@@ -102,15 +103,18 @@ The sizes of each group are listed below.
      - 8 store entries, limit 6, 3-bit count
      - 128 store entries, limit 96, 7-bit count
    * - ``snd_admit``
-     - 4 requesters, 3-bit counts, 2 places per class intake, 4 classes,
-       2-bit held counters
-     - 256 requesters, 11-bit counts, 4 places, 32-bit held counters
+     - 4 requesters, 3-bit counts, 4 places per class intake, 4 classes,
+       32-bit held counters
+     - 256 requesters, 11-bit counts
    * - ``snd_fifo``
      - WIDTH 2, DEPTH 3 and 4
      - as instantiated
    * - ``snd_rr_arbiter``
      - N 3 and 4
      - N 2 to 80
+   * - ``snd_class_pick``
+     - N 4
+     - N 4, the class count
    * - ``snd_rr_pick``
      - N 4, 5 and 8
      - N 64 and 128
@@ -326,6 +330,18 @@ counterparts.
      - ``f_arb_no_starve``
      - A held request is passed over by at most N-1 grants
      - ``a_no_starve``
+   * - ``snd_class_pick``
+     - ``f_cpick_one_turn``, ``f_cpick_next``
+     - While a class stays eligible, no other class has a second turn
+       before it, and it has the next turn once every other class has had
+       one
+     - ``a_class_grant`` of ``snd_pipe_chk``, which checks every choice
+       against the round-robin rule
+   * -
+     - ``f_cpick_granted``
+     - At most one class is granted, only an eligible one, and one whenever
+       a class is eligible
+     - ``a_class_grant``
    * - ``snd_fifo``
      - ``f_fifo_count``, ``f_fifo_bound``, ``f_fifo_in_ready``,
        ``f_fifo_out_valid``
@@ -404,6 +420,24 @@ counterparts.
      - No class count steps between zero and its largest value, and no
        admission raises a count at its largest value
      - ``a_admit_req_no_wrap``, ``a_admit_class_no_wrap``
+   * -
+     - ``f_adm_inv_req``
+     - The count and effective class that the unit holds for every
+       requester equal those of the wrapper's shadow state
+     - ``a_admit_query``, for the requester queried in each cycle
+   * -
+     - ``f_adm_inv_places``, ``f_adm_inv_fenced``
+     - The places that the unit holds for each class intake in each
+       pipeline equal the shadow places, and its fence flag of each class
+       follows the fence rule
+     - None. ``a_admit_room`` and ``a_admit_look`` check their results at
+       the ports
+   * -
+     - ``f_adm_inv_sum``
+     - Every class count equals the sum of the counts of the requesters
+       whose effective class it is, and the class counts add up to less
+       than 2^N
+     - None
    * - ``snd_sched_if``
      - ``f_sif_rd_cmd_credit``, ``f_sif_wr_cmd_credit``
      - No command is sent without a credit granted and not yet spent
@@ -498,8 +532,10 @@ counterparts.
 
 The bounds of the progress properties follow from the sizes. A request held
 at the round-robin arbiter or the wide pick is granted within N advancing
-cycles. An entry that waits in READY is the READY candidate within 128
-cycles (``f_et_ready_turn``), and the candidate takes the first free context
+cycles. A class that stays eligible at the class intake pick waits at most
+one turn of each other class, as the Interface Specification requires
+(section 17.5). An entry that waits in READY is the READY candidate within
+128 cycles (``f_et_ready_turn``), and the candidate takes the first free context
 in the cycle it is presented unless a fill is reading its buffer bank (by
 reading of the context load logic, not proved). So a READY line waits at most
 128 cycles for a context in any stretch where a context is free and no fill
@@ -579,9 +615,14 @@ the task.
      - proved
    * - ``snd_admit``
      - ``smtbmc yices``
-     - bounded, 10 cycles from reset
-     - 13
-     - no failure within the bound
+     - k-induction, k = 2
+     - 17
+     - proved
+   * - ``snd_class_pick``
+     - ``abc pdr``
+     - unbounded
+     - 3
+     - proved
    * - ``snd_error_log pdr``
      - ``abc pdr``
      - unbounded
@@ -599,9 +640,16 @@ a clean clone of the revision that adds the ECC mode for x8 RDIMMs. The ten
 instances added since release 1.2 are the five new properties of the error
 log in its two tasks.
 
-The ``snd_admit`` task was added after that run. It was run alone, with
-``make formal FORMAL_SBY=dv/formal/snd_admit.sby``, on the admission unit of
-its first revision, and all 13 properties held to the bound (157 s).
+The ``snd_admit`` and ``snd_class_pick`` tasks were added after that run,
+and each was run alone on one core. ``snd_admit`` proved all 17 of its
+properties by k-induction at depth 2 in 231 s, nearly all of it in the
+induction step, with ``make formal FORMAL_SBY=dv/formal/snd_admit.sby
+FORMAL_JOBS=1 FORMAL_TIMEOUT=600`` on a machine loaded by other jobs. At depth 1 its induction step fails on ``f_adm_inv_sum`` and
+``f_adm_vector``. Yosys checks a clocked assertion on the values sampled in
+the cycle before, so at depth 1 the first step of the induction trace is not
+held to the properties, and 2 is the least depth that closes.
+``snd_class_pick`` proved its 3 properties in 1 s with ``make formal
+FORMAL_SBY=dv/formal/snd_class_pick.sby``.
 
 The two ``snd_error_log`` tasks had first been run alone on that revision,
 with ``make formal FORMAL_SBY=dv/formal/snd_error_log.sby``, and proved all
@@ -614,16 +662,21 @@ yices``).
 To show that the proofs can fail, one-line faults were applied by hand to
 copies of the RTL outside the repository and each group was run again. These
 are deliberate test bugs, they are not part of ``make formal``, and the RTL
-was not changed. The table below lists the faults and the outcome. The pick
-was not run against a planted fault. Instead its starvation bound was
+was not changed. The table below lists the faults and the outcome. The wide
+pick was not run against a planted fault. Instead its starvation bound was
 tightened from N-1 to N-2 passes in a copy of the wrapper, and the engine
 found a counterexample, so the stated bound is the least one. The
-admission unit was not run against a planted fault either, because its
+admission unit was first run without a planted fault, because its
 properties were written without reading its RTL. Two copies of its wrapper
 were run instead, bounded to 6 cycles, to show that the environment reaches
 full class intakes and binding limits: with room taken as always set,
 ``f_adm_room`` failed at step 4, and with the REQ and CLASS terms dropped
-from the admit rule, ``f_adm_vector`` failed at step 3.
+from the admit rule, ``f_adm_vector`` failed at step 3. Once the
+strengthening invariants of the unit were written against its flops, four
+faults were applied to copies of the unit as well, with the wrapper bounded
+to 6 cycles (8 for the held counter) at 2 places per class intake and 2-bit
+held counters. The class intake pick was run with two faults in copies of
+the arbiter.
 
 .. list-table:: Deliberate test bugs and their outcome
    :header-rows: 1
@@ -655,6 +708,28 @@ from the admit rule, ``f_adm_vector`` failed at step 3.
    * - ``snd_rr_arbiter``
      - Last grant never updated
      - FAIL of ``f_arb_no_starve``
+   * - ``snd_admit``
+     - A requester takes its table entry as effective class whatever its
+       count
+     - FAIL of ``f_adm_vector`` and ``f_adm_inv_req``
+   * - ``snd_admit``
+     - A held counter wraps instead of saturating
+     - FAIL of ``f_adm_held``
+   * - ``snd_admit``
+     - A place of pipeline 1 given back in the cycle of a take of its
+       class is lost
+     - FAIL of ``f_adm_vector``, ``f_adm_room``, ``f_adm_hold`` and
+       ``f_adm_inv_places``
+   * - ``snd_admit``
+     - A requester with nothing outstanding is admitted under a REQ limit
+       of 0
+     - FAIL of ``f_adm_vector``
+   * - ``snd_class_pick``
+     - Last grant never updated
+     - FAIL of ``f_cpick_one_turn`` and ``f_cpick_next``
+   * - ``snd_class_pick``
+     - Priority starts at the last grant instead of just above it
+     - FAIL of ``f_cpick_one_turn``
    * - ``snd_sched_if``
      - Read credit returned in the cycle of an issue is lost
      - FAIL of ``f_sif_rd_count``
@@ -769,16 +844,29 @@ The following is not proved, or proved only in part:
   and that the sequencer retires each vector op once, are checked in
   simulation by ``a_vec_count`` and ``a_vec_limit`` of
   ``snd_vec_store_chk``, in every test that binds it.
-* The admission unit is proved only to 10 cycles from reset, at the sizes
-  of section 2.2. Unbounded with ``abc pdr`` the task had proved 4 of its
-  13 properties when it reached the 900 s limit, both with 32-bit and with
-  2-bit held counters, and bounded to 12 cycles ``smtbmc yices`` took about
-  two minutes for its tenth step alone, so the bound was set to 10. With
-  2-bit held counters the bound reaches their saturation. The checker
-  ``snd_admit_chk`` states the same properties at full size in every test
-  of ``dv/lists/admit.list``. The task reads the unit's ports and the
-  shadow state of its wrapper only, and no internal signal of the unit, so
-  no strengthening invariant was given to the engine.
+* The admission unit is proved for every reachable state at the sizes of
+  section 2.2, which hold 4 requesters with 3-bit counts against the 256
+  requesters and 11-bit counts of the engine. With 8 requesters and 4-bit
+  counts the induction step had not finished at 600 s. The induction closes
+  only with the four strengthening invariants ``f_adm_inv_*``, which read
+  the requester counts, effective classes, intake places and fence flags
+  of the unit by hierarchical reference. Without them the induction step
+  fails in 11 s on ``f_adm_vector``, from a state in which the unit holds a
+  count of 4 in class 2 for a requester whose shadow count is 0, and fence
+  flags other than the rule's. The earlier unbounded attempts, which had
+  no such invariants, stopped at 900 s with 4 of 13 properties proved. The
+  invariants have no concurrent counterpart in ``snd_admit_chk``, which
+  states the other 13 properties at full size in every test of
+  ``dv/lists/admit.list``.
+* The class intake pick is proved on its round-robin arbiter alone,
+  connected as the atomic source of a pipeline connects it. The
+  eligibility of each class (a request in its intake, and not left out for
+  an entry, a buffer, the vector store or its LINES limit) and the advance
+  on a grant of the atomic source are logic inside the pipeline, which no
+  proof covers. ``a_class_grant`` and ``a_class_elig`` of ``snd_pipe_chk``
+  check them in every test that binds it. The proof therefore bounds the
+  wait of a class that stays eligible, and does not show that a class whose
+  head can go stays eligible.
 * The write-pending table's lookup result is proved only through
   ``f_wp_unique``, which makes the OR of matching indices exact. The lookup
   itself is checked by ``a_wp_lookup`` in simulation.

@@ -582,9 +582,16 @@ every ``make test`` and do not count.
        on among them, on the netlist of ``make synth`` of this RTL, with no
        mismatch against the RTL copy (Test Plan, section 8).
    * - Proof of the admission unit
-     - ``dv/formal/snd_admit.sby`` proves its 13 properties to a depth of
-       10 cycles at 4 requesters, 3-bit counts and 2 places per class. Two
-       unbounded attempts stopped at 900 s with 4 of 13 proved.
+     - ``dv/formal/snd_admit.sby`` proves its 13 properties and 4
+       strengthening invariants for every reachable state, by k-induction
+       at depth 2 in 231 s (``make formal
+       FORMAL_SBY=dv/formal/snd_admit.sby``). It does so at 4 requesters
+       and 3-bit counts, with the full 4 places per class intake and 32-bit
+       held counters. At 8 requesters and 4-bit counts the induction step
+       had not finished at 600 s, so the 256 requesters and 11-bit counts
+       of the engine are not proved. The invariants tie the unit's counts,
+       effective classes, intake places and fence flags to the shadow state
+       of the wrapper, and no assertion in simulation checks them.
    * - Mutants of the tenth draw
      - M80, M81, M82, M84 (class entry counts at fills and write
        completions) and M86 (the reset value of the held requester number)
