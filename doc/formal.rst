@@ -854,8 +854,9 @@ The following is not proved, or proved only in part:
   fails in 11 s on ``f_adm_vector``, from a state in which the unit holds a
   count of 4 in class 2 for a requester whose shadow count is 0, and fence
   flags other than the rule's. The earlier unbounded attempts, which had
-  no such invariants, stopped at 900 s with 4 of 13 properties proved. The
-  invariants have no concurrent counterpart in ``snd_admit_chk``, which
+  no such invariants, stopped at 900 s with 4 of 13 properties proved. With
+  the invariants ``abc pdr`` had proved 6 of the 17 properties when it
+  reached 600 s, so the task uses k-induction. The invariants have no concurrent counterpart in ``snd_admit_chk``, which
   states the other 13 properties at full size in every test of
   ``dv/lists/admit.list``.
 * The class intake pick is proved on its round-robin arbiter alone,
