@@ -330,10 +330,12 @@ module snd_seq_context (
   // ==========================================================================
 
   // Ops other than scrubs issued in this turn, saturating. The turn makes
-  // the residency hot once they reach MIN_OPS. A turn that issued nothing is
-  // the write-back of a corrected lone read and is never hot. The flag is
-  // registered, and an end comes at least two cycles after the last issue,
-  // so the end always sees every op of the turn.
+  // the residency hot once they reach MIN_OPS, or when it yields with ops of
+  // its line still queued, so that a YIELD_OPS below MIN_OPS does not keep a
+  // contended line cold. A strict end is not a yield. A turn that issued
+  // nothing is the write-back of a corrected lone read and is never hot. The
+  // flag is registered, and an end comes at least two cycles after the last
+  // issue, so the end always sees every op of the turn.
   wire [KIND_W-1:0] cx_head_kind = head_qop[PAY_KIND_LSB+:KIND_W];
   wire cx_count_op = issue_pop && (cx_head_kind != KIND_SCRUB);
 
@@ -342,6 +344,7 @@ module snd_seq_context (
   reg cx_hot_q;
 
   wire cx_turn_hot = cx_issued_q && (cx_ops_q >= cfg_min_ops);
+  wire cx_yield_hot = cx_active && cx_issued_q && cx_yield_q && !cx_strict_q && more;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -359,7 +362,7 @@ module snd_seq_context (
       if (issue_pop) begin
         cx_issued_q <= 1'b1;
       end
-      cx_hot_q <= cx_hot_q || (ln_valid && ln_hot) || cx_turn_hot;
+      cx_hot_q <= cx_hot_q || (ln_valid && ln_hot) || cx_turn_hot || cx_yield_hot;
     end
   end
 
