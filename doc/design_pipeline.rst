@@ -655,12 +655,18 @@ flight at a yield retire into their own line before the end, and a line that
 yields with ops still queued is saved as READY with the rest of its queue. A
 strict context stops after one op whatever the value.
 
-With YIELD_OPS below RETAIN_CTRL.MIN_OPS, a turn cut short by a waiting line
-issues too few ops to make its residency hot, so such a line is retained only
-through a turn taken while no line waits. In the hot random traffic of
+A turn that yields with ops of its line still queued in the pool makes the
+residency hot (Interface Specification, section 14.3), whatever
+RETAIN_CTRL.MIN_OPS. The context ORs a second term into its hot flag beside
+the MIN_OPS compare: the context active, an op issued in the turn, the yield
+flag set, the turn not strict and its unfetched count above zero. The term is
+registered like the compare, so a yield that is decided in the cycle of the
+end itself, by a line that turns READY in that cycle, does not count for that
+turn. Only the hot flag changes, which the retained line cache reads when
+the residency ends, so no stage and no bound moves. In the hot random traffic of
 ``pipe_hot_retain2_yield64`` and ``pipe_hot_retain2_yield1`` (one seed,
-MIN_OPS 2) the cache served 123 hits at a YIELD_OPS of 64 and 19 at 1, and
-the second test is listed as a known issue because it expects 50.
+MIN_OPS 2, ``make test``) the cache served 123 hits at a YIELD_OPS of 64 and
+125 at 1. Before the rule it served 19 at 1.
 
 The victim latencies measured by the yield tests of the pipeline testbench
 are listed below. Four hot lines hold the contexts with about 40 ops queued

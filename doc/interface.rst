@@ -1843,7 +1843,11 @@ cache holds its line, the entry is overwritten with the new codeword
 (write-through), whatever the line's history. If the cache does not hold the
 line, an entry is allocated for it only when its residency was hot. A
 residency is hot when one of its turns in a replay context issued at least
-RETAIN_CTRL.MIN_OPS requests other than scrub requests. Every request that
+RETAIN_CTRL.MIN_OPS requests other than scrub requests, or when a turn that
+issued a request was ended by a yield (section 17.7) with requests of the
+line still queued. The second rule holds whatever MIN_OPS, because such a
+line lost its context to a waiting line and not for want of requests. A strict
+end is not a yield. Every request that
 issues from the context counts, a partial write whose merge a later full write
 cancelled included. A turn that issued no request (the turn that writes back a
 lone read's correction) is never hot, and a residency that never entered a
@@ -2533,7 +2537,10 @@ adds the same for each further Y of its ops. The term max(4s, 6) is the
 issue period of one of four busy contexts, 6 when their ops are dependent FP
 adds and the response channel is not shared. A small value shortens the wait of
 a line for a context and lowers the rate of a hot line, whose ops then share
-the contexts with every waiting line.
+the contexts with every waiting line. A turn ended by a yield with ops of its
+line still queued makes the residency hot for the retained line cache
+(section 14.3), so a value below RETAIN_CTRL.MIN_OPS does not keep such a
+line out of the cache.
 
 17.8 What the limits isolate
 ----------------------------
