@@ -215,4 +215,8 @@ endtask
 `SND_TEST("admit_victims_yield_reset", t_admit_victims(AGGR_FOUR_LINES, 1, 64))
 `SND_TEST("admit_rand",          t_admit_rand())
 
+`include "tb_tests_yield.svh"
+`SND_TEST("yield_burst_8",       t_yield_burst(8, 40))
+`SND_TEST("yield_burst_16",      t_yield_burst(16, 30))
+
 `undef SND_TEST
