@@ -109,10 +109,10 @@ Every ready output comes from a flop that reset clears.
      - Merges the responses of both pipelines and the DECERR responses onto
        the atomic response channel
    * - Registers
-     - ``regs``
+     - ``regs``, ``regs_admit``
      - shared
      - APB register file: modes, marks, patrol settings, error log access,
-       admission settings
+       and the admission registers in ``regs_admit``
    * - Patrol scrubber
      - ``scrubber``
      - shared

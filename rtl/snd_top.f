@@ -37,6 +37,7 @@ rtl/pipe/snd_context_load.v
 rtl/pipe/snd_vec_count.v
 rtl/pipe/snd_hazard_tracker.v
 rtl/pipe/snd_pipe.v
+rtl/mgmt/snd_regs_admit.v
 rtl/mgmt/snd_regs.v
 rtl/mgmt/snd_scrubber.v
 rtl/mgmt/snd_error_log.v

@@ -163,14 +163,6 @@ module snd_regs (
   localparam CE_BLOCK_LSB = CE_SLOT_W + 2;
   localparam [CE_SLOT_W-1:0] CE_SLOT_LAST = CE_COUNTERS - 1;
 
-  // Admission blocks: one word per class at ADMIT_LIMIT, ADMIT_COUNT and
-  // ADMIT_HELD, and the 16 words of the class table at ADMIT_CLASS
-  localparam LIMIT_W = 2 * ADMIT_CNT_W + LINES_LIM_W;
-  localparam CLASS_BLOCK_LSB = CLASS_W + 2;
-  localparam TABLE_REGS = REQUESTERS * CLASS_W / APB_DATA_W;
-  localparam TABLE_SLOT_W = 4;
-  localparam TABLE_BLOCK_LSB = TABLE_SLOT_W + 2;
-
   // ==========================================================================
   // Transfer phases
   // ==========================================================================
@@ -224,36 +216,20 @@ module snd_regs (
   wire regs_hit_ce = (apb_paddr[APB_ADDR_W-1:CE_BLOCK_LSB] == REG_CE_COUNT[APB_ADDR_W-1:CE_BLOCK_LSB]) &&
       (apb_paddr[1:0] == 2'b00) && (regs_ce_slot <= CE_SLOT_LAST);
 
-  wire regs_hit_admit_ctrl = (apb_paddr == REG_ADMIT_CTRL);
-  wire regs_hit_admit_query = (apb_paddr == REG_ADMIT_QUERY);
-
-  wire regs_word = (apb_paddr[1:0] == 2'b00);
-  wire [CLASS_W-1:0] regs_class_slot = apb_paddr[CLASS_BLOCK_LSB-1:2];
-  wire [TABLE_SLOT_W-1:0] regs_table_slot = apb_paddr[TABLE_BLOCK_LSB-1:2];
-  wire regs_hit_admit_limit = regs_word &&
-      (apb_paddr[APB_ADDR_W-1:CLASS_BLOCK_LSB] == REG_ADMIT_LIMIT[APB_ADDR_W-1:CLASS_BLOCK_LSB]);
-  wire regs_hit_admit_count = regs_word &&
-      (apb_paddr[APB_ADDR_W-1:CLASS_BLOCK_LSB] == REG_ADMIT_COUNT[APB_ADDR_W-1:CLASS_BLOCK_LSB]);
-  wire regs_hit_admit_held = regs_word &&
-      (apb_paddr[APB_ADDR_W-1:CLASS_BLOCK_LSB] == REG_ADMIT_HELD[APB_ADDR_W-1:CLASS_BLOCK_LSB]);
-  wire regs_hit_admit_table = regs_word &&
-      (apb_paddr[APB_ADDR_W-1:TABLE_BLOCK_LSB] == REG_ADMIT_CLASS[APB_ADDR_W-1:TABLE_BLOCK_LSB]);
+  // The admission registers decode their own addresses
+  wire regs_hit_admit;
+  wire [APB_DATA_W-1:0] regs_admit_rdata;
 
   wire regs_hit_patrol = regs_hit_ctrl || regs_hit_ivl || regs_hit_base_lo || regs_hit_base_hi || regs_hit_lim_lo ||
       regs_hit_lim_hi || regs_hit_pos_lo || regs_hit_pos_hi || regs_hit_passes;
   wire regs_hit_log = regs_hit_irq_status || regs_hit_irq_enable || regs_hit_threshold || regs_hit_log_status ||
       regs_hit_log_pop || regs_hit_log_data0 || regs_hit_log_data1 || regs_hit_ce || regs_hit_ue0 || regs_hit_ue1;
   wire regs_hit_retain = regs_hit_retain_ctrl || regs_hit_lookup0 || regs_hit_hit0 || regs_hit_lookup1 || regs_hit_hit1;
-  wire regs_hit_admit = regs_hit_admit_ctrl || regs_hit_admit_query || regs_hit_admit_limit || regs_hit_admit_count ||
-      regs_hit_admit_held || regs_hit_admit_table;
   wire regs_mapped = regs_hit_id || regs_hit_mode || regs_hit_wb_delay || regs_hit_mark0 || regs_hit_mark1 ||
       regs_hit_patrol || regs_hit_log || regs_hit_retain || regs_hit_admit;
 
-  // Byte enables of a write, and the same per bit
+  // Byte enables of a write
   wire [REG_BYTES-1:0] regs_byte_we = {REG_BYTES{regs_write}} & apb_pstrb;
-  wire [APB_DATA_W-1:0] regs_bit_we = {
-    {8{regs_byte_we[3]}}, {8{regs_byte_we[2]}}, {8{regs_byte_we[1]}}, {8{regs_byte_we[0]}}
-  };
 
   // ==========================================================================
   // Modes and marks
@@ -445,94 +421,31 @@ module snd_regs (
   endgenerate
 
   // ==========================================================================
-  // Admission settings
+  // Admission registers
   // ==========================================================================
 
-  reg                          regs_admit_enable_q;
-  reg [           YIELD_W-1:0] regs_yield_ops_q;
-  reg [             SRC_W-1:0] regs_query_src_q;
-  reg [   CLASSES*LIMIT_W-1:0] regs_admit_limit_q;
-  reg [REQUESTERS*CLASS_W-1:0] regs_class_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_admit_enable_q <= ADMIT_CTRL_RESET[ADMIT_CTRL_ENABLE];
-      regs_yield_ops_q    <= ADMIT_CTRL_RESET[ADMIT_CTRL_YIELD_OPS_LSB+:YIELD_W];
-    end else if (regs_hit_admit_ctrl) begin
-      if (regs_byte_we[0]) begin
-        regs_admit_enable_q <= apb_pwdata[ADMIT_CTRL_ENABLE];
-      end
-      if (regs_byte_we[1]) begin
-        regs_yield_ops_q <= apb_pwdata[ADMIT_CTRL_YIELD_OPS_LSB+:YIELD_W];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_query_src_q <= ADMIT_QUERY_RESET[ADMIT_QUERY_REQUESTER_LSB+:SRC_W];
-    end else if (regs_hit_admit_query && regs_byte_we[0]) begin
-      regs_query_src_q <= apb_pwdata[ADMIT_QUERY_REQUESTER_LSB+:SRC_W];
-    end
-  end
-
-  // Limits of each class, and the class table, written byte by byte
-  genvar n;
-  generate
-    for (n = 0; n < CLASSES; n = n + 1) begin : g_limit
-      wire [LIMIT_W-1:0] limit = regs_admit_limit_q[n*LIMIT_W+:LIMIT_W];
-      wire [LIMIT_W-1:0] lanes = regs_bit_we[LIMIT_W-1:0];
-      localparam [CLASS_W-1:0] SLOT = n;
-      wire write = regs_hit_admit_limit && (regs_class_slot == SLOT);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          regs_admit_limit_q[n*LIMIT_W+:LIMIT_W] <= ADMIT_LIMIT_RESET[LIMIT_W-1:0];
-        end else if (write) begin
-          regs_admit_limit_q[n*LIMIT_W+:LIMIT_W] <= (limit & ~lanes) | (apb_pwdata[LIMIT_W-1:0] & lanes);
-        end
-      end
-    end
-
-    for (n = 0; n < TABLE_REGS; n = n + 1) begin : g_table
-      wire [APB_DATA_W-1:0] entries = regs_class_q[n*APB_DATA_W+:APB_DATA_W];
-      localparam [TABLE_SLOT_W-1:0] SLOT = n;
-      wire write = regs_hit_admit_table && (regs_table_slot == SLOT);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          regs_class_q[n*APB_DATA_W+:APB_DATA_W] <= ADMIT_CLASS_RESET[APB_DATA_W-1:0];
-        end else if (write) begin
-          regs_class_q[n*APB_DATA_W+:APB_DATA_W] <= (entries & ~regs_bit_we) | (apb_pwdata & regs_bit_we);
-        end
-      end
-    end
-  endgenerate
-
-  // Words of the addressed class and table register
-  reg [LIMIT_W-1:0] regs_admit_limit_value;
-  reg [ADMIT_CNT_W-1:0] regs_count_value;
-  reg [HELD_W-1:0] regs_held_value;
-  reg [APB_DATA_W-1:0] regs_table_value;
-  integer c;
-  always @(*) begin
-    regs_admit_limit_value = {LIMIT_W{1'b0}};
-    regs_count_value       = {ADMIT_CNT_W{1'b0}};
-    regs_held_value        = {HELD_W{1'b0}};
-    regs_table_value       = {APB_DATA_W{1'b0}};
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      if (regs_class_slot == c[CLASS_W-1:0]) begin
-        regs_admit_limit_value = regs_admit_limit_q[c*LIMIT_W+:LIMIT_W];
-        regs_count_value       = admit_class_count[c*ADMIT_CNT_W+:ADMIT_CNT_W];
-        regs_held_value        = admit_held_count[c*HELD_W+:HELD_W];
-      end
-    end
-    for (c = 0; c < TABLE_REGS; c = c + 1) begin
-      if (regs_table_slot == c[TABLE_SLOT_W-1:0]) begin
-        regs_table_value = regs_class_q[c*APB_DATA_W+:APB_DATA_W];
-      end
-    end
-  end
+  snd_regs_admit u_admit_regs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .apb_paddr        (apb_paddr),
+      .apb_pwdata       (apb_pwdata),
+      .byte_we          (regs_byte_we),
+      .write_any        (regs_write_any),
+      .hit              (regs_hit_admit),
+      .rdata            (regs_admit_rdata),
+      .cfg_admit_enable (cfg_admit_enable),
+      .cfg_yield_ops    (cfg_yield_ops),
+      .cfg_limit_req    (cfg_limit_req),
+      .cfg_limit_class  (cfg_limit_class),
+      .cfg_limit_lines  (cfg_limit_lines),
+      .cfg_class        (cfg_class),
+      .admit_held_clear (admit_held_clear),
+      .admit_query_src  (admit_query_src),
+      .admit_class_count(admit_class_count),
+      .admit_held_count (admit_held_count),
+      .admit_query_count(admit_query_count),
+      .admit_query_class(admit_query_class)
+  );
 
   // ==========================================================================
   // Register actions
@@ -561,14 +474,6 @@ module snd_regs (
   assign cmd_ue_clear = {regs_write_any && regs_hit_ue1, regs_write_any && regs_hit_ue0};
   assign cmd_log_pop = regs_write_any && regs_hit_log_pop;
   assign cmd_overflow_clear = regs_write_any && regs_hit_log_status;
-
-  genvar h;
-  generate
-    for (h = 0; h < CLASSES; h = h + 1) begin : g_held_clear
-      localparam [CLASS_W-1:0] SLOT = h;
-      assign admit_held_clear[h] = regs_write_any && regs_hit_admit_held && (regs_class_slot == SLOT);
-    end
-  endgenerate
 
   // ==========================================================================
   // Read mux
@@ -683,26 +588,8 @@ module snd_regs (
     end
 
     // Admission
-    if (regs_hit_admit_ctrl) begin
-      regs_rdata[ADMIT_CTRL_ENABLE]                 = regs_admit_enable_q;
-      regs_rdata[ADMIT_CTRL_YIELD_OPS_LSB+:YIELD_W] = regs_yield_ops_q;
-    end
-    if (regs_hit_admit_query) begin
-      regs_rdata[ADMIT_QUERY_REQUESTER_LSB+:SRC_W]   = regs_query_src_q;
-      regs_rdata[ADMIT_QUERY_CLASS_LSB+:CLASS_W]     = admit_query_class;
-      regs_rdata[ADMIT_QUERY_COUNT_LSB+:ADMIT_CNT_W] = admit_query_count;
-    end
-    if (regs_hit_admit_limit) begin
-      regs_rdata[LIMIT_W-1:0] = regs_admit_limit_value;
-    end
-    if (regs_hit_admit_count) begin
-      regs_rdata[ADMIT_CNT_W-1:0] = regs_count_value;
-    end
-    if (regs_hit_admit_held) begin
-      regs_rdata = regs_held_value;
-    end
-    if (regs_hit_admit_table) begin
-      regs_rdata = regs_table_value;
+    if (regs_hit_admit) begin
+      regs_rdata = regs_admit_rdata;
     end
   end
 
@@ -754,21 +641,5 @@ module snd_regs (
   assign cfg_irq_enable      = regs_irq_enable_q;
   assign cfg_retain_enable   = regs_retain_enable_q;
   assign cfg_retain_min_ops  = regs_min_ops_q;
-
-  assign cfg_admit_enable    = regs_admit_enable_q;
-  assign cfg_yield_ops       = regs_yield_ops_q;
-  assign cfg_class           = regs_class_q;
-  assign admit_query_src     = regs_query_src_q;
-
-  genvar l;
-  generate
-    for (l = 0; l < CLASSES; l = l + 1) begin : g_limit_out
-      wire [LIMIT_W-1:0] limit = regs_admit_limit_q[l*LIMIT_W+:LIMIT_W];
-
-      assign cfg_limit_req[l*ADMIT_CNT_W+:ADMIT_CNT_W]   = limit[ADMIT_LIMIT_REQ_LSB+:ADMIT_CNT_W];
-      assign cfg_limit_class[l*ADMIT_CNT_W+:ADMIT_CNT_W] = limit[ADMIT_LIMIT_CLASS_LSB+:ADMIT_CNT_W];
-      assign cfg_limit_lines[l*LINES_LIM_W+:LINES_LIM_W] = limit[ADMIT_LIMIT_LINES_LSB+:LINES_LIM_W];
-    end
-  endgenerate
 
 endmodule
