@@ -52,9 +52,10 @@ Every ready output comes from a flop that reset clears.
      - Takes requests, decodes op and size, checks alignment, routes by
        addr[6], answers illegal requests with DECERR
    * - Pipeline top
-     - ``pipe``
+     - ``pipe``, ``source_arb``, ``class_intake``
      - per pipeline
-     - Intake FIFOs, source arbitration, fill data merge, unit wiring
+     - Intake FIFOs, one per class for atomics, source arbitration, fill
+       data merge, unit wiring
    * - Hazard tracker
      - ``hazard_tracker``, ``entry_table``, ``context_load``,
        ``wr_pending``, ``buf_ctrl``, ``rr_pick``, ``vec_count``

@@ -20,8 +20,12 @@ The units inside the pipeline are listed below.
 ========================  ======================================================
 Module                    Function
 ========================  ======================================================
-``snd_pipe``              Intake FIFOs, source arbitration, fill data merge,
-                          reorder buffer write register, unit wiring
+``snd_pipe``              Fill data merge, reorder buffer write register,
+                          retain write register, unit wiring
+``snd_source_arb``        Read, write and scrub intake FIFOs, source arbiter
+                          and its waits, presented request
+``snd_class_intake``      One atomic intake FIFO per class, class waits and
+                          class pick, returned places (``amo_pop``)
 ``snd_hazard_tracker``    Accept decision, fill pipeline, buffer allocation
                           and commands, context end grants, fill routing and
                           error events, wiring of the four modules below

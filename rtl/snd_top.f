@@ -36,6 +36,8 @@ rtl/pipe/snd_entry_table.v
 rtl/pipe/snd_context_load.v
 rtl/pipe/snd_vec_count.v
 rtl/pipe/snd_hazard_tracker.v
+rtl/pipe/snd_class_intake.v
+rtl/pipe/snd_source_arb.v
 rtl/pipe/snd_pipe.v
 rtl/mgmt/snd_regs_admit.v
 rtl/mgmt/snd_regs.v

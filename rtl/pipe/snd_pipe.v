@@ -224,17 +224,8 @@ module snd_pipe #(
   input wire sch_wr_done_valid;
   input wire [SCH_ID_W-1:0] sch_wr_done_id;
 
-  localparam SOURCES = 4;
-  localparam INTAKE_DEPTH = 2;
-  localparam INTAKE_CNT_W = 2;
-  localparam CLASS_CNT_W = $clog2(CLASS_DEPTH + 1);
   localparam AMO_REQ_W = SUB_LINE_W + OFFSET_W + OP_W + SIZE_W + TAG_W + 4 * OPND_W;
   localparam CLASS_REQ_W = AMO_REQ_W + SRC_W;
-  localparam RD_REQ_W = SUB_LINE_W + ROB_W;
-  localparam WR_REQ_W = SUB_LINE_W + LINE_W + STRB_W;
-  localparam [SOURCES-1:0] AMO_SOURCE = 4'b0001 << SRC_AMO;
-  localparam [SOURCES-1:0] WRITE_SOURCE = 4'b0001 << SRC_WRITE;
-  localparam [SOURCES-1:0] SCRUB_SOURCE = 4'b0001 << SRC_SCRUB;
 
   // Encoder side data: write-pending slot, line, hot residency, retain
   // write, poisoned line
@@ -245,138 +236,8 @@ module snd_pipe #(
   localparam ENC_POISON = ENC_RETAIN + 1;
   localparam ENC_META_W = ENC_POISON + 1;
   localparam [DEV_W-1:0] LAST_DEVICE = DEVICES - 1;
-  localparam [SCRUB_WAIT_W-1:0] SCRUB_TURN = SCRUB_WAIT;
 
-  // ==========================================================================
-  // Intake
-  // ==========================================================================
-
-  // The atomic bits of the source vectors stand for the class intakes as a
-  // whole: valid when any class holds a request, popped with the class in
-  // the class grant. The atomic count is unused.
-  wire [             SOURCES-1:0] in_valid;
-  wire [             SOURCES-1:0] in_pop;
-  wire [             SOURCES-1:0] in_ready;
-  wire [            RD_REQ_W-1:0] in_rd;
-  wire [            WR_REQ_W-1:0] in_wr;
-  wire [          SUB_LINE_W-1:0] in_scrub;
-  wire [SOURCES*INTAKE_CNT_W-1:0] in_count;
-  wire [             SOURCES-1:0] in_offer;
-
-  wire [             CLASSES-1:0] cl_push;
-  wire [             CLASSES-1:0] cl_ready;
-  wire [             CLASSES-1:0] cl_valid;
-  wire [             CLASSES-1:0] cl_pop;
-  wire [ CLASSES*CLASS_REQ_W-1:0] cl_head;
-  wire [ CLASSES*CLASS_CNT_W-1:0] cl_count;
-
-  // Readies come from a flop that reset clears, so that rst_n reaches no
-  // port as data. They rise in the cycle after the first clock edge that
-  // samples rst_n high.
-  reg                             in_run_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_run_q <= 1'b0;
-    end else begin
-      in_run_q <= 1'b1;
-    end
-  end
-
-  assign in_offer[SRC_AMO]   = amo_valid && in_run_q;
-  assign in_offer[SRC_READ]  = rd_valid && in_run_q;
-  assign in_offer[SRC_WRITE] = wr_valid && in_run_q;
-  assign in_offer[SRC_SCRUB] = scrub_valid && in_run_q;
-
-  wire [CLASS_REQ_W-1:0] in_amo_req = {
-    amo_line, amo_offset, amo_op, amo_size, amo_tag, amo_operand0, amo_operand1, amo_operand2, amo_operand3, amo_src
-  };
-
-  // Class intakes. The port counts the places of each class and gives a
-  // request only to an intake with room, so amo_ready is the room of the
-  // class presented and never gates a handshake.
-  genvar k;
-  generate
-    for (k = 0; k < CLASSES; k = k + 1) begin : g_class_intake
-      localparam [CLASS_W-1:0] CLASS = k;
-
-      assign cl_push[k] = in_offer[SRC_AMO] && (amo_class == CLASS);
-
-      snd_fifo #(
-          .WIDTH(CLASS_REQ_W),
-          .DEPTH(CLASS_DEPTH)
-      ) u_amo_fifo (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (cl_push[k]),
-          .in_ready (cl_ready[k]),
-          .in_data  (in_amo_req),
-          .out_valid(cl_valid[k]),
-          .out_ready(cl_pop[k]),
-          .out_data (cl_head[k*CLASS_REQ_W+:CLASS_REQ_W]),
-          .count    (cl_count[k*CLASS_CNT_W+:CLASS_CNT_W])
-      );
-    end
-  endgenerate
-
-  assign in_valid[SRC_AMO]                            = (cl_valid != {CLASSES{1'b0}});
-  assign in_ready[SRC_AMO]                            = cl_ready[amo_class];
-  assign in_count[SRC_AMO*INTAKE_CNT_W+:INTAKE_CNT_W] = {INTAKE_CNT_W{1'b0}};
-
-  snd_fifo #(
-      .WIDTH(RD_REQ_W),
-      .DEPTH(INTAKE_DEPTH)
-  ) u_rd_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (in_offer[SRC_READ]),
-      .in_ready (in_ready[SRC_READ]),
-      .in_data  ({rd_line, rd_rob}),
-      .out_valid(in_valid[SRC_READ]),
-      .out_ready(in_pop[SRC_READ]),
-      .out_data (in_rd),
-      .count    (in_count[SRC_READ*INTAKE_CNT_W+:INTAKE_CNT_W])
-  );
-
-  snd_fifo #(
-      .WIDTH(WR_REQ_W),
-      .DEPTH(INTAKE_DEPTH)
-  ) u_wr_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (in_offer[SRC_WRITE]),
-      .in_ready (in_ready[SRC_WRITE]),
-      .in_data  ({wr_line, wr_data, wr_strb}),
-      .out_valid(in_valid[SRC_WRITE]),
-      .out_ready(in_pop[SRC_WRITE]),
-      .out_data (in_wr),
-      .count    (in_count[SRC_WRITE*INTAKE_CNT_W+:INTAKE_CNT_W])
-  );
-
-  snd_fifo #(
-      .WIDTH(SUB_LINE_W),
-      .DEPTH(INTAKE_DEPTH)
-  ) u_scrub_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (in_offer[SRC_SCRUB]),
-      .in_ready (in_ready[SRC_SCRUB]),
-      .in_data  (scrub_line),
-      .out_valid(in_valid[SRC_SCRUB]),
-      .out_ready(in_pop[SRC_SCRUB]),
-      .out_data (in_scrub),
-      .count    (in_count[SRC_SCRUB*INTAKE_CNT_W+:INTAKE_CNT_W])
-  );
-
-  assign amo_ready   = in_ready[SRC_AMO] && in_run_q;
-  assign rd_ready    = in_ready[SRC_READ] && in_run_q;
-  assign wr_ready    = in_ready[SRC_WRITE] && in_run_q;
-  assign scrub_ready = in_ready[SRC_SCRUB] && in_run_q;
-
-  // ==========================================================================
-  // Source arbitration
-  // ==========================================================================
-
+  // Tracker and pool state seen by the intakes
   wire pool_slot_valid;
   wire pool_slot_valid_next;
   wire store_valid;
@@ -393,235 +254,129 @@ module snd_pipe #(
   wire trk_vec_stall;
   wire trk_vec_room_next;
 
-  // A source held up by a missing entry or buffer sits out until one frees,
-  // so the other sources go on. A source waiting for a buffer is back in the
-  // cycle one is free, because under load a buffer left idle for a cycle
-  // between lines costs the RMW rate. The free flag comes from the
-  // registered free flags of the two banks. The atomic source keeps these
-  // flags per class intake instead.
-  reg [SOURCES-1:0] ar_wait_entry_q;
-  reg [SOURCES-1:0] ar_wait_buf_q;
-  reg [SCRUB_WAIT_W-1:0] ar_scrub_wait_q;
-  reg [SOURCES-1:0] ar_grant_q;
+  // Class intakes as the atomic source
+  wire amo_offer;
+  wire amo_room;
+  wire amo_any_valid;
+  wire amo_elig;
+  wire amo_elig_next;
+  wire amo_shown;
+  wire amo_shown_next;
+  wire [CLASS_REQ_W-1:0] amo_head;
+  wire [CLASS_W-1:0] amo_head_class;
 
-  // Class intake waits, and the class whose head the atomic source shows
-  reg [CLASSES-1:0] cl_wait_entry_q;
-  reg [CLASSES-1:0] cl_wait_buf_q;
-  reg [CLASSES-1:0] cl_wait_vec_q;
-  reg [CLASSES-1:0] cl_wait_lines_q;
-  reg [CLASSES-1:0] cl_grant_q;
-  reg [CLASS_W-1:0] cl_index_q;
-
-  wire [SOURCES-1:0] ar_grant = ar_grant_q;
-  wire [CLASSES-1:0] cl_grant = cl_grant_q;
-  wire [CLASSES-1:0] cl_shown = cl_grant & {CLASSES{ar_grant[SRC_AMO]}};
-
-  wire [CLASSES-1:0] cl_elig = cl_valid & ~cl_wait_entry_q & ~(cl_wait_buf_q & {CLASSES{!trk_buf_free}}) &
-      ~cl_wait_vec_q & ~cl_wait_lines_q;
-  wire [SOURCES-1:0] ar_offered = (in_valid & ~AMO_SOURCE) | ((cl_elig != {CLASSES{1'b0}}) ? AMO_SOURCE : 4'b0000);
-
-  wire [SOURCES-1:0] ar_elig = ar_offered & ~ar_wait_entry_q & ~(ar_wait_buf_q & {SOURCES{!trk_buf_free}}) &
-      {SOURCES{pool_slot_valid}} & ~({SOURCES{!store_valid}} & WRITE_SOURCE);
-
-  // The scrubber goes when no other source is ready, or when it has waited
-  // its turn, so it is never starved.
-  wire [SCRUB_WAIT_W-1:0] ar_scrub_wait_next = (!ar_elig[SRC_SCRUB] || ar_grant[SRC_SCRUB]) ? {SCRUB_WAIT_W{1'b0}} :
-      (ar_scrub_wait_q == SCRUB_TURN) ? SCRUB_TURN : ar_scrub_wait_q + 1'b1;
-
-  // The grant is registered. Every input of the source choice is a register,
-  // so the choice for the next cycle is made from their next values, and the
-  // presented request starts from a flop. The arbiter sees the requests of
-  // the next cycle, so its last grant is the one presented now. The class
-  // grant is made the same way beside it.
-  wire [SOURCES-1:0] ar_wait_entry_next = trk_entry_free ? {SOURCES{1'b0}} :
-      (ar_wait_entry_q | ({SOURCES{trk_stall_entry}} & ar_grant & ~AMO_SOURCE));
-  wire [SOURCES-1:0] ar_wait_buf_next = trk_buf_free ? {SOURCES{1'b0}} :
-      (ar_wait_buf_q | ({SOURCES{trk_stall_buf}} & ar_grant & ~AMO_SOURCE));
-
-  wire [CLASSES-1:0] cl_wait_entry_next = trk_entry_free ? {CLASSES{1'b0}} :
-      (cl_wait_entry_q | ({CLASSES{trk_stall_entry}} & cl_shown));
-  wire [CLASSES-1:0] cl_wait_buf_next = trk_buf_free ? {CLASSES{1'b0}} :
-      (cl_wait_buf_q | ({CLASSES{trk_stall_buf}} & cl_shown));
-
-  // A vector op that finds its pipeline's vector ops at their store limit,
-  // or no store entry free, holds back its class intake until one retires
-  wire ar_vec_room_next = trk_vec_room_next && store_valid_next;
-  wire [CLASSES-1:0] cl_wait_vec_next = {CLASSES{!ar_vec_room_next}} &
-      (cl_wait_vec_q | ({CLASSES{trk_vec_stall}} & cl_shown));
-
-  // A class refused at its LINES limit waits until it holds fewer entries,
-  // or the limit or the enable changes
-  wire [CLASSES-1:0] cl_wait_lines_next = ~trk_lines_room & (cl_wait_lines_q | ({CLASSES{trk_stall_lines}} & cl_shown));
-
-  reg [SOURCES-1:0] in_valid_next;
-  reg [CLASSES-1:0] cl_valid_next;
-  integer src;
-  integer cls;
-  always @(*) begin
-    for (src = 0; src < SOURCES; src = src + 1) begin
-      in_valid_next[src] = (in_offer[src] && in_ready[src]) || (in_count[src*INTAKE_CNT_W+:INTAKE_CNT_W] > 2'd1) ||
-          (in_valid[src] && !in_pop[src]);
-    end
-    for (cls = 0; cls < CLASSES; cls = cls + 1) begin
-      cl_valid_next[cls] = (cl_push[cls] && cl_ready[cls]) ||
-          (cl_count[cls*CLASS_CNT_W+:CLASS_CNT_W] > {{(CLASS_CNT_W - 1) {1'b0}}, 1'b1}) ||
-          (cl_valid[cls] && !cl_pop[cls]);
-    end
-  end
-
-  wire [CLASSES-1:0] cl_elig_next = cl_valid_next & ~cl_wait_entry_next &
-      ~(cl_wait_buf_next & {CLASSES{!trk_buf_free_next}}) & ~cl_wait_vec_next & ~cl_wait_lines_next;
-  wire [SOURCES-1:0] ar_offered_next = (in_valid_next & ~AMO_SOURCE) |
-      ((cl_elig_next != {CLASSES{1'b0}}) ? AMO_SOURCE : 4'b0000);
-
-  wire [SOURCES-1:0] ar_elig_next = ar_offered_next & ~ar_wait_entry_next &
-      ~(ar_wait_buf_next & {SOURCES{!trk_buf_free_next}}) & {SOURCES{pool_slot_valid_next}} &
-      ~({SOURCES{!store_valid_next}} & WRITE_SOURCE);
-  wire ar_others_next = (ar_elig_next & ~SCRUB_SOURCE) != {SOURCES{1'b0}};
-  wire ar_scrub_turn_next = !ar_others_next || (ar_scrub_wait_next == SCRUB_TURN);
-  wire [SOURCES-1:0] ar_req_next = ar_elig_next & ~({SOURCES{!ar_scrub_turn_next}} & SCRUB_SOURCE);
-  wire [SOURCES-1:0] ar_grant_next;
-  wire [CLASSES-1:0] cl_grant_next;
-
-  snd_rr_arbiter #(
-      .N(SOURCES)
-  ) u_src_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (ar_req_next),
-      .advance(1'b1),
-      .grant  (ar_grant_next)
-  );
-
-  // The class pointer moves only when the atomic source is shown, so the
-  // classes take turns at the atomic source however often it is granted
-  snd_rr_arbiter #(
-      .N(CLASSES)
-  ) u_class_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (cl_elig_next),
-      .advance(ar_grant_next[SRC_AMO]),
-      .grant  (cl_grant_next)
-  );
-
-  reg [CLASS_W-1:0] cl_index_next;
-  always @(*) begin
-    cl_index_next = {CLASS_W{1'b0}};
-    for (cls = 0; cls < CLASSES; cls = cls + 1) begin
-      if (cl_grant_next[cls]) begin
-        cl_index_next = cl_index_next | cls[CLASS_W-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_wait_entry_q <= {SOURCES{1'b0}};
-      ar_wait_buf_q   <= {SOURCES{1'b0}};
-      ar_scrub_wait_q <= {SCRUB_WAIT_W{1'b0}};
-      ar_grant_q      <= {SOURCES{1'b0}};
-      cl_wait_entry_q <= {CLASSES{1'b0}};
-      cl_wait_buf_q   <= {CLASSES{1'b0}};
-      cl_wait_vec_q   <= {CLASSES{1'b0}};
-      cl_wait_lines_q <= {CLASSES{1'b0}};
-      cl_grant_q      <= {CLASSES{1'b0}};
-      cl_index_q      <= {CLASS_W{1'b0}};
-    end else begin
-      ar_wait_entry_q <= ar_wait_entry_next;
-      ar_wait_buf_q   <= ar_wait_buf_next;
-      ar_scrub_wait_q <= ar_scrub_wait_next;
-      ar_grant_q      <= ar_grant_next;
-      cl_wait_entry_q <= cl_wait_entry_next;
-      cl_wait_buf_q   <= cl_wait_buf_next;
-      cl_wait_vec_q   <= cl_wait_vec_next;
-      cl_wait_lines_q <= cl_wait_lines_next;
-      cl_grant_q      <= cl_grant_next;
-      cl_index_q      <= cl_index_next;
-    end
-  end
-
-  assign in_pop = ar_grant & {SOURCES{trk_accept}};
-  assign cl_pop = cl_shown & {CLASSES{trk_accept}};
-
-  // A place of a class is given back to the port in the cycle after its
-  // request was accepted
-  reg [CLASSES-1:0] cl_given_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cl_given_q <= {CLASSES{1'b0}};
-    end else begin
-      cl_given_q <= cl_pop;
-    end
-  end
-
-  assign amo_pop = cl_given_q;
-
-  // ==========================================================================
   // Presented request
+  wire rq_valid;
+  wire [KIND_W-1:0] rq_kind;
+  wire [SUB_LINE_W-1:0] rq_line;
+  wire [OFFSET_W-1:0] rq_offset;
+  wire [OP_W-1:0] rq_op;
+  wire [SIZE_W-1:0] rq_size;
+  wire [TAG_W-1:0] rq_ref;
+  wire [OPND_W-1:0] rq_operand0;
+  wire [OPND_W-1:0] rq_operand1;
+  wire [OPND_W-1:0] rq_operand2;
+  wire [OPND_W-1:0] rq_operand3;
+  wire [LINE_W-1:0] rq_wdata;
+  wire [STRB_W-1:0] rq_wstrb;
+  wire [SRC_W-1:0] rq_src;
+  wire [CLASS_W-1:0] rq_class;
+  wire rq_vec;
+
+  // ==========================================================================
+  // Class intakes
   // ==========================================================================
 
-  // Head of the granted class intake, selected by the registered one-hot
-  // class grant
-  reg [CLASS_REQ_W-1:0] in_amo;
-  always @(*) begin
-    in_amo = {CLASS_REQ_W{1'b0}};
-    for (cls = 0; cls < CLASSES; cls = cls + 1) begin
-      if (cl_grant[cls]) begin
-        in_amo = in_amo | cl_head[cls*CLASS_REQ_W+:CLASS_REQ_W];
-      end
-    end
-  end
+  wire [CLASS_REQ_W-1:0] in_amo_req = {
+    amo_line, amo_offset, amo_op, amo_size, amo_tag, amo_operand0, amo_operand1, amo_operand2, amo_operand3, amo_src
+  };
 
-  reg [    KIND_W-1:0] rq_kind;
-  reg [SUB_LINE_W-1:0] rq_line;
-  reg [  OFFSET_W-1:0] rq_offset;
-  reg [      OP_W-1:0] rq_op;
-  reg [    SIZE_W-1:0] rq_size;
-  reg [     TAG_W-1:0] rq_ref;
-  reg [    OPND_W-1:0] rq_operand0;
-  reg [    OPND_W-1:0] rq_operand1;
-  reg [    OPND_W-1:0] rq_operand2;
-  reg [    OPND_W-1:0] rq_operand3;
-  reg [    LINE_W-1:0] rq_wdata;
-  reg [    STRB_W-1:0] rq_wstrb;
-  reg [     SRC_W-1:0] rq_src;
-  reg [   CLASS_W-1:0] rq_class;
+  snd_class_intake u_class_intake (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (amo_offer),
+      .in_class        (amo_class),
+      .in_req          (in_amo_req),
+      .in_room         (amo_room),
+      .any_valid       (amo_any_valid),
+      .elig            (amo_elig),
+      .elig_next       (amo_elig_next),
+      .shown           (amo_shown),
+      .shown_next      (amo_shown_next),
+      .accept          (trk_accept),
+      .head            (amo_head),
+      .head_class      (amo_head_class),
+      .stall_entry     (trk_stall_entry),
+      .stall_buf       (trk_stall_buf),
+      .stall_lines     (trk_stall_lines),
+      .vec_stall       (trk_vec_stall),
+      .entry_free      (trk_entry_free),
+      .buf_free        (trk_buf_free),
+      .buf_free_next   (trk_buf_free_next),
+      .vec_room_next   (trk_vec_room_next),
+      .store_valid_next(store_valid_next),
+      .lines_room      (trk_lines_room),
+      .amo_pop         (amo_pop)
+  );
 
-  always @(*) begin
-    rq_kind     = KIND_SCRUB;
-    rq_line     = in_scrub;
-    rq_offset   = {OFFSET_W{1'b0}};
-    rq_op       = {OP_W{1'b0}};
-    rq_size     = {SIZE_W{1'b0}};
-    rq_ref      = {TAG_W{1'b0}};
-    rq_operand0 = {OPND_W{1'b0}};
-    rq_operand1 = {OPND_W{1'b0}};
-    rq_operand2 = {OPND_W{1'b0}};
-    rq_operand3 = {OPND_W{1'b0}};
-    rq_wdata    = {LINE_W{1'b0}};
-    rq_wstrb    = {STRB_W{1'b0}};
-    rq_src      = {SRC_W{1'b0}};
-    rq_class    = {CLASS_W{1'b0}};
-    if (ar_grant[SRC_AMO]) begin
-      rq_kind = KIND_AMO;
-      {rq_line, rq_offset, rq_op, rq_size, rq_ref, rq_operand0, rq_operand1, rq_operand2, rq_operand3, rq_src} = in_amo;
-      rq_class = cl_index_q;
-      // A vector operand goes to the write data store like write data
-      rq_wdata = {rq_operand3, rq_operand2, rq_operand1, rq_operand0};
-    end else if (ar_grant[SRC_READ]) begin
-      rq_kind = KIND_READ;
-      rq_line = in_rd[ROB_W+:SUB_LINE_W];
-      rq_ref  = {{(TAG_W - ROB_W) {1'b0}}, in_rd[ROB_W-1:0]};
-    end else if (ar_grant[SRC_WRITE]) begin
-      {rq_line, rq_wdata, rq_wstrb} = in_wr;
-      rq_kind                       = (rq_wstrb == {STRB_W{1'b1}}) ? KIND_FWRITE : KIND_PWRITE;
-    end
-  end
+  // ==========================================================================
+  // Source arbitration
+  // ==========================================================================
 
-  wire rq_valid = (ar_grant != {SOURCES{1'b0}});
-  wire rq_vec = ar_grant[SRC_AMO] && ((rq_op == OP_VFADD32) || (rq_op == OP_VFADDBF16));
+  snd_source_arb u_source_arb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .amo_valid       (amo_valid),
+      .amo_ready       (amo_ready),
+      .amo_offer       (amo_offer),
+      .amo_any_valid   (amo_any_valid),
+      .amo_room        (amo_room),
+      .amo_elig        (amo_elig),
+      .amo_elig_next   (amo_elig_next),
+      .amo_shown       (amo_shown),
+      .amo_shown_next  (amo_shown_next),
+      .amo_head        (amo_head),
+      .amo_head_class  (amo_head_class),
+      .rd_valid        (rd_valid),
+      .rd_ready        (rd_ready),
+      .rd_line         (rd_line),
+      .rd_rob          (rd_rob),
+      .wr_valid        (wr_valid),
+      .wr_ready        (wr_ready),
+      .wr_line         (wr_line),
+      .wr_data         (wr_data),
+      .wr_strb         (wr_strb),
+      .wr_accept       (wr_accept),
+      .scrub_valid     (scrub_valid),
+      .scrub_ready     (scrub_ready),
+      .scrub_line      (scrub_line),
+      .accept          (trk_accept),
+      .stall_entry     (trk_stall_entry),
+      .stall_buf       (trk_stall_buf),
+      .entry_free      (trk_entry_free),
+      .buf_free        (trk_buf_free),
+      .buf_free_next   (trk_buf_free_next),
+      .slot_valid      (pool_slot_valid),
+      .slot_valid_next (pool_slot_valid_next),
+      .store_valid     (store_valid),
+      .store_valid_next(store_valid_next),
+      .req_valid       (rq_valid),
+      .req_kind        (rq_kind),
+      .req_line        (rq_line),
+      .req_offset      (rq_offset),
+      .req_op          (rq_op),
+      .req_size        (rq_size),
+      .req_ref         (rq_ref),
+      .req_operand0    (rq_operand0),
+      .req_operand1    (rq_operand1),
+      .req_operand2    (rq_operand2),
+      .req_operand3    (rq_operand3),
+      .req_wdata       (rq_wdata),
+      .req_wstrb       (rq_wstrb),
+      .req_src         (rq_src),
+      .req_class       (rq_class),
+      .req_vec         (rq_vec)
+  );
 
   // Accept interface
   assign acc_valid    = trk_accept;
@@ -639,7 +394,6 @@ module snd_pipe #(
   assign acc_wstrb    = rq_wstrb;
   assign acc_src      = rq_src;
   assign acc_class    = rq_class;
-  assign wr_accept    = trk_accept && ar_grant[SRC_WRITE];
 
   // ==========================================================================
   // Units

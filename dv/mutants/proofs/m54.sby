@@ -16,7 +16,7 @@ cover: depth 6
 smtbmc yices
 
 [script]
-read_slang --top snd_pipe --top snd_pipe_mut -U SYNTHESIS -I. snd_fifo.v snd_rr_arbiter.v snd_ram_1r1w.v snd_gf_mul_const.v snd_ecc_encoder.v snd_ecc_decoder.v snd_ecc_extract.v snd_amo_alu.v snd_fp_add.v snd_vec_fp_lzc.v snd_vec_fp_adder.v snd_vec_fp_lane.v snd_vec_fp_add.v snd_sched_if.v snd_retain_cache.v snd_free_list.v snd_rr_pick.v snd_wr_pending.v snd_merge.v snd_op_pool.v snd_line_buffer.v snd_seq_context.v snd_vec_operand.v snd_replay_seq.v snd_buf_ctrl.v snd_entry_table.v snd_context_load.v snd_vec_count.v snd_hazard_tracker.v snd_pipe.v snd_pipe_mut.v
+read_slang --top snd_pipe --top snd_pipe_mut -U SYNTHESIS -I. snd_fifo.v snd_rr_arbiter.v snd_ram_1r1w.v snd_gf_mul_const.v snd_ecc_encoder.v snd_ecc_decoder.v snd_ecc_extract.v snd_amo_alu.v snd_fp_add.v snd_vec_fp_lzc.v snd_vec_fp_adder.v snd_vec_fp_lane.v snd_vec_fp_add.v snd_sched_if.v snd_retain_cache.v snd_free_list.v snd_rr_pick.v snd_wr_pending.v snd_merge.v snd_op_pool.v snd_line_buffer.v snd_seq_context.v snd_vec_operand.v snd_replay_seq.v snd_buf_ctrl.v snd_entry_table.v snd_context_load.v snd_vec_count.v snd_hazard_tracker.v snd_class_intake.v snd_source_arb.v snd_pipe.v snd_pipe_mut.v
 proc
 flatten -nocleanup
 
@@ -87,6 +87,8 @@ opt -fast
 {root}/rtl/pipe/snd_context_load.v
 {root}/rtl/pipe/snd_vec_count.v
 {root}/rtl/pipe/snd_hazard_tracker.v
+{root}/rtl/pipe/snd_class_intake.v
+{root}/rtl/pipe/snd_source_arb.v
 {root}/{rtl_file}
 {work}/snd_pipe_mut.v
 {root}/dv/mutants/proofs/m54_miter.sv

@@ -29,6 +29,8 @@ rtl/pipe/snd_entry_table.v
 rtl/pipe/snd_context_load.v
 rtl/pipe/snd_vec_count.v
 rtl/pipe/snd_hazard_tracker.v
+rtl/pipe/snd_class_intake.v
+rtl/pipe/snd_source_arb.v
 rtl/pipe/snd_pipe.v
 dv/checkers/snd_fifo_chk.sv
 dv/checkers/snd_fifo_bind.sv

@@ -2020,19 +2020,19 @@ module snd_pipe_tb;
     for (int k = 0; k < 100; k++) send_vec(hot, k % 2, rand_vec_line(k % 2), tag);
     send_amo_class(0, 4, own, 8, OP_ADD, 3, 5, own_tag);
     t0 = cyc;
-    while (!u_dut.cl_wait_vec_q[0] && cyc - t0 < 400) @(posedge clk);
-    if (!u_dut.cl_wait_vec_q[0]) fail("class 0 never waited at the vector store limit");
+    while (!u_dut.u_class_intake.cl_wait_vec_q[0] && cyc - t0 < 400) @(posedge clk);
+    if (!u_dut.u_class_intake.cl_wait_vec_q[0]) fail("class 0 never waited at the vector store limit");
     fork
       begin
-        while (u_dut.cl_wait_vec_q[0]) begin
+        while (u_dut.u_class_intake.cl_wait_vec_q[0]) begin
           @(posedge clk);
           held_cycles++;
-          if (u_dut.cl_wait_vec_q[0] && acc_valid && acc_class == 2'd0) fail("class 0 accepted while it waits");
+          if (u_dut.u_class_intake.cl_wait_vec_q[0] && acc_valid && acc_class == 2'd0) fail("class 0 accepted while it waits");
         end
       end
       begin
         victims(1, victim, 4, 40, 5, worst);
-        still_held = u_dut.cl_wait_vec_q[0];
+        still_held = u_dut.u_class_intake.cl_wait_vec_q[0];
       end
     join
     $display("MEASURE class_vec: worst victim %0d cycles (bound %0d), class 0 held %0d cycles at the store limit",
@@ -2068,8 +2068,8 @@ module snd_pipe_tb;
       repeat (2) @(posedge clk);
       for (int i = 0; i < 24; i++) send_amo_class(i % 4, i, base + 64 * round + i, 0, OP_ADD, 3, i, tag);
       t0 = cyc;
-      while (u_dut.cl_count != {4{3'd4}} && cyc - t0 < 100) @(posedge clk);
-      if (u_dut.cl_count != {4{3'd4}}) fail($sformatf("class intakes not full: %h", u_dut.cl_count));
+      while (u_dut.u_class_intake.cl_count != {4{3'd4}} && cyc - t0 < 100) @(posedge clk);
+      if (u_dut.u_class_intake.cl_count != {4{3'd4}}) fail($sformatf("class intakes not full: %h", u_dut.u_class_intake.cl_count));
       #1 rst_n = 1'b0;
       @(posedge clk);
       amo_q.delete();
@@ -2080,7 +2080,7 @@ module snd_pipe_tb;
       cfg_limit_lines <= '1;
       cfg_admit_enable <= round[0];
       repeat (3) @(posedge clk);
-      if (u_dut.cl_valid != '0 || u_dut.amo_pop != '0) fail("class intakes not cleared by reset");
+      if (u_dut.u_class_intake.cl_valid != '0 || u_dut.amo_pop != '0) fail("class intakes not cleared by reset");
       for (int c = 0; c < 4; c++) if (class_entries(c) != 0) fail("class entry count not cleared by reset");
       t0 = n_acc;
       #1 rst_n = 1'b1;
