@@ -623,6 +623,12 @@ every ``make test`` and do not count.
      - The contexts count the ops they take, so after a lowering up to 3
        ops already fetched into a context still issue before its turn ends.
    * - File sizes
-     - ``snd_regs.v`` holds about 626 lines of logic, ``snd_pipe.v``,
-       ``snd_hazard_tracker.v`` and ``snd_entry_table.v`` more, past the
-       600 lines at which a unit is split. None was split in this revision.
+     - ``snd_pipe.v`` holds 1,007 lines of logic (lines that are neither
+       blank nor a comment alone), still past the 600 lines at which a unit
+       is split. The class intakes were moved to ``snd_class_intake.v`` and
+       the other intakes, the source arbiter and the presented request to
+       ``snd_source_arb.v``. What is left is mostly the port list and the
+       wiring of the tracker, the sequencer and the other units.
+       ``snd_regs.v`` holds 513 after its admission registers were moved to
+       ``snd_regs_admit.v``. ``snd_hazard_tracker.v``, ``snd_entry_table.v``
+       and ``snd_top.v`` are past the limit too and were not split.
