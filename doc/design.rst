@@ -52,9 +52,10 @@ Every ready output comes from a flop that reset clears.
      - Takes requests, decodes op and size, checks alignment, routes by
        addr[6], answers illegal requests with DECERR
    * - Pipeline top
-     - ``pipe``
+     - ``pipe``, ``source_arb``, ``class_intake``
      - per pipeline
-     - Intake FIFOs, source arbitration, fill data merge, unit wiring
+     - Intake FIFOs, one per class for atomics, source arbitration, fill
+       data merge, unit wiring
    * - Hazard tracker
      - ``hazard_tracker``, ``entry_table``, ``context_load``,
        ``wr_pending``, ``buf_ctrl``, ``rr_pick``, ``vec_count``
@@ -109,10 +110,10 @@ Every ready output comes from a flop that reset clears.
      - Merges the responses of both pipelines and the DECERR responses onto
        the atomic response channel
    * - Registers
-     - ``regs``
+     - ``regs``, ``regs_admit``
      - shared
      - APB register file: modes, marks, patrol settings, error log access,
-       admission settings
+       and the admission registers in ``regs_admit``
    * - Patrol scrubber
      - ``scrubber``
      - shared
