@@ -585,6 +585,7 @@ task automatic admit_rand_writer(int gap, int fence_pct, bit flip_follow);
     int r;
     wait_cycles($urandom_range(gap / 2, gap * 3 / 2));
     if (admit_rand_done) break;
+    admit_rand_phases_due();
     r = $urandom_range(0, 99);
     if (r < 40) begin
       admit_rand_limit($urandom_range(0, 3), fence_pct);
@@ -647,6 +648,7 @@ task automatic t_admit_rand();
 
   p = mixed_pool(hot, many);
   set_backpressure(bp);
+  admit_rand_phases_init(p, fence_pct);
   admit_rand_done = 0;
   fork
     admit_rand_writer(gap, fence_pct, follow == 2);
@@ -654,6 +656,7 @@ task automatic t_admit_rand();
   run_random(n_ops, p, pct_read, pct_write);
   admit_rand_done = 1;
   while (admit_rand_writer_on) @(cycle_done);
+  admit_rand_phases_left();
 
   // A following upstream would keep a fenced requester's requests forever,
   // so the rest go in queue order and are answered DECERR
@@ -664,11 +667,198 @@ task automatic t_admit_rand();
            n_rand_yield_writes, n_rand_follow_flips, n_follow_skipped);
   finish_test();
 
-  // Each row must reach the cases it is listed for. An upstream that
-  // follows the vector presents no fenced requester, so only the rows in
-  // queue order are asked for a fence.
+  // Each row must reach the cases it is listed for. The fence phase
+  // presents its requesters in queue order, so every row that fences is
+  // asked for a fenced request.
   if (n_adm_rule_checked == 0) fail("no admission was checked against limits in force");
   if (follow == 0 && n_adm_waited == 0) fail("no request waited in the input register");
-  if (follow == 0 && fence_pct > 0 && n_adm_fenced + n_adm_fenced_held == 0) fail("no request was fenced");
+  if (fence_pct > 0 && n_adm_fenced + n_adm_fenced_held == 0) fail("no request was fenced");
   if (n_adm_class_deferred == 0) fail("no class write met a requester with requests outstanding");
+endtask
+
+// ============================================================================
+// Scheduled phases of the random admission test
+// ============================================================================
+
+// Random writes reach a fence and a deferred class change only by chance,
+// and an upstream that follows the vector never presents a fenced requester.
+// Two phases make sure of both. The fence phase runs at the first writer turn
+// after a tenth of +N has been admitted, the class phase after a fifth, and
+// a phase not reached in the traffic runs after it.
+localparam int ADMIT_PHASE_REQUESTS = 4;
+localparam int ADMIT_PHASE_WAIT = 20000;
+localparam int ADMIT_PHASE_TRIES = 16;
+
+bit       admit_fence_phase_done = 0;
+bit       admit_class_phase_done = 0;
+int       admit_phase_fence_pct = 0;
+line_pool admit_phase_pool;
+
+task automatic admit_rand_phases_init(line_pool p, int fence_pct);
+  admit_phase_pool       = p;
+  admit_phase_fence_pct  = fence_pct;
+  admit_fence_phase_done = 0;
+  admit_class_phase_done = 0;
+endtask
+
+function automatic int admit_rand_admitted();
+  return n_adm_at_once + n_adm_waited + n_adm_fenced + n_adm_fenced_held;
+endfunction
+
+task automatic admit_rand_phases_due();
+  if (!admit_fence_phase_done && admit_rand_admitted() >= n_ops / 10) admit_fence_phase();
+  if (!admit_class_phase_done && admit_rand_admitted() >= n_ops / 5) admit_class_phase();
+endtask
+
+task automatic admit_rand_phases_left();
+  if (!admit_fence_phase_done) admit_fence_phase();
+  if (!admit_class_phase_done) admit_class_phase();
+endtask
+
+function automatic bit admit_rand_class_fenced(int c);
+  return adm_req_limit(rm_admit_limit[c]) == 0 || adm_class_limit(rm_admit_limit[c]) == 0;
+endfunction
+
+// Requesters whose effective class is c and stays c, because the table
+// entry agrees
+function automatic int admit_rand_settled(int c, int n);
+  int found = 0;
+  for (int r = 0; r <= admit_rand_src_max && r < ADMIT_REQUESTERS; r++)
+    if (adm_eff[r] == c && adm_table_class(rm_admit_table, r) == c) found++;
+  if (found == 0) return -1;
+  n = n % found;
+  for (int r = 0; r <= admit_rand_src_max && r < ADMIT_REQUESTERS; r++) begin
+    if (adm_eff[r] == c && adm_table_class(rm_admit_table, r) == c) begin
+      if (n == 0) return r;
+      n--;
+    end
+  end
+  return -1;
+endfunction
+
+function automatic amo_exp admit_rand_request(int r);
+  amo_exp e = gen.amo(admit_phase_pool.pick());
+  e.src = 8'(r);
+  return e;
+endfunction
+
+// Fence phase. The writer is paused while it runs, so the fence holds until
+// every request sent here has met it. The upstream goes in queue order for
+// the phase, because a following upstream would keep those requests back.
+// A limit written below a class's count can hold a request in the input
+// register for thousands of cycles in strict mode, and the requests queued
+// behind it with it, so the other classes get the largest REQ and CLASS
+// limits for the phase and their own limits back after it.
+task automatic admit_fence_phase();
+  amo_exp    sent[$];
+  bit [31:0] saved[ADMIT_CLASSES];
+  int        c = -1;
+  int        first = $urandom_range(0, ADMIT_CLASSES - 1);
+  int        req = admit_draw(4, 48, ADMIT_LIMIT_MAX);
+  int        cls = admit_draw(8, 160, ADMIT_LIMIT_MAX);
+  int        lines = admit_draw(4, 48, ADMIT_LINES_MAX);
+  int        fenced_before = n_adm_fenced + n_adm_fenced_held;
+  int        admitted_before = admit_rand_admitted();
+  bit        follow = amo_follow_admit;
+  longint    start;
+  admit_fence_phase_done = 1;
+  if (admit_phase_fence_pct == 0) return;
+
+  // A class with settled requesters
+  for (int tries = 0; tries < ADMIT_PHASE_TRIES && c < 0; tries++) begin
+    for (int k = 0; k < ADMIT_CLASSES && c < 0; k++)
+      if (admit_rand_settled((first + k) % ADMIT_CLASSES, 0) >= 0) c = (first + k) % ADMIT_CLASSES;
+    if (c < 0) wait_cycles(16);
+  end
+  if (c < 0) begin
+    fail("fence phase: no class has a requester whose class is settled");
+    return;
+  end
+
+  // Other classes open, the fence, then its requesters
+  if (!adm_enable(rm_admit_ctrl)) begin
+    admit_ctrl(1, adm_yield_ops(rm_admit_ctrl));
+    n_rand_enable_writes++;
+  end
+  saved = rm_admit_limit;
+  for (int d = 0; d < ADMIT_CLASSES; d++) begin
+    if (d == c) continue;
+    admit_limit(d, ADMIT_LIMIT_MAX, ADMIT_LIMIT_MAX, adm_lines_limit(saved[d]));
+    n_rand_limit_writes++;
+  end
+  if ($urandom_range(0, 1)) req = 0;
+  else cls = 0;
+  admit_limit(c, req, cls, lines);
+  n_rand_limit_writes++;
+  n_rand_fences++;
+  wait_cycles(2);
+  amo_follow_admit = 0;
+  for (int i = 0; i < ADMIT_PHASE_REQUESTS; i++) begin
+    amo_exp e = admit_rand_request(admit_rand_settled(c, i));
+    amo_send(e);
+    sent.push_back(e);
+  end
+
+  // Every request met the fence
+  start = cycle;
+  foreach (sent[i]) begin
+    while (sent[i].t_admit == 0 && cycle - start < ADMIT_PHASE_WAIT) @(cycle_done);
+    if (sent[i].t_admit == 0)
+      fail($sformatf("fence phase: request of requester %0d not taken in %0d cycles", sent[i].src,
+                     ADMIT_PHASE_WAIT));
+    else if (!sent[i].fenced)
+      fail($sformatf("fence phase: tag %h of requester %0d admitted while class %0d is fenced",
+                     sent[i].tag, sent[i].src, c));
+  end
+  $display("admit_rand: fence phase on class %0d from cycle %0d after %0d admissions, %0d requests fenced in it",
+           c, start, admitted_before, n_adm_fenced + n_adm_fenced_held - fenced_before);
+  amo_follow_admit = follow;
+  for (int d = 0; d < ADMIT_CLASSES; d++) begin
+    if (d == c) continue;
+    apb_write(REG_ADMIT_LIMIT + 12'(4 * d), saved[d]);
+    n_rand_limit_writes++;
+  end
+  admit_rand_limit(c, 0);
+endtask
+
+// The requester with the most requests outstanding, or -1
+function automatic int admit_rand_busiest();
+  int best = -1;
+  for (int r = 0; r <= admit_rand_src_max && r < ADMIT_REQUESTERS; r++)
+    if (adm_count[r] > 0 && (best < 0 || adm_count[r] > adm_count[best])) best = r;
+  return best;
+endfunction
+
+// Requests of one requester, sent and waited for until one is counted
+task automatic admit_rand_load(output int r);
+  longint start;
+  r = $urandom_range(0, admit_rand_src_max);
+  if (admit_rand_class_fenced(adm_eff[r])) admit_rand_limit(adm_eff[r], 0);
+  for (int i = 0; i < ADMIT_PHASE_REQUESTS; i++) amo_send(admit_rand_request(r));
+  start = cycle;
+  while (adm_count[r] == 0 && cycle - start < ADMIT_PHASE_WAIT) @(cycle_done);
+  if (adm_count[r] == 0) r = -1;
+endtask
+
+// Class phase. The entry written is that of the requester with the most
+// requests outstanding when the phase looks. Its requests can all be
+// answered before the write lands, so the phase writes again until a write
+// is deferred, at most ADMIT_PHASE_TRIES times.
+task automatic admit_class_phase();
+  int deferred_before = n_adm_class_deferred;
+  int admitted_before = admit_rand_admitted();
+  int tries = 0;
+  admit_class_phase_done = 1;
+  while (n_adm_class_deferred == deferred_before && tries < ADMIT_PHASE_TRIES) begin
+    int r = admit_rand_busiest();
+    if (r < 0) admit_rand_load(r);
+    if (r >= 0) begin
+      admit_class(r, (adm_table_class(rm_admit_table, r) + $urandom_range(1, ADMIT_CLASSES - 1)) %
+                  ADMIT_CLASSES);
+      n_rand_class_writes++;
+    end
+    tries++;
+  end
+  $display("admit_rand: class phase after %0d admissions, ended at cycle %0d after %0d writes, %0d class writes deferred in it",
+           admitted_before, cycle, tries, n_adm_class_deferred - deferred_before);
 endtask
