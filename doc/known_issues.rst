@@ -551,19 +551,25 @@ every ``make test`` and do not count.
        specification does not yet say which of the two settings wins.
    * - ``admit_victims_yield``, ``admit_rand_vec_strict`` and
        ``admit_rand_x8`` in the coverage build
-     - They pass in the simulator and fail in the coverage build, whose
-       random streams differ, so they are listed in
-       ``dv/coverage/known_failures.txt``. In ``admit_victims_yield`` one
-       victim answered 29 cycles after its presentation, inside 64 cycles
-       but 4 cycles past the bound of Interface 17.7 as the test works it
-       out from the ports, so that bound is not yet shown to hold. The
-       other two rows miss their own stimulus checks (a fenced request, a
-       class write with requests outstanding); no reference model or
-       admission check failed.
+     - They are listed in ``dv/coverage/known_failures.txt``, because the
+       coverage build's random streams differ from the simulator's. In
+       ``admit_victims_yield`` one victim answered 29 cycles after its
+       presentation, inside 64 cycles but 4 cycles past the bound of the
+       Interface Specification, section 17.7, as the test works it out from
+       the ports, so that bound is not yet shown to hold. The other two rows
+       missed their own stimulus checks there (a fenced request, a class
+       write with requests outstanding), and no reference model or admission
+       check failed. The random admission test now reaches both cases in
+       scheduled phases, and the two rows pass in the simulator at their
+       list seeds and at seeds 701 and 702. They stay listed until they
+       have passed in the coverage build, which has not yet been run on the
+       new stimulus.
    * - ``admit_rand_retain_strict``
-     - The row checks that its stimulus fences at least one request, and
-       at its seed no request met a fenced class. No reference model or
-       admission check failed. The stimulus needs stronger fencing.
+     - At its list seed no request met a fenced class, and the row failed
+       its own check for a fenced request. With the scheduled fence phase of
+       the random admission test it passes in the simulator at its list seed
+       and at seeds 701 and 702. It stays marked until it has passed in the
+       coverage build, which has not yet been run on it.
 
 6.2 Checks not run or partly run
 --------------------------------
