@@ -549,27 +549,27 @@ every ``make test`` and do not count.
        a waiting line never counts as hot, so hot lines are seldom retained
        (19 hits against 123 at YIELD_OPS 64 on the same seed). The
        specification does not yet say which of the two settings wins.
-   * - ``admit_victims_yield``, ``admit_rand_vec_strict`` and
-       ``admit_rand_x8`` in the coverage build
-     - They are listed in ``dv/coverage/known_failures.txt``, because the
-       coverage build's random streams differ from the simulator's. In
-       ``admit_victims_yield`` one victim answered 29 cycles after its
-       presentation, inside 64 cycles but 4 cycles past the bound of the
-       Interface Specification, section 17.7, as the test works it out from
-       the ports, so that bound is not yet shown to hold. The other two rows
-       missed their own stimulus checks there (a fenced request, a class
-       write with requests outstanding), and no reference model or admission
-       check failed. The random admission test now reaches both cases in
-       scheduled phases, and the two rows pass in the simulator at their
-       list seeds and at seeds 701 and 702. They stay listed until they
-       have passed in the coverage build, which has not yet been run on the
-       new stimulus.
+   * - ``admit_victims_yield`` in the coverage build
+     - It passes in the simulator and fails in the coverage build, whose
+       random stream differs, so it is listed in
+       ``dv/coverage/known_failures.txt``. One victim answered 29 cycles
+       after its presentation, inside 64 cycles but 4 cycles past the bound
+       of the Interface Specification, section 17.7, as the test works it
+       out from the ports, so that bound is not yet shown to hold.
    * - ``admit_rand_retain_strict``
-     - At its list seed no request met a fenced class, and the row failed
-       its own check for a fenced request. With the scheduled fence phase of
-       the random admission test it passes in the simulator at its list seed
-       and at seeds 701 and 702. It stays marked until it has passed in the
-       coverage build, which has not yet been run on it.
+     - The random admission test now fences a class in a scheduled phase
+       and presents that class's requesters in queue order, with the other
+       classes at the largest REQ and CLASS limits for the phase. The row
+       passes in the simulator at its list seed and at seeds 701 and 702,
+       and in the coverage build at 701 and 702. In the coverage build at
+       its list seed a request of another class waited in the input
+       register through the whole 20,000 cycles that the phase allows from
+       cycle 307, so no request met the fence and the row failed its own
+       checks. The
+       admit vector matched the rule in every cycle, so that class's intake
+       had no room for those cycles while its requester and class counts
+       were below their limits. Its LINES limit was left as written before
+       the phase. Why the intake stayed full has not been traced.
 
 6.2 Checks not run or partly run
 --------------------------------
