@@ -549,21 +549,27 @@ every ``make test`` and do not count.
        a waiting line never counts as hot, so hot lines are seldom retained
        (19 hits against 123 at YIELD_OPS 64 on the same seed). The
        specification does not yet say which of the two settings wins.
-   * - ``admit_victims_yield``, ``admit_rand_vec_strict`` and
-       ``admit_rand_x8`` in the coverage build
-     - They pass in the simulator and fail in the coverage build, whose
-       random streams differ, so they are listed in
-       ``dv/coverage/known_failures.txt``. In ``admit_victims_yield`` one
-       victim answered 29 cycles after its presentation, inside 64 cycles
-       but 4 cycles past the bound of Interface 17.7 as the test works it
-       out from the ports, so that bound is not yet shown to hold. The
-       other two rows miss their own stimulus checks (a fenced request, a
-       class write with requests outstanding); no reference model or
-       admission check failed.
+   * - ``admit_victims_yield`` in the coverage build
+     - It passes in the simulator and fails in the coverage build, whose
+       random stream differs, so it is listed in
+       ``dv/coverage/known_failures.txt``. One victim answered 29 cycles
+       after its presentation, inside 64 cycles but 4 cycles past the bound
+       of the Interface Specification, section 17.7, as the test works it
+       out from the ports, so that bound is not yet shown to hold.
    * - ``admit_rand_retain_strict``
-     - The row checks that its stimulus fences at least one request, and
-       at its seed no request met a fenced class. No reference model or
-       admission check failed. The stimulus needs stronger fencing.
+     - The random admission test now fences a class in a scheduled phase
+       and presents that class's requesters in queue order, with the other
+       classes at the largest REQ and CLASS limits for the phase. The row
+       passes in the simulator at its list seed and at seeds 701 and 702,
+       and in the coverage build at 701 and 702. In the coverage build at
+       its list seed a request of another class waited in the input
+       register through the whole 20,000 cycles that the phase allows from
+       cycle 307, so no request met the fence and the row failed its own
+       checks. The
+       admit vector matched the rule in every cycle, so that class's intake
+       had no room for those cycles while its requester and class counts
+       were below their limits. Its LINES limit was left as written before
+       the phase. Why the intake stayed full has not been traced.
 
 6.2 Checks not run or partly run
 --------------------------------
