@@ -25,6 +25,8 @@ dv/checkers/snd_hazard_tracker_chk.sv
 dv/checkers/snd_hazard_tracker_bind.sv
 dv/checkers/snd_entry_table_chk.sv
 dv/checkers/snd_entry_table_bind.sv
+dv/checkers/snd_entry_class_chk.sv
+dv/checkers/snd_entry_class_bind.sv
 dv/checkers/snd_retain_cache_chk.sv
 dv/checkers/snd_retain_cache_bind.sv
 dv/checkers/snd_pipe_chk.sv

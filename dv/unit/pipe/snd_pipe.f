@@ -50,6 +50,8 @@ dv/checkers/snd_hazard_tracker_chk.sv
 dv/checkers/snd_hazard_tracker_bind.sv
 dv/checkers/snd_entry_table_chk.sv
 dv/checkers/snd_entry_table_bind.sv
+dv/checkers/snd_entry_class_chk.sv
+dv/checkers/snd_entry_class_bind.sv
 dv/checkers/snd_pipe_cov.sv
 dv/checkers/snd_pipe_cov_bind.sv
 dv/checkers/snd_wr_pending_fv_chk.sv
