@@ -2094,6 +2094,8 @@ module snd_pipe_tb;
     cfg_admit_enable <= 1'b0;
   endtask
 
+  `include "snd_pipe_tb_class_wait.svh"
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -2178,6 +2180,7 @@ module snd_pipe_tb;
       "lines_release":  test_lines_release();
       "class_vec":      test_class_vec();
       "class_reset":    test_class_reset();
+      "class_wait":     test_class_wait();
       default:          fail({"unknown test ", test_name});
     endcase
 
