@@ -31,6 +31,7 @@ bind snd_entry_table snd_entry_class_chk #(
     .ready_load (ready_load),
     .ready_entry(ready_entry),
     .end_valid  (end_valid),
+    .end_entry  (end_entry),
     .end_state  (end_state),
     .end_len    (end_len),
     .reread_go  (reread_go),

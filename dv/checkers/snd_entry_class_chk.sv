@@ -31,6 +31,7 @@ module snd_entry_class_chk #(
     input logic                     ready_load,
     input logic [      ENTRY_W-1:0] ready_entry,
     input logic                     end_valid,
+    input logic [      ENTRY_W-1:0] end_entry,
     input logic [              2:0] end_state,
     input logic [       QLEN_W-1:0] end_len,
     input logic                     reread_go,
@@ -155,6 +156,10 @@ module snd_entry_class_chk #(
       reread_go |-> ent_state[reread_id] == ENT_REREAD)
   else $error("snd_entry_class_chk %m: re-read of entry %0d in state %0d", $sampled(reread_id),
               $sampled(ent_state[reread_id]));
+
+  a_end_run : assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> ent_state[end_entry] == ENT_RUN)
+  else $error("snd_entry_class_chk %m: context end of entry %0d in state %0d", $sampled(end_entry),
+              $sampled(ent_state[end_entry]));
 
   a_end_queued : assert property (@(posedge clk) disable iff (!rst_n)
       end_valid && (end_state != ENT_FREE) && (end_state != ENT_IDLE) |-> end_len != '0)
