@@ -350,8 +350,8 @@ the RTL of this revision, with the retained line cache in both pipelines,
 those of M42 to M49 by the run of the fourth draw, those of M50 to M63
 by the run of the fifth and sixth draws, those of M64 to M67 by the run
 of the seventh draw, those of M68 to M71 by the run of the eighth and those
-of M72 to M79 by the run of the ninth and those of M80 to M87 by the run of
-the tenth, all described after the table.
+of M72 to M79 by the run of the ninth and those of M80 to M87 by the two
+runs of the tenth, all described after the table.
 Every row was located at its line in its named file, so none moved. File
 paths are relative to ``rtl/``, and runs of spaces in the old and new text are
 shown as one space. The table file holds the exact text, with the line
@@ -822,19 +822,19 @@ numbers, contexts and notes.
      - ``if (et_done_free_v[v] && ent_classed_q[v] && (ent_class_q[v] == k[CLASS_W-1:0])) begin``
      - ``if (et_done_free_v[v] && ent_classed_q[v] && (ent_class_q[v] != k[CLASS_W-1:0])) begin``
      - ``pipe_class_random``
-     - open
+     - survived, proved
    * - M81
      - ``pipe/snd_entry_table.v``
      - ``et_class_dec[k] = et_dec_free && ent_classed_q[dec_entry] && (ent_class_q[dec_entry] == k[CLASS_W-1:0]);``
      - ``et_class_dec[k] = et_dec_free && ent_classed_q[dec_entry] && (ent_class_q[dec_entry] != k[CLASS_W-1:0]);``
      - ``pipe_class_random``
-     - open
+     - survived, proved
    * - M82
      - ``pipe/snd_entry_table.v``
      - ``et_done_free_v[v] = et_done_hit_v[v] && (ent_len_q[v] == {QLEN_W{1'b0}});``
      - ``et_done_free_v[v] = et_done_hit_v[v] && (ent_len_q[v] != {QLEN_W{1'b0}});``
-     - ``pipe_class_random``
-     - open
+     - ``pipe_class_wait``
+     - killed
    * - M83
      - ``pipe/snd_hazard_tracker.v``
      - ``tk_lines_full[k] = cfg_admit_enable &&``
@@ -846,7 +846,7 @@ numbers, contexts and notes.
      - ``et_class_done[k] = 1'b1;``
      - ``et_class_done[k] = 1'b0;``
      - ``pipe_class_random``
-     - open
+     - survived, proved
    * - M85
      - ``amo/snd_admit.v``
      - ``admit_q <= 1'b1;``
@@ -858,7 +858,7 @@ numbers, contexts and notes.
      - ``amp_hold_src_q <= {SRC_W{1'b0}};``
      - ``amp_hold_src_q <= {SRC_W{1'b1}};``
      - ``amo_port_random``
-     - open
+     - survived, proved
    * - M87
      - ``pipe/snd_pipe.v``
      - ``cl_index_next = cl_index_next | cls[CLASS_W-1:0];``
@@ -1002,7 +1002,20 @@ at an entry freed by its fill or at its write completion, and M86, on the
 reset value of the held requester number, survived. The run printed
 ``mutants: 3 killed, 0 proved equivalent, 0 waived, 0 open, 5 failed (M80
 M81 M82 M84 M86), 0 not yet run, 114 s`` and exited 1. The five survivors
-are listed as open in ``dv/mutants/open.txt`` (section 6.9).
+were then listed as open in ``dv/mutants/open.txt``.
+
+After the class count checker, the new test and the proofs of sections 6.9
+to 6.11, the five rows were run again with ``make mutants MUTANTS='M80 M81
+M82 M84 M86' JOBS=1``. M82 was killed by ``pipe_class_wait``, where both
+the test's own check of the LINES bound (class 0 holds 2 entries at its
+limit of 1) and ``a_class_held`` failed. M80, M81, M84 and M86 survived
+their tests, and their proofs passed, in 296 s, 176 s, 756 s and 221 s. The
+target printed ``mutants: 1 killed, 4 proved equivalent, 0 waived, 0 open,
+0 failed (none), 0 not yet run, 1490 s`` and exited 0.
+
+By these runs, of the 83 rows of the table 72 are killed by their test, 9
+survive and are proved equivalent, 2 survive and are waived, and none is
+open. The whole table was not run again on this revision.
 
 5 Rows That Left the Table
 ==========================
@@ -1132,6 +1145,11 @@ Checker                     Assertions
 ``snd_entry_env_chk``       An accepted hit, a fill loaded into a context
                             and a fill leaving the decoder each name an
                             entry of the entry table that is not FREE
+``snd_entry_class_chk``     Each class count equals the entries allocated by
+                            atomics of the class that are not FREE, and the
+                            facts of the tracker's use of the entry table
+                            that the proofs of M80, M81 and M84 assume
+                            (section 6.10)
 ==========================  ================================================
 
 M10 is caught by ``rr_pick_fair``, a unit testbench of ``snd_rr_pick`` at 8
@@ -1513,18 +1531,146 @@ and no register other than ``rt_ctx_q``, else the proof stops.
 6.9 Survivors of the Tenth Draw
 -------------------------------
 
-M80, M81, M82 and M84 change how the class entry counts of the tracker are
-lowered when an entry is freed by its fill or at its write completion with
-an empty queue. An entry that an atomic allocated is never a lone read, and
-no run showed one freed at its write completion with an empty queue, so
-these paths may not be reachable with a class. ``pipe_class_random``, with
-four classes and LINES limits, passed with each of them, and its checker,
-which compares every class count with the live entries of the class in
-every cycle, did not fire. A proof that no classed entry takes these paths,
-or a test that reaches them, is not yet written. M86 changes the reset value
-of the requester number held in the port's input register, which is read
-only while the register holds a request, so it is likely equivalent. No
-proof is written yet. All five are listed as open.
+M80, M81, M82 and M84 change how the class entry counts of the entry table
+are lowered when an entry is freed. Every term of the counts is gated by the
+entry's class flag (``ent_classed_q``), so only an entry allocated by an
+atomic can show these faults. An entry of no class, allocated by an AXI
+read, an AXI write or a scrub, changes no count on any of these paths, with
+or without a fault.
+
+Read from the RTL, the queue of a classed entry decides which paths it can
+take. An atomic that misses queues its op, so its entry starts with a queue
+length of 1, and it is never a lone read. The length only grows afterwards,
+except at a context end, which sets it from the context and leaves it 0
+only for FREE and IDLE. An entry waits for a write completion (WB_WAIT)
+either from an allocation on a write-pending line, with its request queued,
+or from a context end with ops still queued. No entry therefore meets its
+write completion with an empty queue, classed or not, and a classed entry
+leaving the decoder always has ops queued, so its fill never frees it. The
+paths of M80 and M84 (a write completion with an empty queue) and of M81 (a
+fill that frees its entry) are never taken by a classed entry, and the three
+rows are proved equivalent (section 6.10).
+
+M82 inverts the queue test of the free at a write completion. An entry with
+ops queued is then taken out of its class at the completion, which is the
+normal path of an atomic that finds its line write-pending: its entry waits
+for the write and then re-reads the line, and keeps its class until it is
+freed (Interface Specification, section 17.6). The fault clears the class
+flag together with the count, so ``snd_entry_table_chk``, which compares
+each count with the entries that carry the flag, did not fire in
+``pipe_class_random``.
+
+``snd_entry_class_chk`` records the class of each entry at its allocation,
+apart from the table's own flags, and asserts in every cycle that each
+class count equals the entries allocated by atomics of the class that are
+not FREE (``a_class_held``). It also asserts the facts that the proofs of
+section 6.10 rest on. It is bound to every entry table of the line pipeline
+and top-level testbenches through ``dv/unit/pipe/snd_pipe.f`` and
+``dv/tb/tb.f``, and ``dv/mutants/pipe_mut.f`` takes it with the pipeline
+list. With the checker, ``make mutants MUTANTS='M82' JOBS=1``, run while
+the row still named ``pipe_class_random``, killed M82 at ``a_class_held``
+(class 0 counts 5 entries while 6 are held).
+
+The row's test is now ``pipe_class_wait``, a new test of the pipeline unit
+testbench in ``dv/lists/pipe.list``. With the limits on, class 0 has a LINES
+limit of 1 and class 2 a limit of 0, and writes take 150 cycles to
+complete. Each of 12 rounds makes a line write-pending, by a full AXI
+write, a partial AXI write or an atomic of class 1, and sends an atomic of
+class 0 to it while the write is outstanding. The atomic allocates an entry
+that waits for the completion and re-reads the line. A second atomic of
+class 0, to another line, must be refused at LINES, and an AXI read then
+joins the waiting entry. An AXI read of a third line is joined by an atomic
+of class 2 while it is in flight, which must take no entry and never be
+refused. The test follows the entries of each class from the allocations
+and the entry states, not from the tracker's counts, and fails when a class
+holds more entries than its limit. It also fails when no write completion
+meets a classed entry. On the RTL, ``make test TESTS=pipe_class_wait``
+passes with 12 LINES refusals, all 12 while the write was outstanding, and
+12 write completions on classed entries, none of them with an empty queue.
+Note that an AXI read sent ahead of the atomic can reach the tracker first
+and allocate the waiting entry for no class, which the atomic then joins,
+so the test sends the read after the refusal.
+
+M86 changes the reset value of the requester number held in the input
+register of the atomic port. The number is read only while the register
+holds a request, and a request is held only after the number is loaded at
+its handshake, so the row is proved equivalent (section 6.11).
+
+6.10 Equivalence Proofs of M80, M81 and M84
+-------------------------------------------
+
+The three proofs share one miter (``dv/mutants/proofs/class_count_miter.sv``)
+of the entry table and its mutant copy, run like the proof of M22
+(``m80.sby``, ``m81.sby`` and ``m84.sby``) on the table built with 8
+entries (``ENTRIES`` 8, ``ENTRY_W`` 3 and ``ENT_CNT_W`` 4, set by the
+``.params`` file of each row). Both copies start in reset. The relation is
+that every register of the two copies is equal, that in the gold copy a
+classed entry is no lone read and holds a queue outside FREE and IDLE, and
+that no two live entries hold the same line. The miter asserts the relation
+and that every output, the class counts included, is equal at every cycle.
+
+The miter assumes the ten facts of the tracker's use of the table below.
+They are not proved. ``snd_entry_class_chk`` asserts each of them in every
+test that binds it, with the names given, and also asserts the second part
+of the relation (``a_classed_queued``) and that no entry waits for a write
+with an empty queue (``a_wait_queued``).
+
+======================  ======================================================
+Assertion               Fact
+======================  ======================================================
+``a_alloc_free``        A miss allocates a FREE entry
+``a_amo_queued``        An atomic that allocates queues its op, and is neither
+                        a read nor a full write
+``a_hit_target``        An accepted hit targets the hit entry
+``a_len_room``          A queue length that an accepted hit raises is below
+                        its largest value
+``a_fill_load_fill``    A fill loaded into a context names a FILL entry
+``a_dec_fill``          A fill leaving the decoder names a FILL or RUN entry
+``a_ready_load_ready``  A READY load names a READY entry
+``a_reread_reread``     A re-read names a REREAD entry
+``a_end_run``           A context end names a RUN entry
+``a_end_queued``        A context end to a state other than FREE and IDLE has
+                        ops queued
+======================  ======================================================
+
+The first attempts without ``a_end_run`` and without the unique lines
+failed in the induction step: a context end and a write completion on one
+WB_WAIT entry left it in REREAD with an empty queue, and two live entries
+on one line let a hit's fields be read from both. Neither can happen in the
+tracker, so the fact was added to the assumptions and the unique lines to
+the relation, which the proof then carries itself.
+
+Each proof passes by k-induction at depth 2. Its cover task reaches a write
+completion and a decoded fill of a classed entry and a class count of 2.
+On the shared machine (load average 25 to 55) ``dv/mutants/proofs/prove.py``
+took 4 minutes (M80), 3 minutes (M81) and 14 minutes (M84) of wall clock for
+the prove task. The proofs do not cover the 128-entry build.
+
+6.11 Equivalence Proof of M86
+-----------------------------
+
+M86 changes the reset value of ``amp_hold_src_q`` in ``snd_amo_port`` from
+0 to all ones. Inside the port the held number is picked only while
+``amp_hold_q`` is set, and the flag is set only together with a load of the
+number from the handshake. The number also leaves the port as ``hold_src``,
+which the admission unit uses only to look up the admit bit, class and
+fence of the held request. The port reads these answers only while the
+register is full, and the admission unit's held-cycle counts read the class
+only with ``hold_valid``.
+
+The miter (``dv/mutants/proofs/m86_miter.sv``) holds the port and its
+mutant copy at the sizes of the RTL, run like the proof of M19
+(``m86.sby``). Both copies start in reset, with the payload register and the
+queue storage, which have no reset, equal. Each copy gets its own free
+answers from the admission unit, assumed equal whenever the two held
+numbers are equal. That is how the admission unit answers, because its
+state follows only the port outputs that the miter compares. The miter
+asserts that every output other than ``hold_src`` is equal at every cycle,
+that ``hold_src`` is equal whenever ``hold_valid`` is set, and that the
+registers and queues are equal, the held number and payload only while a
+request is held. The proof passes by k-induction at depth 2 in about 4
+minutes, and its cover task reaches a cycle in which the two held numbers
+differ and a held request that leaves with a number other than 0.
 
 7 Waivers
 =========
@@ -1572,6 +1718,13 @@ The following limits are known.
   reader of the faulted value (section 6.8).
 * The proof of M62 assumes that the tracker sees no request in the first
   cycle after reset, which is asserted in simulation only (section 6.7).
+* The proofs of M80, M81 and M84 cover an 8-entry build of the entry table,
+  not the 128-entry build, under ten facts of the tracker's use of the table
+  that ``snd_entry_class_chk`` asserts in simulation only (section 6.10).
+* The proof of M86 gives each copy of the atomic port its own answers from
+  the admission unit, equal whenever the held requester numbers are equal.
+  That the admission unit answers so is read from its RTL, not proved
+  (section 6.11).
 * The fifth draw put six rows on the cache lines that release 1.1 added to
   the scheduler interface (the served codeword queue push, M52), the
   pipeline (the retain write, M54, and the write ID, M55), the sequencer
