@@ -586,12 +586,14 @@ every ``make test`` and do not count.
        10 cycles at 4 requesters, 3-bit counts and 2 places per class. Two
        unbounded attempts stopped at 900 s with 4 of 13 proved.
    * - Mutants of the tenth draw
-     - M80, M81, M82, M84 (class entry counts at fills and write
-       completions) and M86 (the reset value of the held requester number)
-       survive ``pipe_class_random`` and ``amo_port_random`` and are listed
-       as open in the Mutant Table. The class count paths of M80 to M84 may
-       not be reachable by an entry that an atomic allocated, and no proof
-       of that is written.
+     - M82 is killed by the new test ``pipe_class_wait`` and by the new
+       class count checker ``snd_entry_class_chk``. M80, M81 and M84 are
+       proved equivalent on an 8-entry build of the entry table only, under
+       ten facts of the tracker's use of the table that the checker asserts
+       in simulation only. M86 is proved under the assumption that the
+       admission unit answers equal requester numbers alike. The whole
+       table was not run again on this revision, only these five rows
+       (Mutant Table, sections 6.9 to 6.11).
    * - Protocol models
      - The five new runs passed, four of them only with a limit of 1,800 s
        on a loaded machine, so ``make model`` with its 300 s limit can stop

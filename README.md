@@ -232,9 +232,11 @@ repeated (Known issues).
 them for every reachable state, the AXI read order and the 13 properties of
 the admission unit to a depth of 10 cycles.
 `make mutants` runs 83 deliberate one-line faults, each on a copy of the
-RTL: 71 are killed by their tests, 5 are proved equivalent, 2 are waived
-and 5 of the admission limits' draw are open (Mutant Table document). M47
-is proved at reduced size.
+RTL: 72 are killed by their tests, 9 are proved equivalent, 2 are waived
+and none is open (Mutant Table document). M22, M47, M80, M81 and M84 are
+proved at reduced size. The figures add the run of the five rows of the
+admission limits' draw that were open to the earlier runs, and the whole
+table was not run again.
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
 (`make synth-units`). The whole engine at full size, with the admission
@@ -341,7 +343,7 @@ The Known Issues document in `doc/` holds, in short:
   limit answer within 130 cycles against 16, because the aggressor's fills
   wait READY ahead of their buffered lines, one attempt at a fix made;
 - `make pnr` and `make equiv` have not been run on the admission limits, the proof of the admission unit is bounded to 10
-  cycles, five mutants of its lines are open, and two new tests are
+  cycles, three mutants of its lines are proved at reduced size only, and two new tests are
   marked as known issues, one of the yield count below the cache's hot
   count and one of a random row's own stimulus check, and three fail in the
   coverage build only, one of them a victim 4 cycles past the yield bound
