@@ -1646,6 +1646,12 @@ On the shared machine (load average 25 to 55) ``dv/mutants/proofs/prove.py``
 took 4 minutes (M80), 3 minutes (M81) and 14 minutes (M84) of wall clock for
 the prove task. The proofs do not cover the 128-entry build.
 
+As a check that the miter sees a class count fault, the same proof was run
+once by hand on M82, which the test kills. It was not proved, with the
+outputs and the register relation failing in the induction step. Its base
+case of 2 cycles is too short to reach the fault, and no deeper base case
+was run.
+
 6.11 Equivalence Proof of M86
 -----------------------------
 
