@@ -860,7 +860,7 @@ numbers, contexts and notes.
      - ``amo_port_random``
      - survived, proved
    * - M87
-     - ``pipe/snd_pipe.v``
+     - ``pipe/snd_class_intake.v`` (moved from ``snd_pipe.v`` with the class intakes)
      - ``cl_index_next = cl_index_next | cls[CLASS_W-1:0];``
      - ``cl_index_next = cl_index_next & cls[CLASS_W-1:0];``
      - ``pipe_class_random``
