@@ -214,6 +214,10 @@ endtask
 `SND_TEST("admit_victims_yield", t_admit_victims(AGGR_FOUR_LINES, 1, 1))
 `SND_TEST("admit_victims_yield_reset", t_admit_victims(AGGR_FOUR_LINES, 1, 64))
 `SND_TEST("admit_rand",          t_admit_rand())
+`SND_TEST("ready_two_aggr",      t_ready_two_aggr())
+`SND_TEST("ready_class_fair",    t_ready_class_fair())
+`SND_TEST("ready_axi_mix",       t_ready_axi_mix())
+`SND_TEST("ready_rand",          t_ready_rand())
 
 `include "tb_tests_yield.svh"
 `SND_TEST("yield_burst_8",       t_yield_burst(8, 40))

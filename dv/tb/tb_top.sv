@@ -566,6 +566,7 @@ module tb_top;
   `include "tb_tests_x8.svh"
   `include "tb_tests_admit.svh"
   `include "tb_dispatch.svh"
+  `include "tb_tests_ready.svh"
 
   // Cover points after the tests, to keep the random streams of the tests
   // as they were
