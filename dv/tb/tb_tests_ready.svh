@@ -46,8 +46,8 @@ int        ready_victim_wr_seen[16][2];
 longint    ready_victim_wr_cycles[$];
 int        ready_victim_wr_index[$];
 
-// Busy lines of each group on one pipeline, one row per group from
-// ready_busy_t0
+// Busy lines of each group on each pipeline, one row per pipeline and
+// group from ready_busy_t0
 int        ready_busy[];
 longint    ready_busy_t0 = 0;
 int        ready_busy_len = 0;
@@ -162,23 +162,27 @@ endtask
 // ============================================================================
 
 // A line is busy from the acceptance of an op until its response. Each
-// group counts the lines of pipeline p whose ops it sent.
-function automatic void ready_busy_build(int p, longint t0, longint t1);
+// group counts the lines whose ops it sent, on each pipeline.
+function automatic int ready_row(int p, int g);
+  return (p * READY_GROUPS + g) * ready_busy_len;
+endfunction
+
+function automatic void ready_busy_build(longint t0, longint t1);
   amo_exp by_line[bit [33:0]][$];
   int     group_of_line[bit [33:0]];
   ready_busy_t0  = t0;
   ready_busy_len = int'(t1 - t0);
-  ready_busy     = new[READY_GROUPS * ready_busy_len];
+  ready_busy     = new[2 * READY_GROUPS * ready_busy_len];
   foreach (ready_busy[i]) ready_busy[i] = 0;
   foreach (ready_ops[i]) begin
     amo_exp e = ready_ops[i];
-    if (e.pipe != p || e.t_acc == 0 || e.t_rsp == 0) continue;
+    if (e.t_acc == 0 || e.t_rsp == 0) continue;
     by_line[e.addr[39:6]].push_back(e);
     group_of_line[e.addr[39:6]] = ready_op_group[i];
   end
   foreach (by_line[l]) begin
     amo_exp order[$] = by_line[l];
-    int     g = group_of_line[l];
+    int     row = ready_row(order[0].pipe, group_of_line[l]);
     longint from;
     longint to;
     order.sort(x) with (x.t_acc);
@@ -189,7 +193,7 @@ function automatic void ready_busy_build(int p, longint t0, longint t1);
         if (order[i].t_rsp > to) to = order[i].t_rsp;
         continue;
       end
-      for (longint t = (from > t0 ? from : t0); t < to && t < t1; t++) ready_busy[g*ready_busy_len+int'(t-t0)]++;
+      for (longint t = (from > t0 ? from : t0); t < to && t < t1; t++) ready_busy[row+int'(t-t0)]++;
       if (i < order.size()) begin
         from = order[i].t_acc;
         to   = order[i].t_rsp;
@@ -198,12 +202,13 @@ function automatic void ready_busy_build(int p, longint t0, longint t1);
   end
 endfunction
 
-function automatic int ready_busy_most(int g, longint a, longint b);
+function automatic int ready_busy_most(int p, int g, longint a, longint b);
   int most = 0;
+  int row = ready_row(p, g);
   for (longint t = a; t <= b; t++) begin
     int i = int'(t - ready_busy_t0);
     if (i < 0 || i >= ready_busy_len) continue;
-    if (ready_busy[g*ready_busy_len+i] > most) most = ready_busy[g*ready_busy_len+i];
+    if (ready_busy[row+i] > most) most = ready_busy[row+i];
   end
   return most;
 endfunction
@@ -237,21 +242,23 @@ endfunction
 // those turns and its own, at most one line of each other group. With n the
 // busy lines of g beside L and N_h those of another group h, at most
 // W = n + sum over h of min(N_h, n + 1) lines are loaded ahead of L. The
-// counts are the most seen while the op is outstanding, and a busy line is
-// counted whether it waits READY, sits in a context or waits for its fill.
-// Each group of four lines loaded ahead, the lines in the contexts taken as
-// the first, adds at most Y * max(4s, 6) + 8 cycles (Interface
-// Specification, section 17.7), so L is loaded within ceil((W + 1) / 4)
-// such periods of start. With YIELD_OPS Y an op k-th in the queue of its
-// line needs ceil(k / Y) turns of the line, each after a wait of the same
-// length, and then responds within the terms of section 12.2 for the head
-// of its line with c = 3.
-function automatic longint ready_bound(int index, int yield_ops, int s, output int lines_ahead,
-                                       output int position);
+// counts are the most seen on the pipeline while the op is outstanding, and
+// a busy line is counted whether it waits READY, sits in a context or waits
+// for its fill. With unseen set, the lines of no class are not tracked and
+// count n + 1. Each group of four lines loaded ahead, the lines in the
+// contexts taken as the first, adds at most Y * max(4s, 6) + 8 cycles
+// (Interface Specification, section 17.7), so L is loaded within
+// ceil((W + 1) / 4) such periods of start. With YIELD_OPS Y an op k-th in
+// the queue of its line needs ceil(k / Y) turns of the line, each after a
+// wait of the same length, and then responds within the terms of section
+// 12.2 with c = 3, as op ((k - 1) mod Y) + 1 of its turn behind dependent
+// FP adds.
+function automatic longint ready_bound(int index, int yield_ops, int s, bit unseen,
+                                       output int lines_ahead, output int position);
   amo_exp e = ready_ops[index];
   int     g = ready_op_group[index];
   int     y = (yield_ops == 0) ? 1 : yield_ops;
-  int     own = ready_busy_most(g, e.t_acc, e.t_rsp);
+  int     own = ready_busy_most(e.pipe, g, e.t_acc, e.t_rsp);
   int     n = (own > 0) ? own - 1 : 0;
   int     w = n;
   int     turns;
@@ -260,14 +267,14 @@ function automatic longint ready_bound(int index, int yield_ops, int s, output i
   for (int h = 0; h < READY_GROUPS; h++) begin
     int other;
     if (h == g) continue;
-    other = ready_busy_most(h, e.t_acc, e.t_rsp);
+    other = (unseen && h == READY_NO_CLASS) ? n + 1 : ready_busy_most(e.pipe, h, e.t_acc, e.t_rsp);
     w += (other < n + 1) ? other : n + 1;
   end
   position    = ready_position(index, start);
   lines_ahead = w;
   turns       = (position + y - 1) / y;
   period      = ((w + 1 + 3) / 4) * (y * (4 * s > 6 ? 4 * s : 6) + 8);
-  return amo_bound(start + longint'(turns) * period, 3, 1, s, 0, e.op == OP_FADD);
+  return amo_bound(start + longint'(turns) * period, 3, (position - 1) % y + 1, s, 1, e.op == OP_FADD);
 endfunction
 
 // ============================================================================
@@ -634,13 +641,13 @@ task automatic t_ready_class_fair();
   ready_watch_on = 0;
 
   // Every op against its bound
-  ready_busy_build(0, t0, t1);
+  ready_busy_build(t0, t1);
   foreach (ready_ops[i]) begin
     amo_exp e = ready_ops[i];
     int     c = (ready_op_group[i] == READY_CLASS_A) ? 0 : 1;
     int     ahead;
     int     position;
-    longint bound = ready_bound(i, yield_ops, s, ahead, position);
+    longint bound = ready_bound(i, yield_ops, s, 0, ahead, position);
     int     margin = int'(e.t_rsp - bound);
     int     lat = int'(e.t_rsp - e.t_acc);
     int     wait_ready = int'(e.t_rsp - ready_start(e));
@@ -687,9 +694,11 @@ task automatic t_ready_class_fair();
            most_ahead, most_position, n_late);
   $display("figure: worst READY wait of a line head, class %0d bursts of %0d and class %0d bursts of %0d, YIELD_OPS %0d: %0d and %0d cycles",
            READY_CLASS_A, burst_a, READY_CLASS_B, burst_b, yield_ops, worst_ready[0], worst_ready[1]);
-  $display("figure: worst response against the load rule bound, YIELD_OPS %0d: %0d cycles %s", yield_ops,
-           worst_margin[0] > worst_margin[1] ? worst_margin[0] : worst_margin[1],
-           (worst_margin[0] <= 0 && worst_margin[1] <= 0) ? "inside" : "late");
+  begin
+    int m = worst_margin[0] > worst_margin[1] ? worst_margin[0] : worst_margin[1];
+    $display("figure: worst response against the load rule bound, YIELD_OPS %0d: %0d cycles %s", yield_ops,
+             m < 0 ? -m : m, m <= 0 ? "inside" : "late");
+  end
   if (worst_ready[0] < 32 && worst_ready[1] < 32) fail("no line waited READY for a context");
   set_wb_delay(64);
   finish_test();
@@ -712,7 +721,10 @@ endfunction
 // ENABLE stays clear and every requester in class 0. Atomics go to four hot
 // lines and 24 other lines on both pipelines, AXI partial writes and line
 // reads to 24 lines of their own, with YIELD_OPS 2 so that lines wait READY
-// for the contexts of the hot lines.
+// for the contexts of the hot lines. Every atomic is checked against
+// ready_bound, the lines of no class counted at their most, because the
+// merge of a partial write cannot be seen at the ports. The DECERR path
+// answers illegal atomics, so s is 3.
 task automatic t_ready_axi_mix();
   line_pool amo_lines = new();
   line_pool axi_lines = new();
@@ -727,8 +739,11 @@ task automatic t_ready_axi_mix();
   int       n_rd = 0;
   int       n_wr = 0;
   int       n_amo = 0;
+  int       n_late = 0;
+  int       worst_margin = -100000;
   longint   sum_amo = 0;
   longint   sum_axi = 0;
+  longint   t0 = cycle;
 
   void'($value$plusargs("PCT_AXI=%d", pct_axi));
   void'($value$plusargs("YIELD=%d", yield_ops));
@@ -766,9 +781,23 @@ task automatic t_ready_axi_mix();
   wait_idle();
   ready_watch_on = 0;
 
+  ready_busy_build(t0, cycle + 1);
   foreach (ready_ops[i]) begin
     amo_exp e = ready_ops[i];
+    int     ahead;
+    int     position;
+    longint bound;
     if (e.t_rsp == 0) continue;
+    if (e.t_acc != 0) begin
+      bound = ready_bound(i, yield_ops, 3, 1, ahead, position);
+      if (int'(e.t_rsp - bound) > worst_margin) worst_margin = int'(e.t_rsp - bound);
+      if (e.t_rsp > bound) begin
+        n_late++;
+        if (n_late <= 5)
+          fail($sformatf("tag %h pipe %0d line %h: accepted %0d, available %0d, %0d lines ahead, position %0d, response %0d, bound %0d",
+                         e.tag, e.pipe, e.addr[39:6], e.t_acc, ready_start(e), ahead, position, e.t_rsp, bound));
+      end
+    end
     n_amo++;
     sum_amo += e.t_rsp - e.t_shown;
     if (int'(e.t_rsp - e.t_shown) > worst_amo) worst_amo = int'(e.t_rsp - e.t_shown);
@@ -791,6 +820,8 @@ task automatic t_ready_axi_mix();
            yield_ops, n_amo, real'(sum_amo) / real'(n_amo > 0 ? n_amo : 1), worst_amo, worst_amo_acc, n_rd,
            n_wr, real'(sum_axi) / real'(n_rd + n_wr > 0 ? n_rd + n_wr : 1), worst_rd, worst_wr);
   $display("figure: worst atomic latency from presentation beside AXI lines, limits disabled: %0d cycles", worst_amo);
+  $display("figure: worst atomic response against the load rule bound beside AXI lines, YIELD_OPS %0d: %0d cycles %s, %0d late",
+           yield_ops, worst_margin < 0 ? -worst_margin : worst_margin, worst_margin <= 0 ? "inside" : "late", n_late);
   $display("figure: worst AXI latency from address beside class 0 atomics, limits disabled: read %0d, write %0d cycles",
            worst_rd, worst_wr);
   if (n_rd == 0 || n_wr == 0 || n_amo == 0) fail("a kind of request was never sent");
