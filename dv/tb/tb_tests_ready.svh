@@ -376,6 +376,8 @@ task automatic t_ready_two_aggr();
   int     n_measured = 0;
   int     n_early = 0;
   int     most_held[2] = '{0, 0};
+  int     bound_margin = -100000;
+  int     n_bound_late = 0;
   longint sum = 0;
   longint t_warm;
   longint t_window;
@@ -482,6 +484,28 @@ task automatic t_ready_two_aggr();
     $display("MEASURED slow victim tag %h requester %0d pipe %0d line %h: presented %0d, handshake %0d, accepted %0d, response %0d",
              order[i].tag, order[i].src, order[i].pipe, order[i].addr[39:6], order[i].t_shown,
              order[i].t_req, order[i].t_acc, order[i].t_rsp);
+
+  // Victims against the bound of the load rule. A victim line never has
+  // more than one op queued and an aggressor line has ready_aggr_ops, so no
+  // turn issues more than that many ops, which stands for Y in the bound.
+  ready_busy_build(t_warm, cycle + 1);
+  foreach (ready_ops[i]) begin
+    int     ahead;
+    int     position;
+    longint bound;
+    if (ready_op_group[i] != READY_VICTIM_CLASS || ready_ops[i].t_shown < t_window) continue;
+    bound = ready_bound(i, ready_aggr_ops, 2, 0, ahead, position);
+    if (int'(ready_ops[i].t_rsp - bound) > bound_margin) bound_margin = int'(ready_ops[i].t_rsp - bound);
+    if (ready_ops[i].t_rsp > bound) begin
+      n_bound_late++;
+      if (n_bound_late <= 5)
+        fail($sformatf("victim tag %h pipe %0d line %h: accepted %0d, %0d lines ahead, response %0d, bound of the load rule %0d",
+                       ready_ops[i].tag, ready_ops[i].pipe, ready_ops[i].addr[39:6], ready_ops[i].t_acc, ahead,
+                       ready_ops[i].t_rsp, bound));
+    end
+  end
+  $display("MEASURED victims against the bound of the load rule: worst %0d cycles %s, %0d late",
+           bound_margin < 0 ? -bound_margin : bound_margin, bound_margin <= 0 ? "inside" : "late", n_bound_late);
 
   // Both aggressors at their limits in the window
   for (longint t = t_window; t < t_end; t += 4) begin
