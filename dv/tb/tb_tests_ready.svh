@@ -362,8 +362,10 @@ endfunction
 // first add. Classes 1 and 3 miss on fresh lines of pipeline 0 with LINES
 // 24 each. The victims' LINES equals their number of lines per pipeline,
 // 6 unless +VICTIMS is given, which brings the sum to 54 and leaves at
-// least 10 buffers free. Each victim atomic is timed from its first cycle
-// on amo_req_valid to its response.
+// least 10 buffers free. With +HOT each aggressor class also keeps that
+// many hot lines of pipeline 0 at 4 ops outstanding, and +YIELD sets
+// YIELD_OPS. Each victim atomic is timed from its first cycle on
+// amo_req_valid to its response, against 16 cycles or +TARGET.
 task automatic t_ready_two_aggr();
   amo_exp warm[$];
   int     n_per_victim = 32;
@@ -378,6 +380,9 @@ task automatic t_ready_two_aggr();
   int     most_held[2] = '{0, 0};
   int     bound_margin = -100000;
   int     n_bound_late = 0;
+  int     hot = 0;
+  int     yield_ops = 64;
+  int     target = READY_VICTIM_TARGET;
   longint sum = 0;
   longint t_warm;
   longint t_window;
@@ -390,6 +395,10 @@ task automatic t_ready_two_aggr();
   void'($value$plusargs("AGGR_DEPTH=%d", depth));
   void'($value$plusargs("FILL_PERIOD=%d", ready_fill_period));
   void'($value$plusargs("AGGR_OPS=%d", ready_aggr_ops));
+  void'($value$plusargs("HOT=%d", hot));
+  void'($value$plusargs("YIELD=%d", yield_ops));
+  void'($value$plusargs("TARGET=%d", target));
+  if (hot > 2) hot = 2;
   if (ready_victims < 1 || ready_victims > 16) ready_victims = 6;
   foreach (sched[s]) begin
     sched[s].rd_credits = 64;
@@ -404,14 +413,14 @@ task automatic t_ready_two_aggr();
 
   // Classes, limits and ENABLE before the first request
   for (int v = 0; v < ready_victims; v++) admit_class(READY_VICTIM_FIRST + v, READY_VICTIM_CLASS);
-  for (int s = 0; s < 2; s++) begin
+  for (int s = 0; s < 4; s++) begin
     admit_class(READY_FIRST_A + s, READY_CLASS_A);
     admit_class(READY_FIRST_B + s, READY_CLASS_B);
   end
   admit_limit(READY_CLASS_A, ADMIT_LIMIT_MAX, ADMIT_LIMIT_MAX, READY_AGGR_LINES);
   admit_limit(READY_CLASS_B, ADMIT_LIMIT_MAX, ADMIT_LIMIT_MAX, READY_AGGR_LINES);
   admit_limit(READY_VICTIM_CLASS, ADMIT_LIMIT_MAX, ADMIT_LIMIT_MAX, ready_victims);
-  admit_ctrl(1, 64);
+  admit_ctrl(1, yield_ops);
   ready_watch_start();
 
   // Victim lines, idle and dirty in their buffers
@@ -449,6 +458,15 @@ task automatic t_ready_two_aggr();
     ready_miss_loop(READY_FIRST_A, READY_CLASS_A, depth);
     ready_miss_loop(READY_FIRST_B, READY_CLASS_B, depth);
   join_none
+  for (int h = 0; h < hot; h++) begin
+    automatic bit [39:0] line_a = fresh_line(0);
+    automatic bit [39:0] line_b = fresh_line(0);
+    automatic int        hh = h;
+    fork
+      ready_hot_loop(line_a, READY_FIRST_A + 2 + hh, READY_CLASS_A, 4);
+      ready_hot_loop(line_b, READY_FIRST_B + 2 + hh, READY_CLASS_B, 4);
+    join_none
+  end
   wait_cycles(800);
 
   // Measurement window
@@ -476,7 +494,7 @@ task automatic t_ready_two_aggr();
     order.push_back(e);
     if (lat > worst) worst = lat;
     if (lat > worst_pipe[e.pipe]) worst_pipe[e.pipe] = lat;
-    if (lat > READY_VICTIM_TARGET) over++;
+    if (lat > target) over++;
   end
   order.sort(x) with (x.t_rsp - x.t_shown);
   order.reverse();
@@ -486,15 +504,16 @@ task automatic t_ready_two_aggr();
              order[i].t_req, order[i].t_acc, order[i].t_rsp);
 
   // Victims against the bound of the load rule. A victim line never has
-  // more than one op queued and an aggressor line has ready_aggr_ops, so no
-  // turn issues more than that many ops, which stands for Y in the bound.
+  // more than one op queued and a missing aggressor line has
+  // ready_aggr_ops, so without hot lines no turn issues more than that many
+  // ops, which then stands for Y in the bound.
   ready_busy_build(t_warm, cycle + 1);
   foreach (ready_ops[i]) begin
     int     ahead;
     int     position;
     longint bound;
     if (ready_op_group[i] != READY_VICTIM_CLASS || ready_ops[i].t_shown < t_window) continue;
-    bound = ready_bound(i, ready_aggr_ops, 2, 0, ahead, position);
+    bound = ready_bound(i, hot > 0 ? yield_ops : ready_aggr_ops, 2, 0, ahead, position);
     if (int'(ready_ops[i].t_rsp - bound) > bound_margin) bound_margin = int'(ready_ops[i].t_rsp - bound);
     if (ready_ops[i].t_rsp > bound) begin
       n_bound_late++;
@@ -516,7 +535,7 @@ task automatic t_ready_two_aggr();
   end
   $display("MEASURED aggressor lines of pipe 0 between acceptance and write command, most in the window: class %0d %0d, class %0d %0d",
            READY_CLASS_A, most_held[0], READY_CLASS_B, most_held[1]);
-  if (most_held[0] < READY_AGGR_LINES - 2 || most_held[1] < READY_AGGR_LINES - 2)
+  if (depth > 0 && (most_held[0] < READY_AGGR_LINES - 2 || most_held[1] < READY_AGGR_LINES - 2))
     fail($sformatf("an aggressor class stayed below its LINES limit of %0d: at most %0d and %0d lines held",
                    READY_AGGR_LINES, most_held[0], most_held[1]));
 
@@ -539,9 +558,9 @@ task automatic t_ready_two_aggr();
   end
   ready_watch_on = 0;
 
-  $display("MEASURED two aggressor classes at LINES %0d on pipe 0: %0d victim atomics of %0d victims from cycle %0d over %0d cycles, mean %0.2f, worst %0d (pipe 0 %0d, pipe 1 %0d), %0d above %0d cycles",
-           READY_AGGR_LINES, n_measured, ready_victims, t_window, t_end - t_window,
-           real'(sum) / real'(n_measured), worst, worst_pipe[0], worst_pipe[1], over, READY_VICTIM_TARGET);
+  $display("MEASURED two aggressor classes at LINES %0d on pipe 0, %0d hot lines each, YIELD_OPS %0d: %0d victim atomics of %0d victims from cycle %0d over %0d cycles, mean %0.2f, worst %0d (pipe 0 %0d, pipe 1 %0d), %0d above %0d cycles",
+           READY_AGGR_LINES, hot, yield_ops, n_measured, ready_victims, t_window, t_end - t_window,
+           real'(sum) / real'(n_measured), worst, worst_pipe[0], worst_pipe[1], over, target);
   $display("MEASURED victim lines written back in the window: %0d, early %0d", ready_victim_wr_cycles.size(),
            n_early);
   $display("figure: worst victim latency from presentation, two aggressor classes at LINES %0d: %0d cycles",
@@ -549,7 +568,7 @@ task automatic t_ready_two_aggr();
   $display("figure: victim lines written back early, two aggressor classes at LINES %0d: %0d", READY_AGGR_LINES,
            n_early);
   measured("victim atomic latency from presentation, two aggressor classes missing at LINES 24", real'(worst),
-           "cycles", $sformatf("<= %0d", READY_VICTIM_TARGET), worst <= READY_VICTIM_TARGET);
+           "cycles", $sformatf("<= %0d", target), worst <= target);
   set_wb_delay(0);
   finish_test();
 endtask
