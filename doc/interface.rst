@@ -2516,8 +2516,9 @@ refused by LINES.
 
 A LINES limit also bounds the line buffers that the misses of one class can
 hold in a pipeline. With the LINES limits of all classes summing to at most
-56, atomics alone never bring the free buffers of a pipeline below the 8
-that trigger early write-backs of idle lines (section 11.2).
+54, atomics alone never bring the free buffers of a pipeline below the 10
+that trigger early write-backs of idle lines (section 11.2, the count of the
+previous cycle against 8 and the two buffers that one cycle can allocate).
 
 17.7 Context yield
 ------------------
@@ -2566,7 +2567,7 @@ its queued writes.
 Admitted atomics never wait for a pool slot when the CLASS limits of the
 four classes sum to at most 304 and patrol scrub is off, because AXI reads
 and writes then hold at most 80 + 128 slots of a pipeline. They never cause
-an early write-back when, in addition, the LINES limits sum to at most 56
+an early write-back when, in addition, the LINES limits sum to at most 54
 and AXI requests hold no line buffer.
 
 17.9 Register writes with requests waiting and outstanding
