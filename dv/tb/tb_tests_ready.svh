@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_tests_ready.svh : READY line load by class at the top level
+// tb_tests_ready.svh : READY lines of several classes at the top level
 // ============================================================================
 
 // ============================================================================
@@ -237,7 +237,9 @@ function automatic int ready_position(int index, longint start);
   return k;
 endfunction
 
-// Bound of an atomic under the load by group. Its line L of group g is
+// Bound of an atomic under a load that takes READY lines by group, which
+// the engine does not do yet. It loads them in entry order, and the check
+// is kept as the bound that the victims would be owed. Its line L of group g is
 // loaded once the READY lines of g ahead of it are loaded and, for each of
 // those turns and its own, at most one line of each other group. With n the
 // busy lines of g beside L and N_h those of another group h, at most
