@@ -45,8 +45,11 @@ TESTS_BY_FILE = {
     "rtl/amo/snd_resp_return.v": "resp_return_random",
     "rtl/amo/snd_admit.v": "admit_random_1",
     "rtl/pipe/snd_sched_if.v": "pipe_random_retain",
+    "rtl/pipe/snd_class_intake.v": "pipe_class_random",
+    "rtl/pipe/snd_source_arb.v": "pipe_random_1",
     "rtl/pipe/snd_retain_cache.v": "retain_cache_random",
     "rtl/mgmt/snd_regs.v": "regs_apb",
+    "rtl/mgmt/snd_regs_admit.v": "regs_apb",
     "rtl/mgmt/snd_scrubber.v": "scrubber_random",
     "rtl/mgmt/snd_error_log.v": "error_log_random",
 }
