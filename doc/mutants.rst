@@ -148,7 +148,7 @@ bitor-to-bitand     ``|``        ``&``
 xor-to-or           ``^``        ``|``
 ==================  ===========  ===========
 
-The table holds ten draws, listed below.
+The table holds eleven draws, listed below.
 
 =====  ==========  =====================  =========================  ==========
 Draw   Rows        Seed                   Class                      Command
@@ -163,6 +163,7 @@ Draw   Rows        Seed                   Class                      Command
 8      M68 to M71  ``soundings-draw-8``   4 control, 0 data          ``draw_mutants.py --lines dv/mutants/draw8.lines TABLE 4 soundings-draw-8 4``
 9      M72 to M79  ``soundings-draw-9``   4 control, 4 data          ``draw_mutants.py --lines dv/mutants/draw9.lines TABLE 8 soundings-draw-9``
 10     M80 to M87  ``soundings-draw-10``  4 control, 4 data          ``draw_mutants.py --lines dv/mutants/draw10.lines TABLE 8 soundings-draw-10``
+11     M88 to M90  ``soundings-draw-11``  2 control, 1 data          ``draw_mutants.py --lines dv/mutants/draw11.lines TABLE 3 soundings-draw-11 2``
 =====  ==========  =====================  =========================  ==========
 
 Three rows of the first draw had left the table (section 5), two control and
@@ -293,6 +294,45 @@ line (section 5). The admission unit and the atomic port were added to the
 files whose rows run, and the table was committed before any of the rows
 ran. The table now holds 83 rows, 45 control and 38 data.
 
+The eleventh draw was taken on the RTL lines added since the tenth, from
+79b6a3e, the commit that added ``dv/mutants/draw10.lines``, to 14c33fd, the
+revision of the draw. No later merge had changed the entry table, the class
+intake, the buffer control or the tracker. In that range the contexts make
+a residency hot when its turn ends by a yield with ops of its line still
+queued, and the admission registers, the class intakes and the source
+arbiter with the presented request were split out of ``snd_regs.v`` and
+``snd_pipe.v`` into ``snd_regs_admit.v``, ``snd_class_intake.v`` and
+``snd_source_arb.v``. ``scripts/mutant_lines.py 79b6a3e 14c33fd`` lists 765
+lines. A draw on the diff or on that list would take the moved code as new,
+because both leave out only the lines removed from the same file.
+``dv/mutants/draw11.lines`` therefore keeps the list's 128 lines in
+``snd_regs.v``, ``snd_pipe.v`` and ``snd_seq_context.v`` and, of the three
+new files, only the default of the admission read mux in
+``snd_regs_admit.v``, which replaces the default of the register read mux
+for the admission words. The other 636 lines of the new files are left in
+the file as comments, in three groups: 347 whose text, whitespace aside, is
+also removed from ``snd_regs.v`` or ``snd_pipe.v``, 79 that differ from a
+removed line only by the port names of the new modules, which were read
+against the removed lines by hand, and 210 module headers, port lists,
+declarations and includes.
+
+Of the 129 kept lines only three are candidates, two control lines of the
+hot rule and the data line of the read mux default. The other lines are the
+wires and port connections of the new modules and the select of the
+admission read data, which takes no operator. The draw took all three, with
+a control count of 2. The script names ``regs_apb`` for the new register
+file and ``pipe_class_random`` and ``pipe_random_1`` for the class intake
+and the source arbiter. The rows of the hot rule named ``pipe_random_1``,
+the default of the folder, which runs with the cache off, and were given
+``pipe_retain_min_ops``, the test of the hot rows M51 and M53, before any
+run. The table was committed before any of the rows ran, and now holds 86
+rows, 47 control and 39 data.
+
+Note that ``snd_regs_admit.v`` is not yet in ``dv/mutants/enabled.txt``,
+so ``make mutants`` with the default list reports M90 as not yet run. Its
+unit tests (``regs_apb``, ``regs_apb_s3`` and ``regs_apb_s4``) pass, and
+the run of section 4 used a copy of the list with the file added.
+
 3 Locating a Row
 ================
 
@@ -350,8 +390,9 @@ the RTL of this revision, with the retained line cache in both pipelines,
 those of M42 to M49 by the run of the fourth draw, those of M50 to M63
 by the run of the fifth and sixth draws, those of M64 to M67 by the run
 of the seventh draw, those of M68 to M71 by the run of the eighth and those
-of M72 to M79 by the run of the ninth and those of M80 to M87 by the two
-runs of the tenth, all described after the table.
+of M72 to M79 by the run of the ninth, those of M80 to M87 by the two
+runs of the tenth and those of M88 to M90 by the run of the eleventh, all
+described after the table.
 Every row was located at its line in its named file, so none moved. File
 paths are relative to ``rtl/``, and runs of spaces in the old and new text are
 shown as one space. The table file holds the exact text, with the line
@@ -865,6 +906,24 @@ numbers, contexts and notes.
      - ``cl_index_next = cl_index_next & cls[CLASS_W-1:0];``
      - ``pipe_class_random``
      - killed
+   * - M88
+     - ``pipe/snd_seq_context.v``
+     - ``cx_hot_q <= cx_hot_q || (ln_valid && ln_hot) || cx_turn_hot || cx_yield_hot;``
+     - ``cx_hot_q <= cx_hot_q || (ln_valid || ln_hot) || cx_turn_hot || cx_yield_hot;``
+     - ``pipe_retain_min_ops``
+     - killed
+   * - M89
+     - ``pipe/snd_seq_context.v``
+     - ``wire cx_yield_hot = cx_active && cx_issued_q && cx_yield_q && !cx_strict_q && more;``
+     - ``wire cx_yield_hot = cx_active || cx_issued_q && cx_yield_q && !cx_strict_q && more;``
+     - ``pipe_retain_min_ops``
+     - killed
+   * - M90
+     - ``mgmt/snd_regs_admit.v``
+     - ``rdata = {APB_DATA_W{1'b0}};``
+     - ``rdata = {APB_DATA_W{1'b1}};``
+     - ``regs_apb``
+     - killed
 
 Of the 38 rows of the first three draws, 36 were killed by their test and 2
 survived and are proved equivalent (sections 6.2 and 6.3).
@@ -1013,7 +1072,30 @@ their tests, and their proofs passed, in 296 s, 176 s, 756 s and 221 s. The
 target printed ``mutants: 1 killed, 4 proved equivalent, 0 waived, 0 open,
 0 failed (none), 0 not yet run, 1490 s`` and exited 0.
 
-By these runs, of the 83 rows of the table 72 are killed by their test, 9
+The three rows of the eleventh draw were run on their own, after the table
+was committed, with ``make mutants MUTANTS='M88 M89 M90' MUTANT_JOBS=2
+MUTANT_ENABLED=LIST``, where ``LIST`` was ``dv/mutants/enabled.txt`` with
+``rtl/mgmt/snd_regs_admit.v`` added (section 2). All three were killed by
+their test. M88 makes every residency hot once its line is loaded, and M89
+in every cycle that its context is active, so the lines of one op with a
+MIN_OPS of 2 were served by the cache, which ``pipe_retain_min_ops`` fails
+(4 errors for M88, and for M89 4 more on the lone read corrections with a
+MIN_OPS of 0). M90 sets the unused bits of the admission words, and the
+read checks of ``regs_apb`` failed (615 errors). The target printed
+``mutants: 3 killed, 0 proved equivalent, 0 waived, 0 open, 0 failed
+(none), 0 not yet run, 4 s`` and exited 0, so the draw left no survivor. On
+the unmutated RTL, ``pipe_retain_min_ops``, ``pipe_hot_retain2_yield1``,
+``regs_apb``, ``regs_apb_s3`` and ``regs_apb_s4`` passed.
+
+Both rows of the hot rule make residencies hot that are not, and neither
+loses a hot turn. As a probe, outside the table, the yield term was given
+the strict flag in place of its inverse, so that a turn that yields in
+folding mode is never hot, and was run the same way from a copy of the table.
+``pipe_hot_retain2_yield1`` killed it with 47 cache hits against the 50 the
+test expects, where the unmutated RTL makes 155, and ``pipe_retain_min_ops``
+did not.
+
+By these runs, of the 86 rows of the table 75 are killed by their test, 9
 survive and are proved equivalent, 2 survive and are waived, and none is
 open. The whole table was not run again on this revision.
 
@@ -1745,7 +1827,17 @@ The following limits are known.
   42 control and 34 data. Of the 116 lines of the x8 mode only 19 are
   candidates, because most are ports, declarations and connections.
 * The tenth draw, on the admission limits, adds four of each after M15
-  left the table, for 45 control and 38 data.
+  left the table, for 45 control and 38 data. The eleventh draw, on the
+  hot rule of the contexts and the admission read mux, adds two control
+  rows and one data row, for 47 control and 39 data. Its lines hold only
+  three candidates, because the other lines of its range were moved into
+  new files or are wires and connections (section 2).
+* The moved lines of the eleventh draw were left out by hand where the
+  split renamed their ports, so that list, unlike the earlier ones, cannot
+  be written again by a script of the repository alone (section 2).
+* M90 lies in ``snd_regs_admit.v``, which is not in the list of files whose
+  rows run, so ``make mutants`` reports it as not yet run until the file is
+  added (section 2).
 * M55 lies in a generate branch that no build elaborates, and is waived
   (section 7). A row drawn on such a branch can only be waived or read by
   hand, because the draw does not know which branches a build elaborates.

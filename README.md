@@ -231,12 +231,14 @@ repeated (Known issues).
 `make formal` proves 108 properties in 18 tasks at reduced sizes, 94 of
 them for every reachable state, the AXI read order and the 13 properties of
 the admission unit to a depth of 10 cycles.
-`make mutants` runs 83 deliberate one-line faults, each on a copy of the
-RTL: 72 are killed by their tests, 9 are proved equivalent, 2 are waived
+`make mutants` runs 86 deliberate one-line faults, each on a copy of the
+RTL: 75 are killed by their tests, 9 are proved equivalent, 2 are waived
 and none is open (Mutant Table document). M22, M47, M80, M81 and M84 are
-proved at reduced size. The figures add the run of the five rows of the
-admission limits' draw that were open to the earlier runs, and the whole
-table was not run again.
+proved at reduced size. The figures add the runs of the five rows of the
+admission limits' draw that were open and of the three rows of the
+eleventh draw to the earlier runs, and the whole table was not run again.
+M90 runs only once `rtl/mgmt/snd_regs_admit.v` is in the list of files
+whose rows run, and was killed with the file added for its run.
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
 (`make synth-units`). The whole engine at full size, with the admission
