@@ -328,10 +328,9 @@ the default of the folder, which runs with the cache off, and were given
 run. The table was committed before any of the rows ran, and now holds 86
 rows, 47 control and 39 data.
 
-Note that ``snd_regs_admit.v`` is not yet in ``dv/mutants/enabled.txt``,
-so ``make mutants`` with the default list reports M90 as not yet run. Its
-unit tests (``regs_apb``, ``regs_apb_s3`` and ``regs_apb_s4``) pass, and
-the run of section 4 used a copy of the list with the file added.
+``snd_regs_admit.v`` joined ``dv/mutants/enabled.txt`` after that run,
+because its unit tests (``regs_apb``, ``regs_apb_s3`` and ``regs_apb_s4``)
+pass, so M90 runs in ``make mutants`` with the default list.
 
 3 Locating a Row
 ================
