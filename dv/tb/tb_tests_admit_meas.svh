@@ -89,8 +89,13 @@ function automatic bit is_aggressor(bit [7:0] src);
   return int'(src) >= AGGRESSOR_FIRST && int'(src) < AGGRESSOR_FIRST + aggressor_sources;
 endfunction
 
+// The gate-level build has no bound checkers, and runs none of these tests
 function automatic int vec_store_count0();
+`ifdef SND_GATE
+  return 0;
+`else
   return int'(dut.u_pipe0.u_snd_vec_store_chk.vec_count);
+`endif
 endfunction
 
 // One integer atomic of victim v to one of its two lines
