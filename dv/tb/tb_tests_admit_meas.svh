@@ -85,6 +85,17 @@ int        victim_wr_seen[VICTIMS][2];
 longint    victim_wr_cycles[$];
 int        victim_wr_index[$];
 
+// Line of each victim's next atomic, and the scheduler commands and read
+// data of victim lines from the first victim atomic on
+int        victim_next[VICTIMS];
+bit        victim_trace_on = 0;
+int        victim_trace_rd[VICTIMS][2];
+int        victim_trace_wr[VICTIMS][2];
+longint    victim_trace_data[VICTIMS][2];
+longint    victim_trace_cycle[$];
+int        victim_trace_index[$];
+string     victim_trace_kind[$];
+
 function automatic bit is_aggressor(bit [7:0] src);
   return int'(src) >= AGGRESSOR_FIRST && int'(src) < AGGRESSOR_FIRST + aggressor_sources;
 endfunction
@@ -93,15 +104,16 @@ function automatic int vec_store_count0();
   return int'(dut.u_pipe0.u_snd_vec_store_chk.vec_count);
 endfunction
 
-// One integer atomic of victim v to one of its two lines
+// One integer atomic of victim v, to its two lines in turn
 function automatic amo_exp victim_op(int v);
   int         size = $urandom_range(2, 4);
-  bit  [39:0] line = victim_line[v][$urandom_range(0, 1)];
+  bit  [39:0] line = victim_line[v][victim_next[v]];
   bit  [39:0] addr = line + 40'($urandom_range(0, 64 / (1 << size) - 1) * (1 << size));
   bit  [ 3:0] op = 4'($urandom_range(int'(OP_SWAP), int'(OP_CAS)));
   amo_exp     e = amo_op(op, 3'(size), addr, {$urandom(), $urandom(), $urandom(), $urandom()},
                          {$urandom(), $urandom(), $urandom(), $urandom()});
   e.src = 8'(VICTIM_FIRST + v);
+  victim_next[v] = 1 - victim_next[v];
   return e;
 endfunction
 
@@ -195,6 +207,58 @@ task automatic window_watch();
   end
 endtask
 
+// Read commands, read data and write commands of victim lines, kept in
+// order for the account of the slowest victims
+task automatic victim_trace_watch();
+  for (int v = 0; v < VICTIMS; v++) begin
+    for (int p = 0; p < 2; p++) begin
+      bit [33:0] l = victim_line[v][p][39:6];
+      victim_trace_rd[v][p]   = rd_cmd_count.exists(l) ? rd_cmd_count[l] : 0;
+      victim_trace_wr[v][p]   = wr_cmd_count.exists(l) ? wr_cmd_count[l] : 0;
+      victim_trace_data[v][p] = rd_data_cycle.exists(l) ? rd_data_cycle[l] : -1;
+    end
+  end
+  while (victim_trace_on) begin
+    @(cycle_done);
+    for (int v = 0; v < VICTIMS; v++) begin
+      for (int p = 0; p < 2; p++) begin
+        bit [33:0] l = victim_line[v][p][39:6];
+        int        rd = rd_cmd_count.exists(l) ? rd_cmd_count[l] : 0;
+        int        wr = wr_cmd_count.exists(l) ? wr_cmd_count[l] : 0;
+        longint    data = rd_data_cycle.exists(l) ? rd_data_cycle[l] : -1;
+        if (rd != victim_trace_rd[v][p]) begin
+          victim_trace_rd[v][p] = rd;
+          victim_trace_cycle.push_back(rd_cmd_cycle[l]);
+          victim_trace_index.push_back(2 * v + p);
+          victim_trace_kind.push_back("read command");
+        end
+        if (wr != victim_trace_wr[v][p]) begin
+          victim_trace_wr[v][p] = wr;
+          victim_trace_cycle.push_back(wr_cmd_cycle[l]);
+          victim_trace_index.push_back(2 * v + p);
+          victim_trace_kind.push_back("write command");
+        end
+        if (data != victim_trace_data[v][p]) begin
+          victim_trace_data[v][p] = data;
+          victim_trace_cycle.push_back(data);
+          victim_trace_index.push_back(2 * v + p);
+          victim_trace_kind.push_back("read data");
+        end
+      end
+    end
+  end
+endtask
+
+// Last victim atomic to a line accepted before cycle t, or -1
+function automatic int victim_op_before(bit [39:0] line, longint t);
+  int last = -1;
+  foreach (victim_ops[i])
+    if (victim_ops[i].addr[39:6] == line[39:6] && victim_ops[i].t_acc != 0 && victim_ops[i].t_acc < t &&
+        (last < 0 || victim_ops[i].t_acc > victim_ops[last].t_acc))
+      last = i;
+  return last;
+endfunction
+
 // Lines of pipeline p with an op accepted and not answered in cycle a
 function automatic int busy_lines(int p, longint a);
   bit busy[bit [33:0]];
@@ -215,10 +279,35 @@ function automatic void victim_worst_show(longint t0, int n);
   foreach (victim_ops[i]) if (victim_ops[i].t_shown >= t0) order.push_back(victim_ops[i]);
   order.sort(e) with (e.t_rsp - e.t_shown);
   order.reverse();
-  for (int i = 0; i < n && i < order.size(); i++)
+  for (int i = 0; i < n && i < order.size(); i++) begin
+    amo_exp e = order[i];
+    int     prev = victim_op_before(e.addr, e.t_acc);
+    longint last_wr = -1;
     $display("MEASURED slow victim tag %h requester %0d pipe %0d line %h op %0d: presented %0d, handshake %0d, accepted %0d, response %0d",
-             order[i].tag, order[i].src, order[i].pipe, order[i].addr[39:6], order[i].op,
-             order[i].t_shown, order[i].t_req, order[i].t_acc, order[i].t_rsp);
+             e.tag, e.src, e.pipe, e.addr[39:6], e.op, e.t_shown, e.t_req, e.t_acc, e.t_rsp);
+    if (prev >= 0)
+      $display("MEASURED   previous atomic to the line: accepted %0d, response %0d, %0d cycles idle to this presentation",
+               victim_ops[prev].t_acc, victim_ops[prev].t_rsp, e.t_shown - victim_ops[prev].t_rsp);
+    foreach (victim_trace_cycle[j]) begin
+      int     vp = victim_trace_index[j];
+      longint t = victim_trace_cycle[j];
+      if (victim_line[vp/2][vp%2][39:6] != e.addr[39:6]) continue;
+      if (victim_trace_kind[j] == "write command" && t < e.t_shown) last_wr = t;
+      if (t >= e.t_shown - 600 && t <= e.t_rsp)
+        $display("MEASURED   %s of the line in cycle %0d (%0d from presentation)", victim_trace_kind[j], t,
+                 t - e.t_shown);
+    end
+    if (last_wr >= 0) begin
+      int prior = victim_op_before(e.addr, last_wr + 1);
+      if (prior >= 0)
+        $display("MEASURED   last write command before presentation in cycle %0d, %0d cycles after the line's last acceptance (%0d) and %0d after its response",
+                 last_wr, last_wr - victim_ops[prior].t_acc, victim_ops[prior].t_acc,
+                 last_wr - victim_ops[prior].t_rsp);
+      else $display("MEASURED   last write command before presentation in cycle %0d", last_wr);
+    end else begin
+      $display("MEASURED   no write command of the line since the victims started");
+    end
+  end
 endfunction
 
 // Aggressor lines of pipeline p between their acceptance and their write
@@ -308,6 +397,7 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
   longint    t_window;
   int        n_measured = 0;
   int        credits = 64;
+  int        wb_delay;
   bit        target_case = enable && !(kind == AGGR_FOUR_LINES && yield_ops != 1);
 
   void'($value$plusargs("VICTIM_OPS=%d", n_per_victim));
@@ -330,7 +420,16 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
   end
   apply_reset(3);
   set_fixed_latency(120, 60);
-  set_wb_delay(kind == AGGR_MISSES ? 400 : 20000);
+
+  // WB_DELAY of the misses case stays at 400, because the aggressor's idle
+  // lines keep their LINES entries until written back, which sets its miss
+  // rate. Victims take their two lines in turn, so a victim line is idle for
+  // at most two gaps and one atomic of the other line, 96 + 4 cycles plus
+  // that atomic's latency, below 400 while victims answer within 300 cycles.
+  // The stimulus check below fails the run if a victim line is written back
+  // by its idle timer all the same.
+  wb_delay = (kind == AGGR_MISSES) ? 400 : 20000;
+  set_wb_delay(wb_delay);
   amo_follow_admit = 1;
   rsp_ready_pct    = 100;
   valid_pct        = 100;
@@ -377,8 +476,16 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
   t_warm          = cycle;
   victims_stop    = 0;
   victims_running = VICTIMS;
+  victim_trace_cycle.delete();
+  victim_trace_index.delete();
+  victim_trace_kind.delete();
+  victim_trace_on = 1;
+  fork
+    victim_trace_watch();
+  join_none
   for (int v = 0; v < VICTIMS; v++) begin
     automatic int vv = v;
+    victim_next[v] = $urandom_range(0, 1);
     fork
       victim_loop(vv, gap_min, gap_max);
     join_none
@@ -408,8 +515,9 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
   while (victim_ops_since(t_window) < VICTIMS * n_per_victim) @(cycle_done);
   victims_stop = 1;
   while (victims_running > 0) @(cycle_done);
-  window_on      = 0;
-  aggressor_stop = 1;
+  window_on       = 0;
+  victim_trace_on = 0;
+  aggressor_stop  = 1;
   while (aggressor_running) @(cycle_done);
   wait_idle();
 
@@ -473,10 +581,13 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
     endcase
   end
 
-  // Write-backs of victim lines, early when the line had a request within
-  // WB_DELAY cycles
-  if (kind == AGGR_MISSES) begin
+  // Write-backs of victim lines in the window. One within WB_DELAY cycles
+  // of the line's last request is early, and fails the misses case. One
+  // later comes from the idle timer, and fails every case as a stimulus
+  // fault, because the victim line was then no longer buffered.
+  begin
     int n_early = 0;
+    int n_idle = 0;
     foreach (victim_wr_cycles[i]) begin
       int     v = victim_wr_index[i] / 2;
       int     p = victim_wr_index[i] % 2;
@@ -485,27 +596,35 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
         if (victim_ops[j].addr[39:6] == victim_line[v][p][39:6] && victim_ops[j].t_acc <= victim_wr_cycles[i] &&
             victim_ops[j].t_acc > last)
           last = victim_ops[j].t_acc;
-      if (victim_wr_cycles[i] - last < 400) begin
+      if (victim_wr_cycles[i] - last < wb_delay) begin
         n_early++;
         $display("MEASURED early write-back of a victim line of pipe %0d in cycle %0d: %0d aggressor lines of that pipe between acceptance and write command",
                  p, victim_wr_cycles[i], aggressor_lines_held(p, victim_wr_cycles[i]));
-        fail($sformatf("victim line %h of requester %0d written back early in cycle %0d, %0d cycles after its last request",
-                       victim_line[v][p], VICTIM_FIRST + v, victim_wr_cycles[i],
-                       victim_wr_cycles[i] - last));
+        if (kind == AGGR_MISSES)
+          fail($sformatf("victim line %h of requester %0d written back early in cycle %0d, %0d cycles after its last request",
+                         victim_line[v][p], VICTIM_FIRST + v, victim_wr_cycles[i],
+                         victim_wr_cycles[i] - last));
+      end else begin
+        n_idle++;
+        fail($sformatf("stimulus: victim line %h of requester %0d written back by its idle timer in cycle %0d, %0d cycles after its last request, WB_DELAY %0d",
+                       victim_line[v][p], VICTIM_FIRST + v, victim_wr_cycles[i], victim_wr_cycles[i] - last,
+                       wb_delay));
       end
     end
-    $display("MEASURED victim lines written back in the window: %0d, early %0d", victim_wr_cycles.size(),
-             n_early);
-    for (int p = 0; p < 2; p++) begin
-      int most = 0;
-      for (longint t = t_window; t < t_window + window_cycles; t += 4) begin
-        int n = aggressor_lines_held(p, t);
-        if (n > most) most = n;
+    $display("MEASURED victim lines written back in the window: %0d, early %0d, by the idle timer %0d",
+             victim_wr_cycles.size(), n_early, n_idle);
+    if (kind == AGGR_MISSES) begin
+      for (int p = 0; p < 2; p++) begin
+        int most = 0;
+        for (longint t = t_window; t < t_window + window_cycles; t += 4) begin
+          int n = aggressor_lines_held(p, t);
+          if (n > most) most = n;
+        end
+        $display("MEASURED aggressor lines of pipe %0d between acceptance and write command, most in the window: %0d",
+                 p, most);
       end
-      $display("MEASURED aggressor lines of pipe %0d between acceptance and write command, most in the window: %0d",
-               p, most);
+      $display("figure: victim lines written back early, %s: %0d", label, n_early);
     end
-    $display("figure: victim lines written back early, %s: %0d", label, n_early);
   end
 
   $display("figure: worst victim latency from presentation, %s: %0d cycles", label, worst);
