@@ -249,6 +249,39 @@ task automatic victim_trace_watch();
   end
 endtask
 
+// Port, accept and scheduler activity of each cycle from trace_from to
+// trace_to, printed as seen by the cycle loop
+task automatic victim_cycle_trace(longint trace_from, longint trace_to);
+  while (cycle < trace_from) @(cycle_done);
+  while (cycle <= trace_to) begin
+    string text = "";
+    @(cycle_done);
+    if (amo_req_valid)
+      text = {text, $sformatf(" req src %0d tag %h ready %b", amo_req_src, amo_req_tag, amo_req_ready)};
+    if (adm_valid_w)
+      text = {text, $sformatf(" adm src %0d class %0d counted %b held %b", adm_src_w, adm_class_w,
+                              adm_counted_w, adm_held_w)};
+    for (int p = 0; p < 2; p++)
+      if (acc_valid[p])
+        text = {text, $sformatf(" acc%0d src %0d class %0d line %h", p, acc_src[p], acc_class[p],
+                                {acc_line_raw[p][32:0], p[0]})};
+    if (amo_rsp_valid) begin
+      int src = -1;
+      foreach (victim_ops[i])
+        if (victim_ops[i].tag == amo_rsp_tag && victim_ops[i].t_rsp == cycle) src = victim_ops[i].src;
+      foreach (aggressor_ops[i])
+        if (aggressor_ops[i].tag == amo_rsp_tag && aggressor_ops[i].t_rsp == cycle) src = aggressor_ops[i].src;
+      text = {text, $sformatf(" rsp tag %h src %0d ready %b", amo_rsp_tag, src, amo_rsp_ready)};
+    end
+    for (int sub = 0; sub < 2; sub++) begin
+      if (sch_rd_cmd_valid[sub]) text = {text, $sformatf(" rd_cmd%0d line %h", sub, {sch_rd_cmd_addr[sub], sub[0]})};
+      if (sch_rd_data_valid[sub]) text = {text, $sformatf(" rd_data%0d id %0d", sub, sch_rd_data_id[sub])};
+      if (sch_wr_cmd_valid[sub]) text = {text, $sformatf(" wr_cmd%0d line %h", sub, {sch_wr_cmd_addr[sub], sub[0]})};
+    end
+    $display("TRACE %0d room %b%s", cycle, adm_room_w, text);
+  end
+endtask
+
 // Last victim atomic to a line accepted before cycle t, or -1
 function automatic int victim_op_before(bit [39:0] line, longint t);
   int last = -1;
@@ -398,6 +431,8 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
   int        n_measured = 0;
   int        credits = 64;
   int        wb_delay;
+  longint    trace_from;
+  longint    trace_to;
   bit        target_case = enable && !(kind == AGGR_FOUR_LINES && yield_ops != 1);
 
   void'($value$plusargs("VICTIM_OPS=%d", n_per_victim));
@@ -512,6 +547,13 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
   fork
     window_watch();
   join_none
+  if ($value$plusargs("VICTIM_TRACE_FROM=%d", trace_from)) begin
+    trace_to = trace_from + 40;
+    void'($value$plusargs("VICTIM_TRACE_TO=%d", trace_to));
+    fork
+      victim_cycle_trace(trace_from, trace_to);
+    join_none
+  end
   while (victim_ops_since(t_window) < VICTIMS * n_per_victim) @(cycle_done);
   victims_stop = 1;
   while (victims_running > 0) @(cycle_done);
