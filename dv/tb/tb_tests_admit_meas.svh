@@ -81,6 +81,9 @@ longint    aggressor_at_limit = 0;
 int        store_peak = 0;
 longint    store_at_limit = 0;
 longint    store_wait_at_limit = 0;
+longint    rsp_busy = 0;
+longint    rsp_busy_run = 0;
+longint    rsp_busy_longest = 0;
 int        victim_wr_seen[VICTIMS][2];
 longint    victim_wr_cycles[$];
 int        victim_wr_index[$];
@@ -191,6 +194,15 @@ task automatic window_watch();
     end
     if (store >= VEC_STORE_MAX) store_at_limit++;
     if (store >= VEC_STORE_MAX && waiting) store_wait_at_limit++;
+
+    // Response channel
+    if (amo_rsp_valid) begin
+      rsp_busy++;
+      rsp_busy_run++;
+      if (rsp_busy_run > rsp_busy_longest) rsp_busy_longest = rsp_busy_run;
+    end else begin
+      rsp_busy_run = 0;
+    end
 
     // Write commands of victim lines
     for (int v = 0; v < VICTIMS; v++) begin
@@ -589,6 +601,8 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
            VICTIM_TARGET);
   $display("MEASURED aggressor: %0d requests sent, at most %0d outstanding, %0d cycles of the window at a count of 32",
            aggressor_ops.size(), aggressor_peak, aggressor_at_limit);
+  $display("MEASURED response channel: amo_rsp_valid high in %0d of %0d cycles of the window, at most %0d in a row",
+           rsp_busy, window_cycles, rsp_busy_longest);
   victim_worst_show(t_window, 4);
 
   // The condition each case is meant to create. A response lowers the
