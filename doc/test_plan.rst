@@ -2194,16 +2194,30 @@ The figures of the Interface Specification, section 17.12, are measured by
 the tests of ``dv/lists/admit_meas.list``. In each of them 16 victims
 (requesters 96 to 111, class 2) send integer atomics of random op, size and
 offset to two lines each, one in each pipeline, one atomic at a time with
-gaps of 16 to 48 cycles, about 0.4 atomics per cycle together. Every victim
-line is made idle and dirty in its buffer by a first add. The victims then
-run on while the aggressor (requester 8, or 8 to 11, class 1) starts and
-settles, which keeps their lines in use. The aggressor keeps 8 requests
-queued at the upstream, which follows the admit vector. AXI is idle,
+gaps of 16 to 48 cycles, about 0.4 atomics per cycle together. Each victim
+takes its two lines in turn, starting with a random one, so a victim line
+has no request for at most two gaps and one atomic of the other line, 100
+cycles plus that atomic's latency. Every victim line is made idle and dirty
+in its buffer by a first add. The victims then run on while the aggressor
+(requester 8, or 8 to 11, class 1) starts and settles, which keeps their
+lines in use. WB_DELAY is 20,000 cycles except in ``admit_victims_misses``.
+The aggressor keeps 8 requests queued at the upstream, which follows the admit vector. AXI is idle,
 ``amo_rsp_ready`` is high, R is 120 cycles, W is 60 cycles and the
 scheduler grants 64 read and 64 write credits per subchannel. The victim atomics presented
 after the aggressor has settled, 384 or a few more, are timed from the
 first cycle on ``amo_req_valid`` to ``amo_rsp_valid``, and the worst is
 printed as a ``figure:`` line.
+
+The victim lines must stay buffered for the whole measurement. A write
+command of a victim line seen in the window, or the last one of the line
+between the victims' start and the window, more than WB_DELAY cycles after the
+line's last acceptance comes from the idle timer, and fails every test of
+the table as a fault of the stimulus. One within WB_DELAY cycles is an
+early write-back. It is counted in every test and fails
+``admit_victims_misses``. The slowest four victims are printed with the
+read commands, read data and write commands of their lines, and
+``+VICTIM_TRACE_FROM`` and ``+VICTIM_TRACE_TO`` print the request, admission,
+accept, response and scheduler ports in each cycle of a range.
 
 The tests of the figures are listed below.
 
@@ -2231,9 +2245,11 @@ The tests of the figures are listed below.
      - 16 cycles
    * - ``admit_victims_misses``
      - Aggressor at LINES 32 adding to distinct lines that miss, in both
-       pipelines, WB_DELAY 400. A write command of a victim line within 400
-       cycles of the line's last acceptance fails the test as an early
-       write-back
+       pipelines, WB_DELAY 400. The aggressor's idle lines keep their
+       entries until written back, so WB_DELAY sets its miss rate. Victim
+       lines stay below 400 idle cycles while victims answer within 300
+       cycles. A write command of a victim line within 400 cycles of the
+       line's last acceptance fails the test as an early write-back
      - 16 cycles, no victim line written back early
    * - ``admit_victims_yield``
      - Aggressor at REQ 32 with binary64 FADDs to one word of each of four
@@ -2333,8 +2349,9 @@ of cycles unless stated.
 
 The figures below were printed by the tests named, each run with
 ``make test TESTS=<test>`` at the seed of its list line, on the RTL of this
-revision. The targets are those of the Interface Specification, section
-17.12.
+revision. The figures in parentheses come from the same tests run with
+``SEEDS="7101 7102"``. The targets are those of the Interface
+Specification, section 17.12.
 
 .. list-table:: Figures of the admission limits
    :header-rows: 1
@@ -2347,49 +2364,73 @@ revision. The targets are those of the Interface Specification, section
    * - Worst victim latency from presentation, aggressor at its REQ limit
        of 32 binary64 FADDs on one hot line of pipeline 0
      - 16 cycles
-     - 7 cycles, the aggressor at 32 in 693 of 1,012 cycles
+     - 7 cycles, the aggressor at 32 in 684 of 995 cycles (7 and 8)
      - ``admit_victims_fadd``
    * - The same with ENABLE clear, the aggressor at up to 516 outstanding
      - None
-     - 16 cycles
+     - 15 cycles (16 and 20)
      - ``admit_victims_fadd_off``
    * - Worst victim latency from presentation, aggressor VFADD32 ops
        holding the 96 entries of pipeline 0
      - 16 cycles
-     - 10 cycles, 96 entries with a vector op waiting in 624 of 1,002
-       cycles
+     - 9 cycles, 96 entries with a vector op waiting in 635 of 1,030
+       cycles (9 and 10)
      - ``admit_victims_vector``
    * - Worst victim latency from presentation, aggressor missing on
        distinct lines at LINES 32
      - 16 cycles
-     - 130 cycles, 1 of 384 above 16 (missed, known issue)
+     - 16 cycles (21 and 18, missed, known issue)
      - ``admit_victims_misses``
    * - Victim lines written back early in that run
      - 0
-     - 0 in this run, 1 in an earlier run (known issue)
+     - 0 (1 and 0, missed, known issue)
      - ``admit_victims_misses``
+   * - Victim lines written back by their idle timer in the window, in
+       every test of the table
+     - 0
+     - 0 in every run
+     - every ``admit_victims`` test
    * - Worst victim latency from presentation, aggressor on four hot lines
        of pipeline 0, YIELD_OPS 1
      - 64 cycles
-     - 26 cycles
+     - 21 cycles (32 and 25)
      - ``admit_victims_yield``
    * - Worst victim response against the bound of section 17.7 in that run
      - 0 cycles or less
-     - 1 cycle inside
+     - 2 cycles inside (5 cycles late, missed, and 2 inside)
      - ``admit_victims_yield``
    * - The same at YIELD_OPS 64
      - None
-     - 790 cycles, 2 cycles inside the bound
+     - 500 cycles, 2 cycles inside the bound (401 and 770 cycles, 2
+       inside and 239 late)
      - ``admit_victims_yield_reset``
 
-In an earlier run of ``admit_victims_misses``, on the RTL before the last
-change of the replay contexts, victims were answered in up to 20 cycles and
-one victim line was written back 9 cycles after its last request, while at
-most 35 aggressor lines of its pipeline lay between acceptance and write
-command. With the 16 victim lines that leaves at least 13 of the 64 buffers
-free, if a line frees its buffer no later than its write command. In the
-run above one victim atomic of pipeline 1 took 130 cycles, the time of a
-miss, and no write command of a victim line was seen in the window.
+Before the victims took their lines in turn they chose a line at random,
+so a victim line could sit idle for more than WB_DELAY. In
+``admit_victims_misses`` with random line choice and the account of the
+slowest victims added, such a line was written back by its idle timer 406
+cycles after its last response, and the next victim atomic to it missed and
+was answered 130 cycles after its presentation, its read command 4 cycles
+after presentation. At seeds 7101 and 7102 three lines were written back
+410 to 415 cycles after their last acceptance, and the two victim atomics
+that next came to such a line found it write-pending and were answered 173
+and 179 cycles after presentation. The earlier figure of 130 cycles came
+from such a run and does not measure the case. The same two runs had four
+early write-backs, 6 to 9 cycles after the line's last acceptance. Two of
+them came in the cycle of the line's last response, and the next victims
+to those lines took 153 and 155 cycles.
+
+In the runs at seeds 7101 and 7102 the slowest victims hit their own lines
+and no command of those lines was seen between presentation and response.
+They were accepted 2 cycles after presentation and answered 19 and 16
+cycles after acceptance. ``amo_rsp_valid`` was high in every cycle from
+well before the acceptance to after the response, in runs of up to 102
+cycles in the window at seed 7102, and 12 of the 18 and 8 of the 15
+responses sent between acceptance and response went to the aggressor. At
+seed 7101 a victim line of pipeline 1 was written back 9 cycles after its
+last acceptance, while its atomic's response was still waiting and at most
+32 aggressor lines of that pipeline lay between acceptance and write
+command.
 
 Every test of ``admitmeas.list`` passed, and the two lines of
 ``meas_vec_rmw`` failed as in their own list. Each printed the figure of
