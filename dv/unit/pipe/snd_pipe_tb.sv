@@ -2095,6 +2095,7 @@ module snd_pipe_tb;
   endtask
 
   `include "snd_pipe_tb_class_wait.svh"
+  `include "snd_pipe_tb_lines_live.svh"
 
   // ==========================================================================
   // Main
@@ -2181,6 +2182,8 @@ module snd_pipe_tb;
       "class_vec":      test_class_vec();
       "class_reset":    test_class_reset();
       "class_wait":     test_class_wait();
+      "lines_idle":     test_lines_idle();
+      "lines_busy":     test_lines_busy();
       default:          fail({"unknown test ", test_name});
     endcase
 
