@@ -210,6 +210,20 @@ decision gains no logic depth. The register values are used directly, so a
 write is seen from the cycle after the access. At its reset value of 255 a
 LINES limit is never reached, because a pipeline has 128 entries.
 
+A class at its LINES limit waits until one of its own entries is freed, and
+no rule of the pipeline frees one sooner. An IDLE line of the class is
+written back on its own idle counter (section 8), up to ``WB_DELAY`` cycles
+later, because the early write-back rules look at free buffers and entries
+and not at the waiting classes. An entry of the class whose queue is kept
+filled by requests of other sources stays allocated and counted against the
+class until those requests stop. In strict mode one AXI write to the line
+every few write-back and read times is enough. Two tests of ``make test``
+measure these waits against a bound of 600 cycles and are known issues.
+In ``pipe_lines_idle`` (LINES 2, both entries on IDLE lines, ``WB_DELAY``
+30,000) the refused atomic was answered after 30,050 cycles. In
+``pipe_lines_busy`` (LINES 1, strict mode, a partial write to the held line
+every 60 cycles for 6,000 cycles) it was answered after 11,337 cycles.
+
 The measuring tests of the pipeline (hit latency, folding, FP chains, vector
 ops and RMW rates) print the same figures as before the class intakes, with
 ENABLE clear and, in their ``_admit`` runs, with ENABLE set at the reset
@@ -803,7 +817,8 @@ late from registered allocation and release masks. The watermark compares
 that count against the mark raised by 2, the buffers one cycle can allocate,
 so it may fire a cycle early and never fires late. The entry watermark is
 registered from the count of free entries and keeps lines that wait out
-``WB_DELAY`` from holding off new misses.
+``WB_DELAY`` from holding off new misses. No rule writes back an IDLE line
+for a class intake that waits at its LINES limit (section 2.3).
 
 A write-back takes one of 4 write-out slots before its line enters the
 encoder, and the slot returns when the command leaves for the scheduler, so
