@@ -398,6 +398,8 @@ module snd_entry_table (
   wire               et_reread_pick_valid;
   wire [ENTRY_W-1:0] et_reread_pick_entry;
   reg                et_reread_valid_q;
+  wire               et_ready_used;
+  wire               et_ready_next;
 
   snd_rr_pick #(
       .N(ENTRIES),
@@ -406,7 +408,7 @@ module snd_entry_table (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (ent_ready_v),
-      .advance(1'b1),
+      .advance(et_ready_next),
       .valid  (et_ready_pick_valid),
       .index  (et_ready_pick_entry)
   );
@@ -423,11 +425,20 @@ module snd_entry_table (
       .index  (et_reread_pick_entry)
   );
 
-  // The READY candidate's line, buffer and queue head are taken with the
-  // pick, so that the READY load starts from registers. None of them changes
-  // while the entry stays READY, and a READY entry leaves READY only by a
-  // load, so the candidate is still READY unless a load took it in the cycle
-  // of the pick. Its queue length can grow and is read live.
+  // The candidate is held until its READY load or a hit load takes it, and
+  // the pointer moves only when the register takes a new entry. A candidate
+  // waiting for a context is then passed over by no line the pointer has not
+  // reached, and the pick that refills the register in the cycle of a load is
+  // already past the loaded entry, so loads keep one per cycle. A hit load is
+  // found from the hit vector, to keep the index encoder off the pointer.
+  assign et_ready_used = ready_valid && (ready_load || (acc_load && tk_hit_v[ready_entry]));
+  assign et_ready_next = !ready_valid || et_ready_used;
+
+  // The line, buffer and queue head are taken with the pick, so that the
+  // READY load starts from registers. None of them changes while the entry
+  // stays READY, and a READY entry leaves READY only by a load. A new pick is
+  // still READY unless a load takes it in the same cycle. The queue length
+  // can grow and is read live.
   wire et_ready_taken = (ready_load && (et_ready_pick_entry == ready_entry)) ||
       (acc_load && (et_ready_pick_entry == hit_entry));
 
@@ -439,19 +450,24 @@ module snd_entry_table (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_valid       <= 1'b0;
+      ready_entry       <= {ENTRY_W{1'b0}};
       et_reread_valid_q <= 1'b0;
     end else begin
-      ready_valid       <= et_ready_pick_valid && !et_ready_taken;
+      ready_valid       <= !et_ready_next || (et_ready_pick_valid && !et_ready_taken);
       et_reread_valid_q <= et_reread_pick_valid;
+      if (et_ready_next) begin
+        ready_entry <= et_ready_pick_entry;
+      end
     end
   end
 
   always @(posedge clk) begin
-    ready_entry <= et_ready_pick_entry;
-    ready_line  <= ent_line_q[et_ready_pick_entry];
-    ready_buf   <= ent_buf_q[et_ready_pick_entry];
-    ready_head  <= ent_head_q[et_ready_pick_entry];
-    reread_id   <= et_reread_pick_entry;
+    if (et_ready_next) begin
+      ready_line <= ent_line_q[et_ready_pick_entry];
+      ready_buf  <= ent_buf_q[et_ready_pick_entry];
+      ready_head <= ent_head_q[et_ready_pick_entry];
+    end
+    reread_id <= et_reread_pick_entry;
   end
 
   // ==========================================================================
