@@ -256,10 +256,19 @@ counterparts.
        write in flight, so a line has at most one DRAM operation in flight
      - ``a_et_one_op``
    * -
+     - ``f_et_ready_candidate``
+     - The READY candidate is an entry in READY
+     - ``a_et_ready_candidate``
+   * -
+     - ``f_et_ready_hold``
+     - The READY candidate is kept until its READY load or a hit load takes
+       it
+     - ``a_et_ready_hold``
+   * -
      - ``f_et_ready_turn``
-     - An entry that stays READY is the READY candidate within 4 cycles at
-       the proved size, ENTRIES cycles in general
-     - ``a_et_ready_turn`` (128 cycles)
+     - An entry that stays READY sees at most ENTRIES - 1 READY loads of
+       other entries (3 at the proved size) before its own load
+     - ``a_et_ready_turn`` (127 loads)
    * -
      - ``f_et_read_fill``
      - A read command is offered only for an entry in FILL
@@ -534,12 +543,14 @@ The bounds of the progress properties follow from the sizes. A request held
 at the round-robin arbiter or the wide pick is granted within N advancing
 cycles. A class that stays eligible at the class intake pick waits at most
 one turn of each other class, as the Interface Specification requires
-(section 17.5). An entry that waits in READY is the READY candidate within
-128 cycles (``f_et_ready_turn``), and the candidate takes the first free context
-in the cycle it is presented unless a fill is reading its buffer bank (by
-reading of the context load logic, not proved). So a READY line waits at most
-128 cycles for a context in any stretch where a context is free and no fill
-reads its bank.
+(section 17.5). An entry that waits in READY is loaded within 128 READY
+loads, at most 127 of other entries going ahead of it (``f_et_ready_turn``),
+and the candidate stays in its register until it is loaded
+(``f_et_ready_hold``). The candidate takes the first free context in any
+cycle in which no fill is reading its buffer bank (by reading of the context
+load logic, not proved). The wait in cycles therefore depends on how often
+contexts free, which section 17.7 of the Interface Specification bounds
+through YIELD_OPS.
 
 3.2 Tasks
 ---------
@@ -561,7 +572,7 @@ the task.
    * - ``snd_entry_table``
      - ``abc pdr``
      - unbounded
-     - 9
+     - 11
      - proved
    * - ``snd_wr_pending``
      - ``abc pdr``

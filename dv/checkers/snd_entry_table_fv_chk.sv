@@ -127,7 +127,20 @@ module snd_entry_table_fv_chk #(
   else $error("snd_entry_table_fv_chk %m: decoder collision %b with hit %b on entry %0d, decoder entry %0d", hit_dec,
       hit, hit_entry, dec_entry);
 
-  // Cycles that each entry has waited in READY without being the candidate
+  // The READY candidate is a READY entry, and it stays the candidate until
+  // its READY load or a hit load takes it
+  wire ready_used = ready_valid && (ready_load || (acc_load && tk_hit_v[ready_entry]));
+
+  a_et_ready_candidate : assert property (@(posedge clk) disable iff (!rst_n) ready_valid |-> ready_v[ready_entry])
+  else $error("snd_entry_table_fv_chk %m: READY candidate %0d is not READY", ready_entry);
+
+  a_et_ready_hold : assert property (@(posedge clk) disable iff (!rst_n) ready_valid && !ready_used |=>
+      ready_valid && (ready_entry == $past(ready_entry)))
+  else $error("snd_entry_table_fv_chk %m: READY candidate %0d replaced before its load", $past(ready_entry));
+
+  // READY loads of other entries while each entry waits in READY. The
+  // pointer reaches every other entry at most once before it, so at most
+  // ENTRIES - 1 of them go ahead.
   localparam int WAIT_W = ENTRY_W + 2;
 
   logic [WAIT_W-1:0] ready_wait_q[ENTRIES];
@@ -138,9 +151,9 @@ module snd_entry_table_fv_chk #(
       for (int i = 0; i < ENTRIES; i++) ready_wait_q[i] <= '0;
     end else begin
       for (int i = 0; i < ENTRIES; i++) begin
-        if (!ready_v[i] || (ready_valid && (ready_entry == ENTRY_W'(i)))) begin
+        if (!ready_v[i]) begin
           ready_wait_q[i] <= '0;
-        end else if (ready_wait_q[i] != '1) begin
+        end else if (ready_load && (ready_entry != ENTRY_W'(i)) && (ready_wait_q[i] != '1)) begin
           ready_wait_q[i] <= ready_wait_q[i] + 1'b1;
         end
       end
@@ -149,11 +162,11 @@ module snd_entry_table_fv_chk #(
 
   always_comb begin
     ready_late = 1'b0;
-    for (int i = 0; i < ENTRIES; i++) ready_late |= (ready_wait_q[i] > WAIT_W'(ENTRIES));
+    for (int i = 0; i < ENTRIES; i++) ready_late |= (ready_wait_q[i] > WAIT_W'(ENTRIES - 1));
   end
 
   a_et_ready_turn : assert property (@(posedge clk) disable iff (!rst_n) !ready_late)
-  else $error("snd_entry_table_fv_chk %m: READY entry not made the candidate within %0d cycles", ENTRIES);
+  else $error("snd_entry_table_fv_chk %m: READY entry passed over by %0d READY loads", ENTRIES);
 
   a_et_read_fill : assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_state == ENT_FILL)
   else $error("snd_entry_table_fv_chk %m: read command for an entry in state %0d", rd_state);

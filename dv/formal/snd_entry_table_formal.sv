@@ -321,14 +321,14 @@ module snd_entry_table_formal (
 
   // Every other event names an entry in the state that the event leaves, a
   // READY load takes the candidate, and a fill arrives only after its read
-  // command was sent
+  // command was sent. That the candidate is READY is proved below.
   always @(*) begin
     if (rst_n && fill_load) assume ((fill_state == ENT_FILL) && !u_table.ent_rd_pend_q[fill_id]);
     if (rst_n && dec_valid) begin
       assume ((dec_state == ENT_FILL) || (dec_state == ENT_RUN));
       assume (!u_table.ent_rd_pend_q[dec_entry]);
     end
-    if (rst_n && ready_load) assume (ready_valid && (ready_state == ENT_READY));
+    if (rst_n && ready_load) assume (ready_valid);
     if (rst_n && reread_go) assume (reread_state == ENT_REREAD);
     if (rst_n && wb_go) assume ((wb_state == ENT_IDLE) && wp_b_ready);
     if (rst_n && end_valid) assume (end_old_state == ENT_RUN);
@@ -373,17 +373,31 @@ module snd_entry_table_formal (
   wire rd_entry_pending = u_table.ent_rd_pend_q[rd_id];
   wire rd_any_pending = (u_table.ent_rd_pend_q != {ENTRIES{1'b0}});
 
-  // Cycles that entry i has waited in READY without being the READY
-  // candidate
+  // READY loads of other entries while entry i waits in READY
   logic [ENT_CNT_W-1:0] ready_wait_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_wait_q <= '0;
-    end else if ((state_i != ENT_READY) || (ready_valid && (ready_entry == entry_i))) begin
+    end else if (state_i != ENT_READY) begin
       ready_wait_q <= '0;
-    end else if (ready_wait_q != '1) begin
+    end else if (ready_load && (ready_entry != entry_i) && (ready_wait_q != '1)) begin
       ready_wait_q <= ready_wait_q + 1'b1;
+    end
+  end
+
+  // The candidate of the previous cycle, and whether a load took it
+  wire ready_used = ready_valid && (ready_load || (acc_load && (hit_entry == ready_entry)));
+  logic ready_kept_q;
+  logic [ENTRY_W-1:0] ready_entry_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_kept_q  <= 1'b0;
+      ready_entry_q <= '0;
+    end else begin
+      ready_kept_q  <= ready_valid && !ready_used;
+      ready_entry_q <= ready_entry;
     end
   end
 
@@ -407,8 +421,12 @@ module snd_entry_table_formal (
   f_et_hit_fill : assert property (@(posedge clk) !rst_n || (hit_fill == (hit && (fill_id == hit_entry))));
   f_et_hit_dec : assert property (@(posedge clk) !rst_n || (hit_dec == (hit && dec_valid && (dec_entry == hit_entry))));
 
-  // A READY entry is the READY candidate within ENTRIES cycles
-  f_et_ready_turn : assert property (@(posedge clk) !rst_n || ready_wait_q <= ENT_CNT_W'(ENTRIES));
+  // The READY candidate is READY and is kept until a load takes it, and a
+  // READY entry is loaded within ENTRIES READY loads
+  f_et_ready_candidate : assert property (@(posedge clk) !rst_n || !ready_valid || (ready_state == ENT_READY));
+  f_et_ready_hold : assert property (@(posedge clk) !rst_n || !ready_kept_q || (ready_valid &&
+      (ready_entry == ready_entry_q)));
+  f_et_ready_turn : assert property (@(posedge clk) !rst_n || ready_wait_q <= ENT_CNT_W'(ENTRIES - 1));
 
   // A read command names an entry in FILL
   f_et_read_fill : assert property (@(posedge clk) !rst_n || !rd_valid || (rd_state == ENT_FILL));
