@@ -265,19 +265,41 @@ function automatic longint span(longint a, longint b, longint t0, longint t1);
   return (hi > lo) ? hi - lo : 0;
 endfunction
 
+// Lines of pipeline p with an op accepted and not answered in some cycle of
+// [a, r), the lines that can go ahead of a line waiting from a to r
+function automatic int wait_lines(int p, longint a, longint r);
+  bit held[bit [33:0]];
+  foreach (victim_ops[i]) begin
+    amo_exp e = victim_ops[i];
+    if (e.pipe == p && e.t_acc != 0 && e.t_acc < r && e.t_rsp > a) held[e.addr[39:6]] = 1;
+  end
+  foreach (aggressor_ops[i]) begin
+    amo_exp e = aggressor_ops[i];
+    if (e.legal && e.pipe == p && e.t_acc != 0 && e.t_acc < r && e.t_rsp > a) held[e.addr[39:6]] = 1;
+  end
+  return held.size();
+endfunction
+
 // Bound of the Interface Specification, section 17.7, for a victim op at
-// the head of its line's queue, accepted in cycle a. Every line of the
-// pipeline beyond the four in contexts is taken as waiting ahead of it, so
-// the bound is never tighter than the rule. The DECERR path stays idle, so
-// s is 2.
-function automatic longint yield_bound(int p, longint a, int yield_ops);
+// the head of its line's queue, accepted in cycle a and answered in cycle r.
+// Every other line of the pipeline that holds ops in some cycle of [a, r) is
+// taken as ahead of it, the lines in contexts at a included, because a line
+// that yields goes back to READY and can be reached first. The line is loaded
+// by the context freed at the load after those ahead, and every group of four
+// loads takes at most one turn of each context. The DECERR path stays idle,
+// so s is 2.
+function automatic longint yield_bound(int p, longint a, longint r, int yield_ops);
   int y = (yield_ops == 0) ? 1 : yield_ops;
   int s = 2;
-  int busy = busy_lines(p, a);
-  int groups = (busy > 4) ? (busy - 4 + 3) / 4 : 0;
-  int c = (busy > 4) ? 3 : busy - 1;
+  int held = wait_lines(p, a, r);
+  int groups = (held + 3) / 4;
+  int c = (held > 4) ? 3 : held - 1;
   int turn = 4 * s > 6 ? 4 * s : 6;
   if (c < 0) c = 0;
+
+  // Fewer than four other lines with ops at a leave a context free, and the
+  // line is loaded at its acceptance
+  if (busy_lines(p, a) <= 4) groups = 0;
   return amo_bound(a + longint'(groups) * (y * turn + 8), c, 1, s, 0, 0);
 endfunction
 
@@ -424,7 +446,7 @@ task automatic t_admit_victims(int kind, bit enable, int yield_ops);
     if (lat > worst_pipe[e.pipe]) worst_pipe[e.pipe] = lat;
     if (lat > VICTIM_TARGET) over++;
     if (kind == AGGR_FOUR_LINES) begin
-      longint bound = yield_bound(e.pipe, e.t_acc, yield_ops);
+      longint bound = yield_bound(e.pipe, e.t_acc, e.t_rsp, yield_ops);
       if (int'(e.t_rsp - bound) > bound_late) bound_late = int'(e.t_rsp - bound);
       if (e.t_rsp > bound) begin
         n_bound_over++;

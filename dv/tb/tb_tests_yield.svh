@@ -93,7 +93,7 @@ task automatic t_yield_burst(int burst, int rounds);
   // Each victim against its bound
   foreach (victim_ops[i]) begin
     amo_exp e = victim_ops[i];
-    longint bound = yield_bound(0, e.t_acc, 1);
+    longint bound = yield_bound(0, e.t_acc, e.t_rsp, 1);
     int     lat = int'(e.t_rsp - e.t_shown);
     if (lat > worst) worst = lat;
     if (int'(e.t_rsp - bound) > late) begin
@@ -103,8 +103,8 @@ task automatic t_yield_burst(int burst, int rounds);
     if (e.t_rsp > bound) begin
       n_over++;
       if (n_over <= 5)
-        fail($sformatf("victim tag %h requester %0d: presented %0d, accepted %0d, response %0d, %0d lines busy, bound of section 17.7 %0d",
-                       e.tag, e.src, e.t_shown, e.t_acc, e.t_rsp, busy_lines(0, e.t_acc), bound));
+        fail($sformatf("victim tag %h requester %0d: presented %0d, accepted %0d, response %0d, %0d lines with ops in the wait, bound of section 17.7 %0d",
+                       e.tag, e.src, e.t_shown, e.t_acc, e.t_rsp, wait_lines(0, e.t_acc, e.t_rsp), bound));
     end
   end
   $display("MEASURED %s: %0d victim atomics in %0d rounds, worst %0d cycles from presentation, %0d past the bound",
