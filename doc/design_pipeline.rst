@@ -561,6 +561,17 @@ read (5.5), a fill entering the decoder when no READY line waits, then a hit
 on a buffered line. A line's buffer is released when the line enters its
 context.
 
+The READY picker is a round-robin pick over the READY flags of the entries.
+Its candidate register holds the entry, line address, buffer and queue head
+of one READY entry, and keeps them until the READY load or a hit load takes
+that entry. The pointer moves past an entry only when the register takes it,
+so a candidate that waits for a context is never passed over, and a READY
+line waits for at most the lines that the pointer reaches before it, each
+once (Interface Specification, section 12.2). In the cycle of a load the
+register takes the next READY entry after the loaded one, so READY loads
+keep one per cycle. The candidate's fields do not change while it is READY,
+and only its queue length, which can grow, is read from the entry.
+
 A context whose line the encoder takes in this cycle counts as free and can be
 loaded in the same cycle. The encoder reads the old line, poison flag and line
 address, which change only at the end of the cycle. A READY line fetches the

@@ -1623,12 +1623,22 @@ pipeline are busy, a dirty line whose ops are done keeps its context until
 the next write completion frees a slot (section 6.3), and a line waiting
 READY for that context waits as long in addition.
 
-When no context is free the line waits READY. A context yields after
-YIELD_OPS issued ops (64 after reset) while a line waits, and section 17.7
-gives the cycles that each group of four waiting lines ahead adds to T. A
-line that yields with ops still queued adds the same for each further
-YIELD_OPS of its ops. Cycles with ``amo_rsp_ready``
-low add one each.
+When no context is free the line waits READY. The READY lines of a
+pipeline are loaded in entry order, whatever their class. A round-robin
+pointer over the tracker entries picks the READY candidate, which is held
+until a context loads it (or a hit loads its line), and the pointer moves
+past an entry only when it picks that entry. The lines ahead of a READY line
+are the candidate of the cycle in which it turns READY and the READY lines
+that the pointer reaches before it. Each of them goes ahead at most once,
+lines that turn READY after it while it waits included, because a line
+loaded ahead of it lies behind the pointer until the waiting line is picked.
+At most ENTRIES - 1 lines (127) are therefore ahead of a READY line, and
+every free context loads the candidate. A context yields after YIELD_OPS
+issued ops (64 after reset) while a line waits, and section 17.7 gives the
+cycles that the lines ahead add to T. A line that yields with ops still
+queued adds the same for each further YIELD_OPS of its ops. Cycles with
+``amo_rsp_ready`` low add one each, as does each cycle in which a fill reads
+the buffer bank of the READY candidate.
 
 Between handshake and acceptance a request waits for the requests ahead of
 it in its source at the same pipeline, at most 4 cycles each, because the
@@ -2531,11 +2541,22 @@ context, and a turn that has already issued at least the new value of ops
 ends at its next op boundary. YIELD_OPS acts whether or not ENABLE is set.
 
 With Y the value in force, the bounds of section 12.2 become the following.
-Each group of four waiting lines ahead of a READY line adds at most
-Y·max(4s, 6) + 8 cycles to T, and a line that yields with ops still queued
-adds the same for each further Y of its ops. The term max(4s, 6) is the
-issue period of one of four busy contexts, 6 when their ops are dependent FP
-adds and the response channel is not shared. A small value shortens the wait of
+While a line waits, every turn of a context ends after at most Y issued ops
+and their retirement, so each of the four contexts is freed at least once in
+every Y·max(4s, 6) + 8 cycles, and each context freed loads the READY
+candidate. A READY line with m lines ahead of it (section 12.2) is loaded by
+the (m + 1)th load after it turns READY, which adds at most
+
+    ceil((m + 1) / 4) · (Y·max(4s, 6) + 8)
+
+cycles to T. The lines ahead can include the lines that were in contexts when
+it turned READY, because a line that yields with ops queued turns READY again
+and can lie nearer the pointer. So m is at most the number of other lines of
+the pipeline that hold ops in some cycle of the wait. A line that finds a
+context free at its acceptance waits none of these cycles. A line that yields
+with ops still queued adds the same for each further Y of its ops. The term
+max(4s, 6) is the issue period of one of four busy contexts, 6 when their ops
+are dependent FP adds and the response channel is not shared. A small value shortens the wait of
 a line for a context and lowers the rate of a hot line, whose ops then share
 the contexts with every waiting line. A turn ended by a yield with ops of its
 line still queued makes the residency hot for the retained line cache
