@@ -220,9 +220,11 @@ and the four contexts included. When the misses of a class fill in a burst,
 their READY lines take the contexts in turn with the READY line of another
 class. In the test ``pipe_class_lines`` of ``make test`` (class 0 at a
 LINES limit of 32, misses with a 300-cycle read) a victim atomic of class 1
-was accepted in the cycle after its handshake and answered up to 25 cycles
+was accepted in the cycle after its handshake and answered up to 32 cycles
 after it, against 14 cycles at the pipeline for the figure of 16 at the
-ports. The test is a known issue.
+ports. The figure was 25 cycles before the READY candidate was held until
+its load, because a victim line could then be loaded past fills that the
+pointer had not reached. The test is a known issue.
 
 3. Stage map
 ============
