@@ -234,9 +234,11 @@ and the four contexts included. When the misses of a class fill in a burst,
 their READY lines take the contexts in turn with the READY line of another
 class. In the test ``pipe_class_lines`` of ``make test`` (class 0 at a
 LINES limit of 32, misses with a 300-cycle read) a victim atomic of class 1
-was accepted in the cycle after its handshake and answered up to 25 cycles
+was accepted in the cycle after its handshake and answered up to 32 cycles
 after it, against 14 cycles at the pipeline for the figure of 16 at the
-ports. The test is a known issue.
+ports. The figure was 25 cycles before the READY candidate was held until
+its load, because a victim line could then be loaded past fills that the
+pointer had not reached. The test is a known issue.
 
 3. Stage map
 ============
@@ -574,6 +576,17 @@ Contexts are handed out in this order: the READY picker, a corrected lone
 read (5.5), a fill entering the decoder when no READY line waits, then a hit
 on a buffered line. A line's buffer is released when the line enters its
 context.
+
+The READY picker is a round-robin pick over the READY flags of the entries.
+Its candidate register holds the entry, line address, buffer and queue head
+of one READY entry, and keeps them until the READY load or a hit load takes
+that entry. The pointer moves past an entry only when the register takes it,
+so a candidate that waits for a context is never passed over, and a READY
+line waits for at most the lines that the pointer reaches before it, each
+once (Interface Specification, section 12.2). In the cycle of a load the
+register takes the next READY entry after the loaded one, so READY loads
+keep one per cycle. The candidate's fields do not change while it is READY,
+and only its queue length, which can grow, is read from the entry.
 
 A context whose line the encoder takes in this cycle counts as free and can be
 loaded in the same cycle. The encoder reads the old line, poison flag and line
