@@ -2441,6 +2441,69 @@ come from ENABLE. ``meas_vec_contexts`` retired 119 ops in 119 cycles,
 1.00 per cycle, against 120 in 120 in its own figure, and was not run with
 ENABLE clear on this revision.
 
+12.7 READY Lines, Context Yield and LINES Waits
+-----------------------------------------------
+
+The tests below check how READY lines of several classes reach the
+contexts, the yield bound of the Interface Specification, section 17.7,
+and how long a class waits at its LINES limit. Their rows are in
+``dv/lists/ready.list``, ``dv/lists/admit_meas.list`` and
+``dv/lists/pipe.list``. The bound checker ``snd_entry_class_chk``, bound
+in every pipe and top-level test, records the class of each entry at its
+allocation and checks in every cycle that each class count of each
+pipeline equals the entries of that class that are not free.
+
+.. list-table:: READY, yield and LINES tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Case
+   * - ``ready_two_aggr`` and its rows
+     - Victims of a third class on their buffered lines beside two
+       aggressor classes missing at LINES 24 on pipeline 0, with one or two
+       ops a line, hot lines and YIELD_OPS 1 in some rows. Victims within 16
+       cycles and no victim line written back early. The rows with LINES
+       summing to 56 show the early write-back mark of section 11.2
+   * - ``ready_class_fair``
+     - Two classes keeping many lines READY on pipeline 0, each atomic
+       checked against the bound of a load by class, and neither class
+       starved
+   * - ``ready_axi_mix``
+     - AXI partial writes and reads on lines of no class beside class 0
+       atomics, limits disabled, reference-model checked, worst atomic and
+       AXI latency printed
+   * - ``ready_rand``
+     - Random classes and limits, misses and hits, folding, with a request
+       age watchdog
+   * - ``yield_burst_8``, ``yield_burst_16``
+     - Bursts of 8 or 16 lines on pipeline 0 with YIELD_OPS 1, each victim
+       checked against the bound of section 17.7 counted over every line of
+       the pipeline that holds ops between its acceptance and its response
+   * - ``pipe_hot_retain2_yield1``
+     - YIELD_OPS 1 with RETAIN_CTRL.MIN_OPS 2: turns ended by a yield with
+       ops queued make their residency hot, at least 50 cache hits
+   * - ``pipe_class_wait``
+     - LINES 1 and 0 in two classes, lines made write-pending by AXI and
+       atomic writes, re-reads that keep their class, AXI reads joining a
+       waiting entry and class atomics joining a lone read, with the test's
+       own count of each class's entries
+   * - ``pipe_lines_release``
+     - A class waiting at LINES taken again 3 cycles after the limit is
+       raised or ENABLE cleared
+   * - ``pipe_lines_idle``
+     - A class at LINES 2 whose two entries hold idle dirty lines at
+       WB_DELAY 30,000, then a further miss of the class (bound 600 cycles)
+   * - ``pipe_lines_busy``
+     - A class at LINES 1 in strict mode whose entry's line takes an AXI
+       partial write every 60 cycles, then a further miss of the class
+       (bound 600 cycles)
+
+``ready_two_aggr``, ``ready_two_aggr_one``, ``ready_two_aggr_one_wb``,
+``ready_two_aggr_56``, ``pipe_class_lines``, ``pipe_lines_idle`` and
+``pipe_lines_busy`` fail and are known issues (Known Issues document,
+section 6.1).
+
 13 Admission Unit Test
 ======================
 
