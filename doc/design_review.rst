@@ -995,10 +995,13 @@ says. Section numbers refer to the Interface Specification.
        ``cycle_admit_lines``, whose old rule (one shared intake) fails the
        isolation check.
      - Partly passes. The victims of vector ops at the store limit answer
-       within 10 cycles and ``admit_al2`` within 6. At the LINES limit of 32
-       one victim of 384 took 130 cycles, because a burst of the
-       aggressor's fills waits READY ahead of the victim's line
-       (``admit_victims_misses`` and ``pipe_class_lines``, known issues)
+       within 9 cycles and ``admit_al2`` within 6. At the LINES limit of 32
+       the figure is missed after two attempts: 3 victims of 384 above 16
+       cycles, the worst 130 after one victim line was written back early
+       at a context end whose save lost its bank to a fill, and the
+       aggressor's fills wait READY ahead of the victims' lines
+       (``admit_victims_misses``, ``pipe_class_lines`` and the rows of
+       ``dv/lists/ready.list``, known issues)
    * - AL-3
      - An aggressor at its limit keeps 8 FADDs queued on each of four lines
        of pipeline 0, which hold all four contexts. A victim's READY line
@@ -1008,9 +1011,10 @@ says. Section numbers refer to the Interface Specification.
        legal value 1, and the bounds are restated with it (section 17.7).
      - ``admit_al3`` and ``admit_victims_yield``, the pipe tests
        ``pipe_yield_*``, ``pipe_hot_yield1`` and ``pipe_fold_yield1``.
-     - Passes. ``admit_victims_yield``: victims within 26 cycles of
+     - Passes. ``admit_victims_yield``: victims within 30 cycles of
        presentation at YIELD_OPS 1, against 64 and the section 17.7 bound,
-       and 790 cycles at 64
+       and 493 cycles at 64. The bound holds since the READY candidate is
+       held until it is loaded (``yield_burst_8``, ``yield_burst_16``)
    * - AL-4
      - The plan's check that a count is never above its limit while enabled
        fails whenever software lowers a limit below a count, enables the

@@ -2379,11 +2379,13 @@ Specification, section 17.12.
    * - Worst victim latency from presentation, aggressor missing on
        distinct lines at LINES 32
      - 16 cycles
-     - 16 cycles (21 and 18, missed, known issue)
+     - 130 cycles, missed, known issue (16 at the list seed and 21 and 18
+       at seeds 7101 and 7102 before the READY candidate was held)
      - ``admit_victims_misses``
    * - Victim lines written back early in that run
      - 0
-     - 0 (1 and 0, missed, known issue)
+     - 1, missed, known issue (0, 1 and 0 before the READY candidate was
+       held)
      - ``admit_victims_misses``
    * - Victim lines written back by their idle timer in the window, in
        every test of the table
@@ -2393,16 +2395,18 @@ Specification, section 17.12.
    * - Worst victim latency from presentation, aggressor on four hot lines
        of pipeline 0, YIELD_OPS 1
      - 64 cycles
-     - 21 cycles (32 and 25)
+     - 30 cycles (21, 32 and 25 before the READY candidate was held)
      - ``admit_victims_yield``
    * - Worst victim response against the bound of section 17.7 in that run
      - 0 cycles or less
-     - 2 cycles inside (5 cycles late, missed, and 2 inside)
+     - 2 cycles inside, and 1 to 2 inside at seeds 1 to 6 (before the
+       READY candidate was held 2 inside, 5 late and 2 inside at the list
+       seed and seeds 7101 and 7102)
      - ``admit_victims_yield``
    * - The same at YIELD_OPS 64
      - None
-     - 500 cycles, 2 cycles inside the bound (401 and 770 cycles, 2
-       inside and 239 late)
+     - 493 cycles, 1 cycle inside the bound (before the READY candidate
+       was held 500, 401 and 770 cycles, 2 inside, 2 inside and 239 late)
      - ``admit_victims_yield_reset``
 
 Before the victims took their lines in turn they chose a line at random,

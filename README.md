@@ -15,9 +15,11 @@ puts each of 256 requesters in one of four classes with limits on what the
 requester, the class and the misses of the class may hold, and a registered
 admit vector tells the upstream which requesters can send without waiting.
 Each pipeline keeps one atomic intake per class, so a class that waits for
-a resource no longer holds the others back. One of the four victim figures
-of the feature is missed, and the layout, equivalence and gate-level runs
-have not been made on this revision (Known issues).
+a resource no longer holds the others back, and a line waiting READY for a
+context keeps its place until it is loaded. One of the four victim figures
+of the feature is missed after two attempts. The layout and equivalence
+runs were made on the first revision of the feature and not on this one,
+so it is not tagged (Known issues).
 
 Release 1.3 is tagged `v1.3`. It adds an ECC mode for x8 RDIMMs to
 release 1.2: with `MODE.ECC_X8` set, the same codewords are decoded for
@@ -200,17 +202,20 @@ is the worst victim latency from presentation to `amo_rsp_valid`.
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Aggressor keeping its REQ limit of 32 binary64 FADDs queued on one hot line | 16 cycles | 7 cycles (16 with the limits off) | `admit_victims_fadd`, `admit_victims_fadd_off` |
-| Aggressor's vector ops holding the 96 store entries of `VEC_STORE_MAX` | 16 cycles | 10 cycles | `admit_victims_vector` |
-| Aggressor missing on distinct lines at LINES 32 | 16 cycles, no victim line written back early | 130 cycles (missed), none written back early | `admit_victims_misses` |
-| Aggressor keeping ops queued on four hot lines, `YIELD_OPS` 1 | 64 cycles and the bound of section 17.7 | 26 cycles, 1 inside the bound (790 at `YIELD_OPS` 64) | `admit_victims_yield`, `admit_victims_yield_reset` |
+| Aggressor's vector ops holding the 96 store entries of `VEC_STORE_MAX` | 16 cycles | 9 cycles | `admit_victims_vector` |
+| Aggressor missing on distinct lines at LINES 32 | 16 cycles, no victim line written back early | 130 cycles, one victim line written back early (missed) | `admit_victims_misses` |
+| Aggressor keeping ops queued on four hot lines, `YIELD_OPS` 1 | 64 cycles and the bound of section 17.7 | 30 cycles, 2 inside the bound (493 at `YIELD_OPS` 64) | `admit_victims_yield`, `admit_victims_yield_reset` |
 
 The measuring tests of the tables above were run again with
 `ADMIT_CTRL.ENABLE` set at the reset values of the limits
 (`dv/lists/admitmeas.list`) and print the same figures as without it.
-Two figures moved in this revision with the limits off as well: the strict
-run of `meas_modes` takes 14,021 cycles where release 1.3 took 14,025, and
-`meas_vec_contexts` counts 119 ops in 119 cycles where it counted 120 in
-120. Which change of the revision moved them was not traced.
+The strict run of `meas_modes` takes 14,021 cycles where release 1.3 took
+14,025, because the upstream that follows `amo_req_admit` was added to the
+top-level testbench as a process of its own, which changes the random
+stream of every top-level test at its list seed (Known issues).
+`meas_vec_contexts` has counted 119 ops in 119 cycles since the vector
+operand read moved to the cycle in which a turn's first op lands from the
+pool, before release 1.3, whose notes gave 120 in 120.
 
 The random test `vec_limit` holds the vector store limit of 96 entries for
 3,645 and 3,646 cycles in pipelines 0 and 1 among random traffic, and
