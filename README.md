@@ -347,14 +347,20 @@ the tools document in `tools/`.
 The Known Issues document in `doc/` holds, in short:
 
 - victims of an aggressor class missing on distinct lines at its LINES
-  limit answer within 130 cycles against 16, because the aggressor's fills
-  wait READY ahead of their buffered lines, one attempt at a fix made;
-- `make pnr` and `make equiv` have not been run on the admission limits, the proof of the admission unit is bounded to 10
-  cycles, three mutants of its lines are proved at reduced size only, and two new tests are
-  marked as known issues, one of the yield count below the cache's hot
-  count and one of a random row's own stimulus check, and three fail in the
-  coverage build only, one of them a victim 4 cycles past the yield bound
-  of the specification;
+  limit answer within 130 cycles against 16, missed after two attempts,
+  because the aggressor's fills wait READY ahead of their buffered lines
+  and a context end whose save loses its bank to a fill writes its line
+  back early;
+- a class at its LINES limit waits for its own entries to be freed, for up
+  to WB_DELAY cycles behind idle lines and for as long as AXI requests keep
+  one of its lines busy;
+- `make pnr` and `make equiv` passed on the first revision of the admission
+  limits and were not repeated on this one, the proof of the admission unit
+  holds at 4 requesters only, and three mutants of its lines are proved at
+  reduced size only;
+- the upstream that follows `amo_req_admit` runs as a process of its own in
+  the top-level testbench, so the top-level random streams differ from
+  those of release 1.3;
 - the whole engine meets 320 MHz by the estimate of synthesis with 6 ps to
   spare, where the estimate has moved 20 ps to 25 ps between runs of equal
   logic;
