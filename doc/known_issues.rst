@@ -1206,6 +1206,13 @@ cycles and its mean rose from 65 to 117.
        monitor is called from the cycle loop. Every top-level random test
        therefore draws another stream at its list seed than in release 1.3
        (the strict total of ``meas_modes`` is 14,021 cycles against 14,025).
+       The 24 test blocks added to ``tb_dispatch.svh`` for this feature
+       also come ahead of the testbench's main initial block and move its
+       stream. With the pick called from the cycle loop, on the revision
+       before the READY candidate was held, ``meas_modes`` gave 14,025
+       again, 371 of 372 counted rows of the top-level lists passed, and
+       ``rand_x8_repair`` missed its own stimulus check (no patrol read
+       repaired a copy at seed 524). That change is not in this revision.
    * - YIELD_OPS lowered in mid-turn
      - The contexts count the ops they take, so after a lowering up to 3
        ops already fetched into a context still issue before its turn ends.
