@@ -17,7 +17,7 @@ and 6, which run and do not count. The issues below are open.
 One figure of the vector reduce ops and one of the admission limits are
 missed (below and section 6.1). The whole engine
 with the admission limits meets 320 MHz at the ASAP7 slow corner with
-6 ps to spare by the estimate of synthesis (``make synth``). The estimate
+5 ps to spare by the estimate of synthesis (``make synth``). The estimate
 of one path has moved by 20 ps to 25 ps between runs of equal logic, so a
 change elsewhere in the engine can make it miss. Release 1.2 met it with
 88 ps, and the run before its last change of the RTL missed it by 88 ps. The runs of
@@ -32,9 +32,10 @@ and Timing document, sections 4.2 and 5.
      - State
    * - 320 MHz for the whole engine at full size, by the estimate of
        synthesis at the ASAP7 slow corner
-     - Met with 6 ps to spare (``make synth`` on this revision, 754,548
-       cells), on a path from a fill leaving the decoder into the op pool
-       that the admission limits do not touch. Release 1.3 met it with 5 ps,
+     - Met with 5 ps to spare (``make synth`` on this revision, 756,389
+       cells), on a path from the source grant of pipeline 0 into the bank
+       pick of its buffer control. The first revision with the admission
+       limits met it with 6 ps and release 1.3 with 5 ps,
        release 1.2 with 88 ps, and release 1.0 missed by 26 ps on the read
        pick.
    * - Each line buffer held at most 128 cycles from allocation to encoder

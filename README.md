@@ -218,8 +218,10 @@ operand read moved to the cycle in which a turn's first op lands from the
 pool, before release 1.3, whose notes gave 120 in 120.
 
 The random test `vec_limit` holds the vector store limit of 96 entries for
-3,645 and 3,646 cycles in pipelines 0 and 1 among random traffic, and
-`vec_limit_strict` for 39,457 and 24,412 cycles.
+3,494 and 2,809 cycles in pipelines 0 and 1 among random traffic, and
+`vec_limit_strict` for 35,869 and 30,482 cycles (3,645 and 3,646, and
+39,457 and 24,412, in release 1.3, whose top-level random streams
+differ).
 
 The cache is off after reset, so the first table was measured with it off.
 The pipeline tests of the hit latency, folding, dependent FP adds and the RMW
@@ -247,14 +249,14 @@ whose rows run, and was killed with the file added for its run.
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
 (`make synth-units`). The whole engine at full size, with the admission
-limits, meets 320 MHz with 6 ps to spare by the estimate of synthesis
-(`make synth`), 754,548 cells. The margin is below the 20 ps to 25 ps by
+limits, meets 320 MHz with 5 ps to spare by the estimate of synthesis
+(`make synth`), 756,389 cells. The margin is below the 20 ps to 25 ps by
 which the estimate has moved between runs of equal logic (Known issues). Figures and paths are in the Synthesis and Timing document
 in `syn/`.
 
 ## Layout
 
-The whole engine has 754,548 cells after synthesis, more than ten times the
+The whole engine has 756,389 cells after synthesis, more than ten times the
 40,000 cells up to which a block is laid out whole, so `make pnr` lays it out
 at reduced sizes: 32 tracker entries, 32 line buffers, 64 pool slots,
 16 store entries (12 of them for vector ops), 16 reorder slots and 32
@@ -361,7 +363,7 @@ The Known Issues document in `doc/` holds, in short:
 - the upstream that follows `amo_req_admit` runs as a process of its own in
   the top-level testbench, so the top-level random streams differ from
   those of release 1.3;
-- the whole engine meets 320 MHz by the estimate of synthesis with 6 ps to
+- the whole engine meets 320 MHz by the estimate of synthesis with 5 ps to
   spare, where the estimate has moved 20 ps to 25 ps between runs of equal
   logic;
 - the vector reduce ops hold a line 130 cycles from allocation to encoder
