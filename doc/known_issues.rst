@@ -97,7 +97,7 @@ on it.
        (Synthesis and Timing, section 7).
    * - Gate-level simulation
      - ``make gate`` passed all 9 tests of the gate list on the
-       754,548-cell netlist of this revision, ``gate_admit`` with the
+       756,389-cell netlist of this revision, ``gate_admit`` with the
        admission limits on among them. Release 1.3 passed the other 8 on its
        643,124-cell netlist: reset from an unknown state
        with idle and with unknown payload inputs, ``rand_mixed``,
@@ -596,6 +596,13 @@ every ``make test`` and do not count.
        only entry was kept busy by 164 AXI requests, the case of
        ``pipe_lines_busy``, so no request met the fence and the row failed
        its own checks.
+   * - ``ready_fair``, ``ready_fair_ri``
+     - Twelve lines wait READY beside four hot lines that yield after 64
+       ops. With the READY candidate held until it is loaded, every waiting
+       line is answered within 12 cycles of its fill, far inside the
+       test's bound, so the test's own check that some line waited for a
+       context (at least 64 cycles) fails. The stimulus needs hot lines
+       whose turns have just begun when the lines arrive.
    * - ``meas_vec_rmw``, ``meas_vec_rmw_fadd``, ``pipe_vec_hold``
      - As listed in the sections of the vector reduce ops. Holding the
        READY candidate moved their line hold from 136 and 137 cycles to 134
@@ -1106,6 +1113,13 @@ every ``make test`` and do not count.
        only entry was kept busy by 164 AXI requests, the case of
        ``pipe_lines_busy``, so no request met the fence and the row failed
        its own checks.
+   * - ``ready_fair``, ``ready_fair_ri``
+     - Twelve lines wait READY beside four hot lines that yield after 64
+       ops. With the READY candidate held until it is loaded, every waiting
+       line is answered within 12 cycles of its fill, far inside the
+       test's bound, so the test's own check that some line waited for a
+       context (at least 64 cycles) fails. The stimulus needs hot lines
+       whose turns have just begun when the lines arrive.
    * - ``meas_vec_rmw``, ``meas_vec_rmw_fadd``, ``pipe_vec_hold``
      - As listed in the sections of the vector reduce ops. Holding the
        READY candidate moved their line hold from 136 and 137 cycles to 134

@@ -262,24 +262,28 @@ at reduced sizes: 32 tracker entries, 32 line buffers, 64 pool slots,
 16 store entries (12 of them for vector ops), 16 reorder slots and 32
 write-pending slots per pipeline. Every unit and every datapath is kept, the
 retained line caches at their full 16 lines and the vector adders at their
-16 lanes. The table gives the run of `make pnr` on the RTL of release 1.3
-(commit 1f3d1a4), which has not been repeated on this revision, at 320 MHz, with slacks in picoseconds after routing and
-extraction.
+16 lanes. The table gives the runs of `make pnr` on the first revision
+with the admission limits (commit 08547b3) and on the RTL of release 1.3
+(commit 1f3d1a4), at 320 MHz, with slacks in picoseconds after routing and
+extraction. Neither was repeated on the RTL of this revision, which adds
+the hot rule of the contexts, the held READY candidate and the split of
+two units to the first.
 
 | Run | Cells | Core area | Utilization | WC setup | WC hold | BC setup | BC hold | Slew and load over limit | Unrouted nets | Router DRC |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `make pnr` | 433,528 (136 macros) | 175,391 um2 | 42.6% | 222.1 | 46.0 | 1,255.9 | 11.9 | 0 | 0 | 0 |
+| `make pnr`, 08547b3 | 557,982 (136 macros) | 216,270 um2 | 42.4% | 375.9 | 37.5 | 1,298.2 | 9.7 | 0 | 0 | 0 |
+| `make pnr`, release 1.3 | 433,528 (136 macros) | 175,391 um2 | 42.6% | 222.1 | 46.0 | 1,255.9 | 11.9 | 0 | 0 | 0 |
 
-The run passed every criterion of `make pnr` (Synthesis and Timing
+Both runs passed every criterion of `make pnr` (Synthesis and Timing
 document, section 6): every net routed with no router DRC violation, setup
 and hold met at the slow (WC) and fast (BC) corners, with minimum and
 maximum delays on every port, and no pin above the slew or capacitance
-limit of the libraries at either corner, where the worst slew is 8.67 ps
-inside the limit. It took about 21 minutes on 4 cores.
+limit of the libraries at either corner, where the worst slew is 31.31 ps
+and 8.67 ps inside the limit. They took about 90 and 21 minutes on 4 cores.
 
-`make equiv` proved the routed netlist of the layout above, and its
-synthesized netlist, equal to the RTL at the same sizes, and the routed
-netlist equal to the synthesized one. `make gate` ran nine tests on the
+`make equiv` proved the routed netlists of both layouts, and their
+synthesized netlists, equal to their RTL at the same sizes, and each routed
+netlist equal to its synthesized one. `make gate` ran nine tests on the
 full-size netlist of synthesis of this revision from an unknown state,
 among them `gate_admit` with the admission limits on, and all passed with
 the netlist equal to an RTL copy in every compared cycle. On release 1.3
