@@ -1039,3 +1039,55 @@ says. Section numbers refer to the Interface Specification.
      - ``admit_al5`` and ``admit_reset_waiting``, the unit test
        ``admit_random_reset``.
      - Passes. ``admit_al5``: presented in cycle 0, taken in cycle 1
+
+The findings below came from the tests and traces of the feature after it
+was built. Each has a test, and the first two were fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 7 24 25 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - AF-1
+     - Four hot lines of pipeline 0 at YIELD_OPS 1 and victims on buffered
+       lines. The READY pick moves on in every cycle, also when no context
+       is free, so a victim's waiting line is the candidate in six cycles
+       without a free context and is passed each time. It is loaded 46
+       cycles after it went READY, 28 cycles past the bound of section
+       17.7.
+     - high
+     - The READY candidate is held until its load or a hit load takes it,
+       and the pick's pointer moves only when a new candidate is taken
+       (sections 12.2 and 17.7).
+     - ``yield_burst_8``, ``yield_burst_16``, ``admit_victims_yield`` at
+       its seed and seeds 1 to 6, the proofs ``f_et_ready_turn``,
+       ``f_et_ready_hold`` and ``f_et_ready_candidate`` and their
+       assertions in every test.
+     - Passes
+   * - AF-2
+     - The LINES limits of all classes sum to 56. Atomics then leave 8
+       line buffers free, below the 10 at which section 11.2 writes idle
+       lines back early, so victim lines are written back early although
+       section 17.6 promised none up to 56.
+     - medium
+     - Sections 17.6 and 17.8 promise no early write-back up to a sum of
+       54, from the mark of section 11.2.
+     - ``ready_two_aggr_56``, kept as a known issue to show the mark.
+     - Specification fixed
+   * - AF-3
+     - A class at LINES 1 in strict mode whose one entry's line takes an
+       AXI partial write every 60 cycles. The entry is never freed while
+       the writes go on, so the class's next miss waits 11,337 cycles. With
+       its entries on idle dirty lines the class waits out WB_DELAY.
+     - medium
+     - None yet. Writing back the idle lines of a class that waits at
+       LINES, and counting an entry against its class only while it holds
+       an op of the class, are proposed (Known Issues document).
+     - ``pipe_lines_busy``, ``pipe_lines_idle`` (known issues),
+       ``admit_rand_retain_strict`` in the coverage build.
+     - Open
