@@ -1057,9 +1057,9 @@ was built. Each has a test, and the first two were fixed.
      - Four hot lines of pipeline 0 at YIELD_OPS 1 and victims on buffered
        lines. The READY pick moves on in every cycle, also when no context
        is free, so a victim's waiting line is the candidate in six cycles
-       without a free context and is passed each time. It is loaded 46
-       cycles after it went READY, 28 cycles past the bound of section
-       17.7.
+       without a free context and is passed each time. It is loaded 47
+       cycles after it went READY, and at 11 of the seeds 1 to 15 victims
+       were answered up to 28 cycles past the bound of section 17.7.
      - high
      - The READY candidate is held until its load or a hit load takes it,
        and the pick's pointer moves only when a new candidate is taken
