@@ -596,6 +596,11 @@ every ``make test`` and do not count.
        only entry was kept busy by 164 AXI requests, the case of
        ``pipe_lines_busy``, so no request met the fence and the row failed
        its own checks.
+   * - ``ready_class_fair``
+     - Two classes keep many lines READY on pipeline 0. With the READY
+       candidate held, the worst READY wait of a line head is 28 cycles and
+       every op is inside the test's bound, and the test's own check that a
+       line waited for a context fails the same way as ``ready_fair``.
    * - ``ready_fair``, ``ready_fair_ri``
      - Twelve lines wait READY beside four hot lines that yield after 64
        ops. With the READY candidate held until it is loaded, every waiting
@@ -1113,6 +1118,11 @@ every ``make test`` and do not count.
        only entry was kept busy by 164 AXI requests, the case of
        ``pipe_lines_busy``, so no request met the fence and the row failed
        its own checks.
+   * - ``ready_class_fair``
+     - Two classes keep many lines READY on pipeline 0. With the READY
+       candidate held, the worst READY wait of a line head is 28 cycles and
+       every op is inside the test's bound, and the test's own check that a
+       line waited for a context fails the same way as ``ready_fair``.
    * - ``ready_fair``, ``ready_fair_ri``
      - Twelve lines wait READY beside four hot lines that yield after 64
        ops. With the READY candidate held until it is loaded, every waiting
