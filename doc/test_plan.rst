@@ -2504,9 +2504,11 @@ pipeline equals the entries of that class that are not free.
        (bound 600 cycles)
 
 ``ready_two_aggr``, ``ready_two_aggr_one``, ``ready_two_aggr_one_wb``,
-``ready_two_aggr_56``, ``pipe_class_lines``, ``pipe_lines_idle`` and
-``pipe_lines_busy`` fail and are known issues (Known Issues document,
-section 6.1).
+``ready_two_aggr_56``, ``ready_class_fair``, ``pipe_class_lines``,
+``pipe_lines_idle`` and ``pipe_lines_busy`` fail and are known issues
+(Known Issues document, section 6.1). So do ``ready_fair`` and
+``ready_fair_ri`` of the top-level list, whose check that a line waited
+for a context is no longer met with the READY candidate held.
 
 13 Admission Unit Test
 ======================

@@ -360,6 +360,9 @@ The Known Issues document in `doc/` holds, in short:
 - a class at its LINES limit waits for its own entries to be freed, for up
   to WB_DELAY cycles behind idle lines and for as long as AXI requests keep
   one of its lines busy;
+- three READY tests (`ready_fair`, `ready_fair_ri`, `ready_class_fair`)
+  no longer see a line wait for a context, which their own checks require,
+  now that the READY candidate is held until it is loaded;
 - `make pnr` and `make equiv` passed on the first revision of the admission
   limits and were not repeated on this one, the proof of the admission unit
   holds at 4 requesters only, and three mutants of its lines are proved at
