@@ -193,7 +193,15 @@ function automatic void ready_busy_build(longint t0, longint t1);
         if (order[i].t_rsp > to) to = order[i].t_rsp;
         continue;
       end
-      for (longint t = (from > t0 ? from : t0); t < to && t < t1; t++) ready_busy[row+int'(t-t0)]++;
+      begin
+        longint first = (from > t0) ? from : t0;
+        longint last  = (to < t1) ? to : t1;
+        int     slot;
+        for (longint t = first; t < last; t++) begin
+          slot             = row + int'(t - t0);
+          ready_busy[slot] = ready_busy[slot] + 1;
+        end
+      end
       if (i < order.size()) begin
         from = order[i].t_acc;
         to   = order[i].t_rsp;

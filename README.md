@@ -231,13 +231,13 @@ the rate tests above).
 
 `make coverage` measured 99.8% of the RTL's lines (1,829 of 1,833) and 99.7%
 of its branches (1,194 of 1,197) over every test list, against 90%, and hit
-all 163 cover points of the test plan. Its run on this revision exited 2
-because three new rows fail in the coverage build's random streams only;
-they are now listed as known failures of that build, and the run was not
-repeated (Known issues).
-`make formal` proves 108 properties in 18 tasks at reduced sizes, 94 of
-them for every reachable state, the AXI read order and the 13 properties of
-the admission unit to a depth of 10 cycles.
+all 163 cover points of the test plan, on the first revision of the
+admission limits. That run exited 2 on three rows that failed in the
+coverage build's random streams only, whose stimulus and bound were fixed
+since.
+`make formal` proves 117 properties in 19 tasks at reduced sizes, 116 of
+them for every reachable state, among them the 17 of the admission unit at
+4 requesters, and the AXI read order to a depth of 10 cycles.
 `make mutants` runs 86 deliberate one-line faults, each on a copy of the
 RTL: 75 are killed by their tests, 9 are proved equivalent, 2 are waived
 and none is open (Mutant Table document). M22, M47, M80, M81 and M84 are
