@@ -644,6 +644,17 @@ cycles and its mean rose from 65 to 117.
        until it is loaded, and the register file and line pipeline split
        into more units. Neither run was repeated on this RTL, so release
        1.4 is not tagged.
+   * - CI of this revision
+     - The last full ``.ci/run`` ran on a clean clone of commit ccdd70a.
+       ``make lint``, ``make test`` (577 passed, 0 failed, 17 known issues),
+       ``make ecc-sweep`` and ``make elab`` passed. ``make coverage`` failed:
+       the coverage build of ``tb_top`` stopped on an internal error of its
+       compiler at a loop of ``tb_tests_ready.svh``, so the 391 top-level
+       rows failed there, although line (99.8%) and branch (99.7%) coverage
+       of the rest met 90%. The loop was rewritten afterwards, and the three
+       READY tests that use it print the same figures in the simulator. The
+       coverage build was not run again. ``make formal`` (117 of 117 in 19
+       tasks) and ``make mutants`` were run on the same commit outside CI.
    * - Proof of the admission unit
      - ``dv/formal/snd_admit.sby`` proves its 13 properties and 4
        strengthening invariants for every reachable state, by k-induction
