@@ -653,8 +653,11 @@ cycles and its mean rose from 65 to 117.
        rows failed there, although line (99.8%) and branch (99.7%) coverage
        of the rest met 90%. The loop was rewritten afterwards, and the three
        READY tests that use it print the same figures in the simulator. The
-       coverage build was not run again. ``make formal`` (117 of 117 in 19
-       tasks) and ``make mutants`` were run on the same commit outside CI.
+       coverage build was not run again, and a check of the rewritten file
+       by the coverage build's compiler did not finish in 420 s. ``make
+       formal`` (117 of 117 in 19 tasks) and ``make mutants`` (75 killed, 9
+       proved equivalent, 2 waived, 0 open, exit 0) passed on the same
+       commit outside CI.
    * - Proof of the admission unit
      - ``dv/formal/snd_admit.sby`` proves its 13 properties and 4
        strengthening invariants for every reachable state, by k-induction
