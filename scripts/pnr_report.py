@@ -14,6 +14,7 @@ import sys
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+PORT_SIDES = ("input", "output")
 LIMITS = ("max_slew", "max_capacitance")
 LIMIT_UNITS = {"max_slew": "ps", "max_capacitance": "fF"}
 DESIGN_KEYS = ("cells", "macros", "core_area_um2", "utilization_percent")
@@ -34,6 +35,14 @@ def read_lines(folder, name):
         return path, handle.read().splitlines()
 
 
+def corner_of(path, number, match):
+    """Corner of a matched line, refused where the run has no such corner."""
+    corner = match.group(1)
+    if corner not in CORNERS:
+        raise ReportError(f"{path}:{number}: unknown corner '{corner}'")
+    return corner
+
+
 def layout_report(folder):
     """Sections of 6_layout.rpt as {section: [lines]}."""
     path, lines = read_lines(folder, "6_layout.rpt")
@@ -48,7 +57,7 @@ def layout_report(folder):
             raise ReportError(f"{path}:{number}: line before any section: '{line}'")
         else:
             sections[current].append((number, line))
-    for name in ("timing", "limits", "design", "routing"):
+    for name in ("timing", "port_hold", "limits", "design", "routing"):
         if name not in sections:
             raise ReportError(f"{path}: no section '{name}'")
     return path, sections
@@ -60,12 +69,33 @@ def timing(path, lines):
         match = re.fullmatch(r"(\w+) (setup|hold) (-?\d+\.\d+) (\S+) (\S+)", line)
         if not match:
             raise ReportError(f"{path}:{number}: cannot read '{line}'")
-        corner, check = match.group(1), match.group(2)
+        corner, check = corner_of(path, number, match), match.group(2)
+        if (corner, check) in slack:
+            raise ReportError(f"{path}:{number}: second {check} line for corner {corner}")
         slack[(corner, check)] = (float(match.group(3)), match.group(4), match.group(5))
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in slack:
                 raise ReportError(f"{path}: no {check} path at corner {corner}")
+    return slack
+
+
+def port_hold(path, lines):
+    """Worst hold slack from the inputs into the registers and from the
+    registers to the outputs, at each corner."""
+    slack = {}
+    for number, line in lines:
+        match = re.fullmatch(r"(\w+) (input|output) (-?\d+\.\d+) (\S+) (\S+)", line)
+        if not match:
+            raise ReportError(f"{path}:{number}: cannot read '{line}'")
+        corner, side = corner_of(path, number, match), match.group(2)
+        if (corner, side) in slack:
+            raise ReportError(f"{path}:{number}: second {side} hold line for corner {corner}")
+        slack[(corner, side)] = (float(match.group(3)), match.group(4), match.group(5))
+    for corner in CORNERS:
+        for side in PORT_SIDES:
+            if (corner, side) not in slack:
+                raise ReportError(f"{path}: no {side} hold path at corner {corner}")
     return slack
 
 
@@ -77,7 +107,7 @@ def limits(path, lines):
         match = re.fullmatch(r"(\w+) (max_slew|max_capacitance) (\d+) (-?\d+\.\d+) (\d+\.\d+) (\S+)", line)
         if not match:
             raise ReportError(f"{path}:{number}: cannot read '{line}'")
-        corner, check = match.group(1), match.group(2)
+        corner, check = corner_of(path, number, match), match.group(2)
         count, slack = int(match.group(3)), float(match.group(4))
         if (corner, check) in found:
             raise ReportError(f"{path}:{number}: second {check} line for corner {corner}")
@@ -139,6 +169,7 @@ def main():
     try:
         path, sections = layout_report(folder)
         slack = timing(path, sections["timing"])
+        ports = port_hold(path, sections["port_hold"])
         limit = limits(path, sections["limits"])
         design = figures(path, sections["design"], DESIGN_KEYS)
         routing = figures(path, sections["routing"], ROUTING_KEYS)
@@ -159,6 +190,15 @@ def main():
             print(f"{corner:<7}{check:<7}{value:>11.1f}  {start} -> {end}")
             if value < 0:
                 misses.append(f"{check} at {corner} by {-value:.1f} ps")
+
+    # Hold at the ports by corner
+    print(f"{'corner':<7}{'ports':<7}{'hold (ps)':>11}  path")
+    for corner in CORNERS:
+        for side in PORT_SIDES:
+            value, start, end = ports[(corner, side)]
+            print(f"{corner:<7}{side:<7}{value:>11.1f}  {start} -> {end}")
+            if value < 0:
+                misses.append(f"hold at the {side}s at {corner} by {-value:.1f} ps")
 
     # Slew and capacitance limits by corner
     print(f"{'corner':<7}{'check':<17}{'failing':>8}{'worst slack':>13}{'limit':>9}  worst pin")

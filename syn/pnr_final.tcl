@@ -6,21 +6,40 @@ set layout_report [open $::env(REPORTS_DIR)/6_layout.rpt w]
 set layout_block [ord::get_db_block]
 set layout_dbu [$layout_block getDefUnits]
 
+# Worst path of one check at one corner as a report line
+proc layout_worst_path {corner label delay args} {
+  set path [lindex [find_timing_paths {*}$args -scenes $corner -path_delay $delay \
+      -sort_by_slack -group_path_count 1] 0]
+  if {$path eq ""} {
+    return "$corner $label none"
+  }
+  return [format "%s %s %.1f %s %s" $corner $label [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
+}
+
 # Worst path of each check at each corner
 puts $layout_report "== timing"
 foreach layout_corner $::env(CORNERS) {
   foreach {layout_check layout_delay} {setup max hold min} {
-    set layout_path [lindex [find_timing_paths -scenes $layout_corner -path_delay $layout_delay \
-        -sort_by_slack -group_path_count 1] 0]
-    if {$layout_path eq ""} {
-      puts $layout_report "$layout_corner $layout_check none"
-      continue
-    }
-    puts $layout_report [format "%s %s %.1f %s %s" $layout_corner $layout_check \
-        [get_property $layout_path slack] \
-        [get_full_name [get_property $layout_path startpoint]] \
-        [get_full_name [get_property $layout_path endpoint]]]
+    puts $layout_report [layout_worst_path $layout_corner $layout_check $layout_delay]
   }
+}
+
+# Worst hold path from the inputs into the registers and from the registers
+# to the outputs at each corner. The macros are among the registers, and the
+# reset pins among their data pins. A path from an input straight to an
+# output belongs to neither side.
+puts $layout_report "== port_hold"
+set layout_data_inputs [all_inputs -no_clocks]
+set layout_register_data [all_registers -data_pins]
+set layout_register_clocks [all_registers -clock_pins]
+set layout_outputs [all_outputs]
+foreach layout_corner $::env(CORNERS) {
+  puts $layout_report [layout_worst_path $layout_corner input min \
+      -from $layout_data_inputs -to $layout_register_data]
+  puts $layout_report [layout_worst_path $layout_corner output min \
+      -from $layout_register_clocks -to $layout_outputs]
 }
 
 # Pin rows of the limit checks of one corner, from a report that is kept. A

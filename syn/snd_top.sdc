@@ -23,15 +23,20 @@ set_clock_uncertainty -hold 20.0 [get_clocks clk]
 # ----------------------------------------------------------------------------
 
 # Every neighbour launches and captures on clk and keeps 30% of the cycle for
-# its own wires and logic. The minimum input delay is the fastest clock to
-# output of a register on the far side, and the minimum output delay is the
-# hold time of the register that captures there.
+# its own wires and logic.
 set port_share 0.30
 
+# The minimum delays take a neighbour register wired to the port with no wire
+# delay. An input changes no earlier than the fastest clock to output of the
+# platform's RVT registers, 32.22 ps from CLK to QN of DFFHQNx1_ASAP7_75t_R
+# in the fast library at its smallest slew and load. An output must hold for
+# 20 ps, above the largest hold time of those registers at either corner
+# (19.43 ps, DFFHQNx3_ASAP7_75t_R in the slow library), so its minimum delay
+# is -20.
 set input_delay_max  [expr {$port_share * $clock_period}]
-set input_delay_min  50.0
+set input_delay_min  32.2
 set output_delay_max [expr {$port_share * $clock_period}]
-set output_delay_min 20.0
+set output_delay_min -20.0
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]

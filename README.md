@@ -274,12 +274,17 @@ two units to the first.
 | `make pnr`, 08547b3 | 557,982 (136 macros) | 216,270 um2 | 42.4% | 375.9 | 37.5 | 1,298.2 | 9.7 | 0 | 0 | 0 |
 | `make pnr`, release 1.3 | 433,528 (136 macros) | 175,391 um2 | 42.6% | 222.1 | 46.0 | 1,255.9 | 11.9 | 0 | 0 | 0 |
 
-Both runs passed every criterion of `make pnr` (Synthesis and Timing
-document, section 6): every net routed with no router DRC violation, setup
-and hold met at the slow (WC) and fast (BC) corners, with minimum and
+Both runs passed every criterion that `make pnr` had then (Synthesis and
+Timing document, section 6): every net routed with no router DRC violation,
+setup and hold met at the slow (WC) and fast (BC) corners, with minimum and
 maximum delays on every port, and no pin above the slew or capacitance
 limit of the libraries at either corner, where the worst slew is 31.31 ps
 and 8.67 ps inside the limit. They took about 90 and 21 minutes on 4 cores.
+Their minimum port delays were 50 ps at the inputs and 20 ps at the
+outputs, looser for hold than the present ones (Synthesis and Timing
+document, section 2), and `make pnr` now also requires the hold slack of
+the ports at each corner in its report. Neither run has been repeated with
+these.
 
 `make equiv` proved the routed netlists of both layouts, and their
 synthesized netlists, equal to their RTL at the same sizes, and each routed
