@@ -142,6 +142,9 @@ Port                   Width  Dir  Meaning
 ``amo_rsp_status``     2      out  Status (table 4.5)
 =====================  =====  ===  ===========================================
 
+Once ``amo_rsp_valid`` is high, it stays high, with tag, data and status
+unchanged, until the cycle in which ``amo_rsp_ready`` is high or a reset.
+
 2.4 Scheduler interfaces
 ------------------------
 
@@ -370,15 +373,14 @@ on its line:
 * A beat with all 64 strobes set is a full write (kind FWRITE). It replaces
   the line and clears its poison.
 * Any other beat is a partial write (kind PWRITE). Byte n of the line takes
-  ``axi_wdata[8n+7:8n]`` where ``axi_wstrb[n]`` is set. A beat with no strobe
-  set changes no byte.
+  ``axi_wdata[8n+7:8n]`` where ``axi_wstrb[n]`` is set.
 
 Strobes are applied as given. The engine does not mask them with the lanes
 that the beat address and size select, so a master must follow the AXI rule
 and set strobes only within the active lanes of a narrow beat.
 
-Every write beat makes its line dirty, a beat without strobes included. The
-beats of one burst take effect in beat order.
+A beat with no strobe set changes no byte and leaves the line's dirty state
+as it was. The beats of one burst take effect in beat order.
 
 One B response is sent per burst, after every beat of the burst has been
 accepted by its tracker. BID is the AWID and BRESP is always OKAY, whether or
@@ -714,12 +716,13 @@ comes in a later cycle than the return of the previous one.
 -------------------
 
 A write command is sent only for a dirty line, when its residency ends. A
-line becomes dirty by a write beat, by an atomic that is performed (a failed
-CAS excepted), by a demand-scrub or patrol-scrub correction (section 9.3),
-and by the repair of a patrol read from the retained line cache (section
-14.4). The codeword written is the encoding of the line after every request
-of its residencies so far (section 6.4), with the poison pattern when the
-line is poisoned. Every codeword written decodes as CLEAN or as POISON.
+line becomes dirty by a write beat with a strobe set, by an atomic that is
+performed (a failed CAS excepted), by a demand-scrub or patrol-scrub
+correction (section 9.3), and by the repair of a patrol read from the
+retained line cache (section 14.4). The codeword written is the encoding
+of the line after every request of its residencies so far (section 6.4),
+with the poison pattern when the line is poisoned. Every codeword written
+decodes as CLEAN or as POISON.
 
 A dirty line that has no more requests is written back after WB_DELAY idle
 cycles (section 11.2). Tests that compare the DRAM content with a reference
@@ -977,7 +980,8 @@ residency applied.
      - Not performed, status SLVERR, old value as stored. The line is not
        made dirty.
    * - Partial write
-     - Merged, the line stays poisoned and becomes dirty, B OKAY
+     - Merged, the line stays poisoned and becomes dirty when a strobe is
+       set, B OKAY
      - Same as POISON mode
    * - Full write
      - Line replaced and no longer poisoned, B OKAY
@@ -1025,8 +1029,9 @@ scrub request, and demand otherwise. Events feed the error log
 Tests can observe the events on the ``err_*`` outputs of each ``snd_pipe``
 (``<top>.u_pipe0.err_*`` and ``<top>.u_pipe1.err_*``), one event per cycle
 at most, in fill order within the pipeline. The cycle in which ``err_valid``
-is high is the event's cycle in sections 9.7 and 9.8. The signals are listed
-below.
+is high is the event's cycle in sections 9.7 and 9.8. In either pipeline,
+``err_valid`` is high in cycle d + 4 for a read data return in cycle d. The
+signals are listed below.
 
 ==============  =====  ======================================================
 Signal          Width  Meaning
@@ -1453,10 +1458,14 @@ the engine as an idle line.
 An idle line is written back once it has had no request for WB_DELAY cycles,
 or as soon as one of the cases above holds. A request for an idle line hits
 it there, and a write to it merges at once and restarts the count. A
-write-back also needs a free write-pending slot (section 6.3). Once no request
-is in flight, every dirty line sends its write command within WB_DELAY + 32
-cycles, provided write credits are held. This bound is for tests and is not a
-target.
+write-back also needs a free write-pending slot (section 6.3). Idle
+write-backs are decided at most one every two cycles per pipeline. Once no
+request is in flight, every dirty line of a pipeline sends its write command
+within WB_DELAY + 32 + 2n cycles, with n the dirty lines of the pipeline,
+counted from the later of the last response and the last read data return of
+the subchannel. This holds provided write credits are held and a
+write-pending slot is free for each line. This bound is for tests and is not
+a target.
 
 12 Performance
 ==============
@@ -1536,9 +1545,9 @@ the result is forwarded from the last FP stage to the first.
 12.2 Worst-case latency of an accepted atomic
 ---------------------------------------------
 
-Under contention the latency of an atomic from its acceptance at the tracker
-(cycle a) to ``amo_rsp_valid`` is bounded as follows, with
-``amo_rsp_ready`` high and credits available::
+Under contention the latency of an atomic in folding mode, from its
+acceptance at the tracker (cycle a) to ``amo_rsp_valid``, is bounded as
+follows, with ``amo_rsp_ready`` high and credits available::
 
     amo_rsp_valid <= T + (c + 1) + (k - 1) * P + 4 + 2f + (s - 1)
 
@@ -1568,13 +1577,21 @@ Line at acceptance         T
 In a context, or buffered  a
 with a context free
 Read outstanding           d + 4, d the cycle of its read data return
-Absent                     d + 4, with d <= a + 1 + G_r + R
+Absent                     d + 4, with d <= a + 2 + G_r + R
 Write-back decided         d + 4 of the re-read, with d <= (write
                            completion) + 4 + G_r + R, the write completion W
                            after the write command, and the write command
                            within 5 + G_w of the decision for an IDLE line or
                            3 + G_w for a context end
 =========================  ===================================================
+
+In strict mode a line executes one op per residency (section 11.1), so an op
+waits one residency for each op of its line ahead of it whose residency has
+not ended when the op is accepted. The bound holds with k = 1 and the T of
+the op's own residency. Each residency ahead ends its context in a cycle x
+no later than the bound of its op. The next residency then has the T of the
+write-back decided row with the decision in cycle x when the line is dirty,
+and d + 4 with d <= x + 4 + G_r + R when it is clean.
 
 The re-read of a line whose write-back was decided with ops queued passes
 the stages below, with e the cycle of its write completion on
@@ -1609,7 +1626,7 @@ Line at acceptance         ``amo_rsp_valid`` no later than
 =========================  ===================================================
 In a context, or buffered  a + c + 5 + (k - 1) * P + 2f + (s - 1)
 with a context free
-Absent                     a + R + c + 10 + (k - 1) * P + 2f + (s - 1)
+Absent                     a + R + c + 11 + (k - 1) * P + 2f + (s - 1)
 Write-back decided         a + R + W + c + 17 + (k - 1) * P + 2f + (s - 1)
 =========================  ===================================================
 
@@ -1859,12 +1876,15 @@ line still queued. The second rule holds whatever MIN_OPS, because such a
 line lost its context to a waiting line and not for want of requests. A strict
 end is not a yield. Every request that
 issues from the context counts, a partial write whose merge a later full write
-cancelled included. A turn that issued no request (the turn that writes back a
-lone read's correction) is never hot, and a residency that never entered a
-context (a lone AXI read) is never hot. With MIN_OPS of 0, every turn that
-issued a request is hot. An allocation takes the invalid entry of lowest
-index, else the least recently used entry. A lookup served from an entry and
-a write of an entry each count as a use of that entry.
+cancelled included. A write merged at once, into a line that is absent or
+idle or into a line whose read is outstanding with no request waiting for
+that read, issues from no context and does not count. A turn that issued
+no request (the turn that writes back a lone read's correction) is never
+hot, and a residency that never entered a context (a lone AXI read) is never
+hot. With MIN_OPS of 0, every turn that issued a request is hot. An
+allocation takes the invalid entry of lowest index, else the least recently
+used entry. A lookup served from an entry and a write of an entry each count
+as a use of that entry.
 
 ENABLE is tested in the cycle of every write into the cache. While ENABLE is
 0 nothing is written into the cache and no entry is valid, so a codeword that
@@ -2243,8 +2263,8 @@ x8 mode.
 
 Demand scrub, patrol scrub and the repair of a patrol UE from the retained
 line cache (sections 9.3 and 14.4) follow their rules in both modes, with the
-device read as the x8 device where an event names one. A UE line is never
-retained (section 14.3) in either mode.
+device read as the x8 device where an event names one. A poisoned line that
+is not dirty is never retained (section 14.3) in either mode.
 
 Reset clears MODE.ECC_X8 with the other registers, so the first fill after a
 reset is decoded in x4 mode.

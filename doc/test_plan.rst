@@ -1693,7 +1693,7 @@ pipeline shown before it and accepted after t, and 10 the in-context bound
 of 12.2 with c = 3, s = 3 and f = 0. A scalar of the other pipeline adds 5
 cycles for the atomic intake to take the next request. The first vector op
 over the limit waits for the oldest one, whose bound with k = 1, f = 1,
-c = 3, s = 3 and one cycle for its operand read is a + R + 18 from its
+c = 3, s = 3 and one cycle for its operand read is a + R + 19 from its
 acceptance a.
 
 The ``vl1`` tests check that the first vector op behind the fill is not

@@ -388,10 +388,8 @@ The Known Issues document in `doc/` holds, in short:
 - the fault sweep of the x8 mode samples some of its classes, the random x8
   tests draw no miscorrecting fault, and the proof of the record's mode
   covers a record that arrives in an empty log only;
-- in the specification's worst-case latency, the read data of a miss
-  comes one cycle after the bound of its row, whose response bound still
-  holds, and the cycles from a write-back decision to its write command
-  are not checked at the ports;
+- in the specification's worst-case latency, the cycles from a write-back
+  decision to its write command are not checked at the ports;
 - layout and equivalence cover the engine at reduced sizes, and gate-level
   simulation runs the netlist of synthesis without delays;
 - the renamed hazard tracker is proved equal to release 1.0 by the make
