@@ -580,14 +580,6 @@ every ``make test`` and do not count.
        freed (Interface Specification, section 17.6), so the specification
        allows it. Counting an entry against its class only while it holds
        an op of the class would end it.
-   * - ``admit_rand_retain_strict``
-     - The row passes in the simulator at its list seed and at seeds 701 to
-       706 and 1001 to 1003, and in the coverage build at 701 and 702. In
-       the coverage build at its list seed the request of a class at LINES
-       1 waited 20,000 cycles in the input register, because the class's
-       only entry was kept busy by 164 AXI requests, the case of
-       ``pipe_lines_busy``, so no request met the fence and the row failed
-       its own checks.
    * - ``ready_class_fair``
      - Two classes keep many lines READY on pipeline 0. With the READY
        candidate held, the worst READY wait of a line head is 28 cycles and
@@ -617,6 +609,21 @@ over every line that holds ops during the wait, and
 coverage build was not run on them after the change. With YIELD_OPS 64
 the worst victim of ``admit_victims_yield_reset`` fell from 790 to 556
 cycles and its mean rose from 65 to 117.
+
+``admit_rand_retain_strict`` counts in ``make test`` and passes in the
+simulator at its list seed and at seeds 701 to 706 and 1001 to 1003. It
+fails in the coverage build at its list seed, so it is listed in
+``dv/coverage/known_failures.txt`` and runs there without counting. In that
+build the fence phase on class 0 began at cycle 307, and none of its four
+requests was taken in the 20,000 cycles that the phase allows, so no
+request was fenced and the row failed its own stimulus checks. A request
+was held in the input register in 20,717 of the run's 24,402 cycles, and no
+reference model, admission or assertion check failed. An earlier trace at
+this seed found a class at LINES 1 whose only entry was kept busy by 164
+AXI requests, the case of ``pipe_lines_busy``. That trace was not repeated
+on this revision. The row passed in the coverage build at seeds 701 and 702
+on the revision before the READY candidate was held, and those seeds have
+not been run in the coverage build since.
 
 6.2 Checks not run or partly run
 --------------------------------
