@@ -388,7 +388,7 @@ and not used, and WLAST is implied by AWLEN.
 Each pipeline writes read results into its bank of reorder slots (prefix
 ``rob0_`` and ``rob1_`` at ``snd_axi_front``, ``rob_`` at ``snd_pipe``).
 There is no backpressure, because the slot was reserved before the beat was
-sent.
+sent. The signals are listed below.
 
 ==================  =====  ===  ==============================================
 Signal              Width  Dir  Meaning
@@ -398,7 +398,23 @@ Signal              Width  Dir  Meaning
 ``rob_wr_data``     512    out  The line
 ``rob_wr_poison``   1      out  Line poisoned, POISON mode (RUSER 1)
 ``rob_wr_error``    1      out  Line poisoned, ERROR mode (RRESP SLVERR)
+``rob_wr_keep``     1      out  Keep the line in its slot for a read-back
+``rob_back_valid``  1      out  Read back a kept line
+``rob_back_slot``   7      out  Its slot
+``rob_back_data``   512    in   The line, in the second cycle after
+                                ``rob_back_valid``
 ==================  =====  ===  ==============================================
+
+A corrected lone read that finds no context and no buffer has its line
+kept in its slot (Interface Specification, section 9.3). The pipeline
+asserts ``rob_wr_keep`` with the ``rob_wr_valid`` of that fill. The slot
+then stays allocated after its R beat has been read out, until the pipeline
+reads the line back, and it is freed once both have happened, in either
+order. The pipeline reads back only a slot that was written with keep and
+has not been read back. The read-back takes the bank's RAM read port in its
+cycle, and the line is registered once more before it leaves for the
+pipeline. In that cycle the bank offers no beat to R, and the R selection
+can take a beat of the other bank instead.
 
 2.5 Reorder slot bank
 ---------------------
@@ -406,7 +422,9 @@ Signal              Width  Dir  Meaning
 Inside the front end, ``snd_axi_read`` drives two ``snd_axi_rob`` banks,
 one per pipeline, on the interface below. The slot state is held in flops
 and the lines in a RAM. A reference names a slot of either bank as {bank,
-slot}, 8 bits.
+slot}, 8 bits. A slot has a busy flag for its beat and a kept flag for a
+line that waits for read-back, and it is allocated only while both are
+clear.
 
 ====================  =====  ===  ============================================
 Signal                Width  Dir  Meaning
@@ -429,7 +447,12 @@ Signal                Width  Dir  Meaning
 ``rob_fill_data``     512    in   The line
 ``rob_fill_poison``   1      in   RUSER of the beat
 ``rob_fill_error``    1      in   SLVERR for the beat
-``rob_issue_valid``   1      out  A filled head slot is ready for R
+``rob_fill_keep``     1      in   Keep the line for a read-back
+``rob_back_valid``    1      in   Read back a kept line (``rob_back_*``)
+``rob_back_slot``     7      in   Its slot
+``rob_back_data``     512    out  The line, two cycles later, from a flop
+``rob_issue_valid``   1      out  A filled head slot is ready for R, low in a
+                                  read-back cycle
 ``rob_issue_go``      1      in   Read it out in this cycle
 ``rob_issue_id``      8      out  ID of the granted slot
 ``rob_issue_last``    1      out  RLAST of the granted slot
@@ -906,12 +929,14 @@ cycle. The first beat of a chain may go out on R once its line is filled.
 Each bank picks among its ready beats round-robin with a one-hot grant, the
 two banks take turns, and a slot is freed as its line is read out. That
 read-out marks the next beat of the chain, which counts as the head from the
-next cycle. No table of
+next cycle. A slot whose line is kept for read-back (section 2.4) is freed
+only once the line has also been read back. No table of
 outstanding bursts is kept, so the reads in flight are bounded by the
 reorder slots alone. At 0.5 beats per cycle per pipeline the 80 slots of a
 bank cover a hold of 160 cycles, which is above the hold of a lone read at a
 120-cycle read latency, so AR takes one single-beat burst per cycle
-(``make test``, tests ``meas_axi_ports`` and ``axi_ar_rate``).
+(``make test``, tests ``meas_axi_ports`` and ``axi_ar_rate``). No line is
+kept in these tests, and a kept line holds its slot beyond its R beat.
 
 The read side holds the structures listed below.
 
@@ -923,7 +948,8 @@ AR queue                 4 bursts  From AR handshake until the burst's last
 Dispatch queue           2 beats   Per pipeline, until the intake takes the
                                    beat
 Reorder slot bank        80 slots  Per pipeline, from beat generation until
-                                   the line is read out for R
+                                   the line is read out for R, and for a
+                                   kept line until it is also read back
 R output queue           2 beats   From read-out to the R handshake
 =======================  ========  ==========================================
 
@@ -1189,7 +1215,10 @@ IDLE       dirty, in a buffer, no  A write merges into the buffer at once and
                                    free context, or leaves it READY.
 WB_WAIT    write decided or in     Joins the queue, replayed after a new read
            flight, ops queued      once the write completes
-REREAD     released, ops queued    Joins the queue, replayed after the read
+REREAD     released, ops queued,   Joins the queue, replayed after the read
+           or held in the reorder
+           slot of a corrected
+           lone read
 =========  ======================  ===========================================
 
 4.2 Allocation
@@ -1249,7 +1278,7 @@ the same line.
    * - FILL
      - REREAD
      - Corrected lone read kept for demand scrub that finds neither a
-       context nor a buffer
+       context nor a buffer. Its line is held in its reorder slot
    * - READY
      - RUN
      - A context loads the line, and the buffer is released
@@ -1293,7 +1322,9 @@ the same line.
      - Write completes with ops queued
    * - REREAD
      - FILL
-     - A buffer is taken, ahead of new misses, and the read is sent
+     - A buffer is taken, ahead of new misses, and the read is sent. A line
+       held in its reorder slot is read back from there, with no read
+       command and no error event
 
 5 Replay Sequencer
 ==================
@@ -1464,7 +1495,8 @@ pipeline unless noted.
    * - Reorder slot lines, in the AXI front end, one bank per pipeline
      - 80 x 512 bits per bank
      - 8 macros of 128 x 64 per bank
-     - Write: read results of the bank's pipeline. Read: R issue.
+     - Write: read results of the bank's pipeline. Read: read-backs of
+       kept lines (first), R issue.
    * - Retained line cache store
      - 16 x 640 bits
      - 14 macros of 32 x 46
@@ -1507,6 +1539,9 @@ The structures below are flops outside the wrapper.
    * - Reorder slot state
      - 80 slots per bank
      - ID compare of the tail search and round-robin pick over every slot
+   * - Reorder read-back register
+     - 512 bits per bank
+     - A kept line leaves for its pipeline from a flop
    * - Write burst ring
      - 16 bursts
      - The beat counts of two bursts can change in one cycle

@@ -647,9 +647,48 @@ A lone read whose fill is corrected on an unmarked device, with demand scrub
 on, gets its data at once from the decoder output. The corrected line then
 goes to a free context as a line with no ops and the dirty flag set, and is
 written back or saved as IDLE by the usual end rules. With no context free it
-is written into a free buffer as IDLE. With neither, the entry goes to REREAD.
-The next fill is corrected again and written back by the same rule, or is
-clean and released.
+is written into a free buffer as IDLE.
+
+With neither, the line stays in the read's reorder slot, where the fill has
+just written it for the R beat. The pipeline asserts ``rob_wr_keep`` with
+that write, and the entry goes to REREAD with its held flag set. The front
+end keeps the slot busy after the R beat until the line has been read back.
+The entry takes a buffer as any REREAD entry does, ahead of new misses, and
+its read goes to the scheduler interface marked held. There it leaves the
+head of the read queue like a read served by the retained line cache, but
+without a lookup, so it spends no read credit, sends no command and is not
+counted by the cache's counters. A codeword of zeros enters the decoder in a
+cycle without a read data return, within the bound of the served codeword
+queue. It decodes clean in both ECC modes and under any mark, so the fill
+raises no error event.
+
+In decoder stage 1 the pipeline asks for the line, and the front end returns
+it two cycles later, from a register, as the fill leaves the decoder. The
+line then takes the place of the decoded line, at the select that gives a
+repaired patrol fill its retained line (section 14.4). The fill goes to the
+entry's buffer behind any bytes already written there, dirty and corrected
+and not poisoned, and the held flag clears. Requests that met the entry
+meanwhile are queued as for any read in flight, so the line turns READY with
+ops queued, else IDLE, and is written back once by the usual rules. The line
+has had one read command and one error event. The ports of the read-back
+are listed below.
+
+==================  =====  ===  ================================================
+Port                Width  Dir  Meaning
+==================  =====  ===  ================================================
+``rob_wr_keep``     1      out  With ``rob_wr_valid``, keep the slot after its R
+                                beat until its line is read back
+``rob_back_valid``  1      out  Read back the line of a kept slot, in decoder
+                                stage 1 of its held fill, from a register
+``rob_back_slot``   7      out  The slot, from a register
+``rob_back_data``   512    in   The line, in the second cycle after
+                                ``rob_back_valid``
+==================  =====  ===  ================================================
+
+A held fill takes no context at the decoder input, as no served codeword
+does, and it is never lone, so it never writes the reorder buffer. The held
+line needs no storage of its own, because every lone read already holds its
+slot.
 
 5.6 Yield count
 ---------------

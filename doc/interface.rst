@@ -413,7 +413,9 @@ by beat.
 ----------------
 
 A read beat is sent to its pipeline only after it holds a slot of the read
-reorder buffer (80 slots per pipeline). The engine applies backpressure with
+reorder buffer (80 slots per pipeline). A slot is free again once its beat
+has left on R, or later for a corrected lone read whose line waits in it for
+a buffer (section 9.3). The engine applies backpressure with
 ARREADY, AWREADY, WREADY and ``amo_req_ready`` only. Once a request is
 accepted on its channel it is never refused, retried or dropped (except by
 reset).
@@ -1001,6 +1003,21 @@ unmarked device makes the line dirty, so that the corrected line is written
 back when its residency ends. This holds for a lone AXI read too, that is a
 read that finds its line absent and is alone in its residency. Its data is
 returned at once, and the corrected line is still written back.
+
+A lone read's corrected line goes to a free replay context or a free line
+buffer of its pipeline. When neither is free as its fill leaves the decoder,
+the line is held in the read's reorder buffer slot, which stays busy after
+the R beat until the line has moved on. The line takes the next buffer that
+its pipeline gives to a re-read (re-reads are served ahead of new misses),
+and enters it from the slot without a read command. That entry of the line
+sends no command, spends no credit, is no lookup of the retained line cache
+and produces no error event, so the fill has one read command and one event.
+Requests that meet the line meanwhile wait as for a line whose read is
+outstanding (section 6.3). The line is then dirty and is written back by the
+usual rules, once a write credit and a write-pending slot are held. In the
+cycle in which the line is read from the slot, the pipeline's reorder buffer
+reads no R beat, so an R beat of that pipeline can wait one cycle for each
+such line.
 
 A scrub request (kind SCRUB, from the patrol scrubber) makes the line dirty
 when its residency's fill was CORRECTED on an unmarked device, whatever

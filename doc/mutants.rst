@@ -773,12 +773,6 @@ numbers, contexts and notes.
      - ``assign sif_rd_bypass = !sif_rdq_valid || rd_valid && sif_rd_leave;``
      - ``pipe_random_retain``
      - killed
-   * - M66
-     - ``pipe/snd_sched_if.v``
-     - ``assign sif_rd_leave = sif_rd_serve || sif_rd_issue;``
-     - ``assign sif_rd_leave = sif_rd_serve && sif_rd_issue;``
-     - ``pipe_random_retain``
-     - killed
    * - M67
      - ``pipe/snd_sched_if.v``
      - ``wire sif_rd_head_valid = sif_rdq_valid || rd_valid;``
@@ -1101,7 +1095,7 @@ open. The whole table was not run again on this revision.
 5 Rows That Left the Table
 ==========================
 
-Three rows of the first draw and M15 left the table because their line is gone.
+Three rows of the first draw, M15 and M66 left the table because their line is gone.
 They stay in the table file as comment lines with their reason, as listed
 below.
 
@@ -1114,6 +1108,8 @@ M27   ``pipe/snd_hazard_tracker.v``    Statement rewritten for the
                                        write-pending table
 M15   ``pipe/snd_hazard_tracker.v``    Statement rewritten for the LINES
                                        limit of the admission limits
+M66   ``pipe/snd_sched_if.v``          Statement rewritten for the read
+                                       of a line held in its reorder slot
 ====  ===============================  ======================================
 
 The split of ``snd_hazard_tracker.v`` into the tracker, the entry table

@@ -66,11 +66,19 @@ module snd_axi_front_chk #(
     input wire [    511:0] rob0_wr_data,
     input wire             rob0_wr_poison,
     input wire             rob0_wr_error,
+    input wire             rob0_wr_keep,
+    input wire             rob0_back_valid,
+    input wire [ROB_W-1:0] rob0_back_slot,
+    input wire [    511:0] rob0_back_data,
     input wire             rob1_wr_valid,
     input wire [ROB_W-1:0] rob1_wr_slot,
     input wire [    511:0] rob1_wr_data,
     input wire             rob1_wr_poison,
-    input wire             rob1_wr_error
+    input wire             rob1_wr_error,
+    input wire             rob1_wr_keep,
+    input wire             rob1_back_valid,
+    input wire [ROB_W-1:0] rob1_back_slot,
+    input wire [    511:0] rob1_back_data
 );
 
   // ==========================================================================
@@ -289,6 +297,11 @@ module snd_axi_front_chk #(
   int unsigned n_r_stall = 0;
   int unsigned n_w_ahead = 0;
   int unsigned n_accept_pair = 0;
+  int unsigned n_back_block = 0;
+  int unsigned n_back_early = 0;
+  int unsigned n_back_late = 0;
+  int unsigned n_back_pair = 0;
+  int unsigned n_kept_full = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -307,6 +320,23 @@ module snd_axi_front_chk #(
       if (axi_rvalid && !axi_rready) n_r_stall++;
       if (axi_wvalid && !axi_wready && (u_write.axw_wait_q == 0)) n_w_ahead++;
       if (u_write.axw_acc0_q && u_write.axw_acc1_q && (u_write.axw_acc0_burst == u_write.axw_acc1_burst)) n_accept_pair++;
+      // A read-back in a cycle where its bank had a beat ready for R
+      if ((rob0_back_valid && (u_read.u_rob0.rob_eligible != '0)) ||
+          (rob1_back_valid && (u_read.u_rob1.rob_eligible != '0)))
+        n_back_block++;
+      // A read-back ahead of its slot's R beat, and one after it
+      if ((rob0_back_valid && u_read.u_rob0.rob_busy_q[rob0_back_slot]) ||
+          (rob1_back_valid && u_read.u_rob1.rob_busy_q[rob1_back_slot]))
+        n_back_early++;
+      if ((rob0_back_valid && !u_read.u_rob0.rob_busy_q[rob0_back_slot]) ||
+          (rob1_back_valid && !u_read.u_rob1.rob_busy_q[rob1_back_slot]))
+        n_back_late++;
+      if (rob0_back_valid && rob1_back_valid) n_back_pair++;
+      // A beat waits for a slot while a kept line holds one in its bank
+      if (u_read.axr_gen_valid_q && (u_read.axr_gen_pipe ?
+          !u_read.rob1_free_valid && (u_read.u_rob1.rob_kept_q & ~u_read.u_rob1.rob_busy_q) != '0 :
+          !u_read.rob0_free_valid && (u_read.u_rob0.rob_kept_q & ~u_read.u_rob0.rob_busy_q) != '0))
+        n_kept_full++;
     end
   end
 
@@ -314,6 +344,8 @@ module snd_axi_front_chk #(
     $display(
         "cover: linked %0d, tail_leave %0d, cross_hand %0d, hand_fill %0d, rob_full %0d, r_stall %0d, w_ahead %0d, accept_pair %0d",
         n_linked, n_tail_leave, n_cross_hand, n_hand_fill, n_rob_full, n_r_stall, n_w_ahead, n_accept_pair);
+    $display("cover: back_block %0d, back_early %0d, back_late %0d, back_pair %0d, kept_full %0d", n_back_block,
+             n_back_early, n_back_late, n_back_pair, n_kept_full);
   end
 
 endmodule
@@ -333,6 +365,9 @@ module snd_axi_rob_chk #(
     input wire [    ROB_W-1:0] rob_free_slot,
     input wire                 rob_fill_valid,
     input wire [    ROB_W-1:0] rob_fill_slot,
+    input wire                 rob_fill_keep,
+    input wire                 rob_back_valid,
+    input wire [    ROB_W-1:0] rob_back_slot,
     input wire                 rob_rd_en,
     input wire [    ROB_W-1:0] rob_rd_slot,
     input wire                 rob_head_set,
@@ -344,13 +379,18 @@ module snd_axi_rob_chk #(
     input wire [ROB_SLOTS-1:0] rob_tail_q,
     input wire [ROB_SLOTS-1:0] rob_eligible,
     input wire [ROB_SLOTS-1:0] rob_grant,
-    input wire [ROB_SLOTS-1:0] rob_tail_match
+    input wire [ROB_SLOTS-1:0] rob_tail_match,
+    input wire [ROB_SLOTS-1:0] rob_kept_q
 );
 
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       rob_alloc |-> rob_free_valid && !rob_busy_q[rob_free_slot] && rob_free_slot < ROB_SLOTS)
   else $error("reorder slot %0d allocated twice", rob_free_slot);
+
+  a_alloc_not_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_alloc |-> !rob_kept_q[rob_free_slot])
+  else $error("reorder slot %0d allocated while its kept line waits for read-back", rob_free_slot);
 
   a_fill_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -410,6 +450,33 @@ module snd_axi_rob_chk #(
   a_state_busy :
   assert property (@(posedge clk) disable iff (!rst_n) ((rob_filled_q | rob_head_q | rob_tail_q) & ~rob_busy_q) == '0)
   else $error("filled, head or tail flag on a reorder slot that is not allocated");
+
+  // ==========================================================================
+  // Kept lines
+  // ==========================================================================
+
+  a_keep_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_fill_keep |-> rob_fill_valid)
+  else $error("keep without a fill");
+
+  a_back_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_back_valid |-> rob_back_slot < ROB_SLOTS && rob_kept_q[rob_back_slot])
+  else $error("read-back of reorder slot %0d, which holds no kept line", rob_back_slot);
+
+  a_back_no_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_back_valid |-> !rob_rd_en)
+  else $error("R read of reorder slot %0d in a read-back cycle", rob_rd_slot);
+
+  // The RAM does not bypass a write to a read of the same word
+  a_back_not_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_back_valid && rob_fill_valid |-> rob_back_slot != rob_fill_slot)
+  else $error("read-back and fill of reorder slot %0d in one cycle", rob_back_slot);
+
+  a_kept_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) (rob_kept_q & rob_busy_q & ~rob_filled_q) == '0)
+  else $error("kept reorder slot still waits for its line");
 
 endmodule
 

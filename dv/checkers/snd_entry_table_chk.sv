@@ -1,5 +1,5 @@
 // ============================================================================
-// snd_entry_table_chk.sv : bound checks of read picks and class counts
+// snd_entry_table_chk.sv : bound checks of read picks, held lines and classes
 // ============================================================================
 
 module snd_entry_table_chk #(
@@ -16,11 +16,15 @@ module snd_entry_table_chk #(
     input logic [ LINE_W-1:0] ent_line   [0:ENTRIES-1],
     input logic [ENTRIES-1:0] ent_patrol,
     input logic [ENTRIES-1:0] ent_rd_pend,
+    input logic [ENTRIES-1:0] ent_lone,
+    input logic [ENTRIES-1:0] ent_has_buf,
+    input logic [ENTRIES-1:0] ent_held,
     input logic               rd_valid,
     input logic               rd_ready,
     input logic [ENTRY_W-1:0] rd_id,
     input logic [ LINE_W-1:0] rd_line,
     input logic               rd_patrol,
+    input logic               rd_held,
     input logic               dec_valid,
     input logic [ENTRY_W-1:0] dec_entry,
     input logic [ENTRIES-1:0] ent_classed,
@@ -29,6 +33,7 @@ module snd_entry_table_chk #(
 );
 
   localparam logic [2:0] ENT_FILL = 3'd1;
+  localparam logic [2:0] ENT_REREAD = 3'd6;
 
   wire                rd_take = rd_valid && rd_ready;
   wire  [ENTRIES-1:0] rd_taken_v = rd_take ? (ENTRIES'(1) << rd_id) : '0;
@@ -38,12 +43,12 @@ module snd_entry_table_chk #(
   // --------------------------------------------------------------------------
 
   // The command names an entry that still wants its read, with the entry's
-  // own line and patrol flag, although all three were registered a cycle
-  // earlier
+  // own line, patrol flag and held flag, although all were registered a
+  // cycle earlier
   a_rd_wanted : assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid |-> ent_rd_pend[rd_id] && (ent_state[rd_id] == ENT_FILL) && (rd_line == ent_line[rd_id]) &&
-      (rd_patrol == ent_patrol[rd_id]))
-  else $error("snd_entry_table_chk %m: read command for entry %0d, pending %b, state %0d, line or patrol flag stale",
+      (rd_patrol == ent_patrol[rd_id]) && (rd_held == ent_held[rd_id]))
+  else $error("snd_entry_table_chk %m: read command for entry %0d, pending %b, state %0d, line or flags stale",
               $sampled(rd_id), $sampled(ent_rd_pend[rd_id]), $sampled(ent_state[rd_id]));
 
   // A command is offered in every cycle with a read pending, so the pick a
@@ -51,6 +56,35 @@ module snd_entry_table_chk #(
   a_rd_offered : assert property (@(posedge clk) disable iff (!rst_n) rd_valid == (ent_rd_pend != '0))
   else $error("snd_entry_table_chk %m: read command valid %b with pending reads %h", $sampled(rd_valid),
               $sampled(ent_rd_pend));
+
+  // --------------------------------------------------------------------------
+  // Lines and their homes
+  // --------------------------------------------------------------------------
+
+  // A fill always has somewhere to go: a read in FILL is either lone, with
+  // its reorder slot, or has a buffer, never both
+  logic [ENTRIES-1:0] fill_v;
+  logic [ENTRIES-1:0] reread_v;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      fill_v[e]   = (ent_state[e] == ENT_FILL);
+      reread_v[e] = (ent_state[e] == ENT_REREAD);
+    end
+  end
+
+  a_fill_home : assert property (@(posedge clk) disable iff (!rst_n) (fill_v & ~(ent_lone ^ ent_has_buf)) == '0)
+  else $error("snd_entry_table_chk %m: entries %h in FILL both lone and buffered, or neither",
+              $sampled(fill_v & ~(ent_lone ^ ent_has_buf)));
+
+  // A line held in its reorder slot belongs to an entry that waits in
+  // REREAD or reads it back in FILL, and that entry is no longer lone
+  a_held_state : assert property (@(posedge clk) disable iff (!rst_n) (ent_held & ~(fill_v | reread_v)) == '0)
+  else $error("snd_entry_table_chk %m: held entries %h outside REREAD and FILL",
+              $sampled(ent_held & ~(fill_v | reread_v)));
+
+  a_held_not_lone : assert property (@(posedge clk) disable iff (!rst_n) (ent_held & ent_lone) == '0)
+  else $error("snd_entry_table_chk %m: held entries %h still lone", $sampled(ent_held & ent_lone));
 
   // --------------------------------------------------------------------------
   // Nothing lost, nothing sent twice

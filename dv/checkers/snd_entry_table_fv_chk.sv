@@ -28,9 +28,11 @@ module snd_entry_table_fv_chk #(
     input logic                fill_load,
     input logic [        2:0]  fill_state,
     input logic                fill_rd_pend,
+    input logic                fill_held,
     input logic                dec_valid,
     input logic [        2:0]  dec_state,
     input logic                dec_rd_pend,
+    input logic                to_ctx_s3,
     input logic                ready_load,
     input logic [        2:0]  ready_state,
     input logic                reread_go,
@@ -89,8 +91,9 @@ module snd_entry_table_fv_chk #(
   else $error("snd_entry_table_fv_chk %m: context loaded at the accept from state %0d", hit_state);
 
   a_et_event_state : assert property (@(posedge clk) disable iff (!rst_n)
-      (!fill_load || ((fill_state == ENT_FILL) && !fill_rd_pend)) &&
-      (!dec_valid || (((dec_state == ENT_FILL) || (dec_state == ENT_RUN)) && !dec_rd_pend)) &&
+      (!fill_load || ((fill_state == ENT_FILL) && !fill_rd_pend && !fill_held)) &&
+      (!dec_valid || (((dec_state == ENT_FILL) || (dec_state == ENT_RUN)) && !dec_rd_pend &&
+      (to_ctx_s3 || (dec_state == ENT_FILL)))) &&
       (!ready_load || (ready_valid && (ready_state == ENT_READY))) && (!reread_go || (reread_state == ENT_REREAD)) &&
       (!wb_go || (wb_state == ENT_IDLE)) && (!end_valid || (end_old_state == ENT_RUN)))
   else $error("snd_entry_table_fv_chk %m: event on an entry in the wrong state");

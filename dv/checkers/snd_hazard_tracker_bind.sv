@@ -16,7 +16,8 @@ bind snd_hazard_tracker snd_hazard_tracker_chk #(
     .CLASSES   (CLASSES),
     .CLASS_W   (CLASS_W),
     .CNT_W     (ENT_CNT_W),
-    .LIMIT_W   (LINES_LIM_W)
+    .LIMIT_W   (LINES_LIM_W),
+    .ROB_W     (ROB_W)
 ) u_snd_hazard_tracker_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -62,5 +63,24 @@ bind snd_hazard_tracker snd_hazard_tracker_chk #(
     .hit             (tk_hit),
     .go              (tk_go),
     .stall_lines     (trk_stall_lines),
-    .class_count     (tk_class_count)
+    .class_count     (tk_class_count),
+    .ent_rob         (u_table.ent_rob_q),
+    .ent_held        (u_table.ent_held_q),
+    .entry_s1        (tk_fill_entry_q[1]),
+    .dec_valid       (dec_valid),
+    .dec_entry       (dec_entry),
+    .dec_status      (dec_status),
+    .lone_s3         (tk_fill_lone_s3),
+    .to_ctx_s3       (tk_fill_to_ctx_s3),
+    .rob_valid       (rob_valid),
+    .rob_keep        (rob_keep),
+    .back_valid      (back_valid),
+    .back_slot       (back_slot),
+    .back_take       (back_take),
+    .lb_fill_valid   (lb_fill_valid),
+    .lb_fill_buf     (lb_fill_buf),
+    .lb_fill_poison  (lb_fill_poison),
+    .lb_fill_dirty   (lb_fill_dirty),
+    .lb_fill_corrected(lb_fill_corrected),
+    .err_valid       (err_valid)
 );

@@ -16,7 +16,8 @@ module snd_hazard_tracker_chk #(
     parameter int CLASSES    = 4,
     parameter int CLASS_W    = 2,
     parameter int CNT_W      = 8,
-    parameter int LIMIT_W    = 8
+    parameter int LIMIT_W    = 8,
+    parameter int ROB_W      = 7
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -64,7 +65,28 @@ module snd_hazard_tracker_chk #(
     input logic                        hit,
     input logic                        go,
     input logic                        stall_lines,
-    input logic [   CLASSES*CNT_W-1:0] class_count
+    input logic [   CLASSES*CNT_W-1:0] class_count,
+
+    // Lines held in their reorder slots
+    input logic [           ROB_W-1:0] ent_rob      [0:ENTRIES-1],
+    input logic [         ENTRIES-1:0] ent_held,
+    input logic [         ENTRY_W-1:0] entry_s1,
+    input logic                        dec_valid,
+    input logic [         ENTRY_W-1:0] dec_entry,
+    input logic [                 1:0] dec_status,
+    input logic                        lone_s3,
+    input logic                        to_ctx_s3,
+    input logic                        rob_valid,
+    input logic                        rob_keep,
+    input logic                        back_valid,
+    input logic [           ROB_W-1:0] back_slot,
+    input logic                        back_take,
+    input logic                        lb_fill_valid,
+    input logic [           BUF_W-1:0] lb_fill_buf,
+    input logic                        lb_fill_poison,
+    input logic                        lb_fill_dirty,
+    input logic                        lb_fill_corrected,
+    input logic                        err_valid
 );
 
   localparam int ENT_FREE = 0;
@@ -172,6 +194,41 @@ module snd_hazard_tracker_chk #(
     else $error("snd_hazard_tracker_chk %m: class %0d count rose from %0d to %0d without its allocation", g,
                 $sampled(class_count_d[g*CNT_W+:CNT_W]), $sampled(class_count[g*CNT_W+:CNT_W]));
   end
+
+  // A lone read's line is kept in its reorder slot only with its own write
+  // there
+  a_keep_rob : assert property (@(posedge clk) disable iff (!rst_n) rob_keep |-> rob_valid)
+  else $error("snd_hazard_tracker_chk %m: reorder slot kept without a lone fill written to it");
+
+  // The read-back of a held line is asked in decoder stage 1 of its fill,
+  // from the entry's own slot, and its data is taken two cycles later as
+  // the fill leaves the decoder
+  localparam int DEC_CLEAN = 0;
+
+  a_back_slot : assert property (@(posedge clk) disable iff (!rst_n)
+      back_valid |-> ent_held[entry_s1] && (back_slot == ent_rob[entry_s1]))
+  else $error("snd_hazard_tracker_chk %m: read-back of slot %0d for entry %0d, held %b, its slot %0d",
+              $sampled(back_slot), $sampled(entry_s1), $sampled(ent_held[entry_s1]), $sampled(ent_rob[entry_s1]));
+
+  a_back_stage : assert property (@(posedge clk) disable iff (!rst_n) back_valid |-> ##2 back_take)
+  else $error("snd_hazard_tracker_chk %m: read-back asked without its held fill two cycles later");
+
+  a_back_asked : assert property (@(posedge clk) disable iff (!rst_n) back_take |-> $past(back_valid, 2))
+  else $error("snd_hazard_tracker_chk %m: held fill of entry %0d leaves the decoder without a read-back",
+              $sampled(dec_entry));
+
+  // A held fill is never lone and never goes to the reorder buffer or a
+  // context. It decodes clean, with no error event, and goes to its buffer
+  // dirty, corrected and not poisoned.
+  a_held_fill : assert property (@(posedge clk) disable iff (!rst_n)
+      back_take |-> dec_valid && ent_held[dec_entry] && !lone_s3 && !rob_valid && !to_ctx_s3 &&
+      (dec_status == DEC_CLEAN) && lb_fill_valid && (lb_fill_buf == ent_buf[dec_entry]) && lb_fill_dirty &&
+      lb_fill_corrected && !lb_fill_poison)
+  else $error("snd_hazard_tracker_chk %m: held fill of entry %0d, status %0d, lone %b, to the reorder buffer %b",
+              $sampled(dec_entry), $sampled(dec_status), $sampled(lone_s3), $sampled(rob_valid));
+
+  a_held_no_event : assert property (@(posedge clk) disable iff (!rst_n) back_take |=> !err_valid)
+  else $error("snd_hazard_tracker_chk %m: error event for a held fill");
 
   // Context handover
   generate

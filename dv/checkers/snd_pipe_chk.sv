@@ -37,6 +37,9 @@ module snd_pipe_chk #(
     input logic                        wr_accept,
     input logic                        rob_wr_valid,
     input logic [           ROB_W-1:0] rob_wr_slot,
+    input logic                        rob_wr_keep,
+    input logic                        rob_back_valid,
+    input logic [           ROB_W-1:0] rob_back_slot,
     input logic                        rsp_valid,
     input logic                        rsp_ready,
     input logic [           TAG_W-1:0] rsp_tag,
@@ -93,6 +96,7 @@ module snd_pipe_chk #(
     input logic [        SCH_ID_W-1:0] trk_rd_id,
     input logic                        lk_take,
     input logic [        SCH_ID_W-1:0] lk_id,
+    input logic                        held_take,
     input logic                        srv_valid,
     input logic                        retain_rd_valid,
 
@@ -140,7 +144,8 @@ module snd_pipe_chk #(
   // --------------------------------------------------------------------------
 
   a_reset_quiet : assert property (@(posedge clk) !rst_n |-> !amo_ready && !rd_ready && !wr_ready && !scrub_ready &&
-      !rsp_valid && !rob_wr_valid && !err_valid && !acc_valid && !wr_accept && !sch_rd_cmd_valid && !sch_wr_cmd_valid)
+      !rsp_valid && !rob_wr_valid && !rob_wr_keep && !rob_back_valid && !err_valid && !acc_valid && !wr_accept &&
+      !sch_rd_cmd_valid && !sch_wr_cmd_valid)
   else $error("snd_pipe_chk %m: ready or valid high in reset");
 
   a_rsp_hold : assert property (@(posedge clk) disable iff (!rst_n)
@@ -151,8 +156,8 @@ module snd_pipe_chk #(
   // The atomic ready is the room of the class on amo_class, so it is known
   // only with a request
   a_known : assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({amo_valid, rd_ready, wr_ready, scrub_ready, rsp_valid, rob_wr_valid, err_valid, acc_valid, wr_accept})
-      && (!amo_valid || !$isunknown({amo_class, amo_ready})))
+      !$isunknown({amo_valid, rd_ready, wr_ready, scrub_ready, rsp_valid, rob_wr_valid, rob_wr_keep, rob_back_valid,
+      err_valid, acc_valid, wr_accept}) && (!amo_valid || !$isunknown({amo_class, amo_ready})))
   else $error("snd_pipe_chk %m: unknown ready or valid");
 
   a_wr_accept : assert property (@(posedge clk) disable iff (!rst_n)
@@ -375,6 +380,34 @@ module snd_pipe_chk #(
   end
 
   // --------------------------------------------------------------------------
+  // Reorder slots kept for a held line
+  // --------------------------------------------------------------------------
+
+  // A slot is kept only by the lone fill written to it, and read back once,
+  // after that write and while it is kept
+  a_keep_write : assert property (@(posedge clk) disable iff (!rst_n) rob_wr_keep |-> rob_wr_valid)
+  else $error("snd_pipe_chk %m: reorder slot kept without a write");
+
+  bit rob_kept[int];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_kept.delete();
+    end else begin
+      if (rob_back_valid) begin
+        if (!rob_kept.exists(rob_back_slot)) begin
+          $error("snd_pipe_chk %m: read-back of reorder slot %0d, which is not kept", rob_back_slot);
+        end
+        rob_kept.delete(rob_back_slot);
+      end
+      if (rob_wr_valid && rob_wr_keep) begin
+        if (rob_kept.exists(rob_wr_slot)) $error("snd_pipe_chk %m: reorder slot %0d kept twice", rob_wr_slot);
+        rob_kept[rob_wr_slot] = 1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Never two DRAM operations for one line. Read and write ids are apart,
   // because their returns come on channels of their own.
   // --------------------------------------------------------------------------
@@ -426,14 +459,15 @@ module snd_pipe_chk #(
   // Reads served by the retained line cache
   // --------------------------------------------------------------------------
 
-  // The served codeword queue itself is checked by snd_sched_if_chk
+  // The served codeword queue itself is checked by snd_sched_if_chk. A held
+  // read is served without a store read.
   a_srv_store_cycle : assert property (@(posedge clk) disable iff (!rst_n) srv_valid == retain_rd_valid)
   else $error("snd_pipe_chk %m: served codeword and store read out of step");
 
   // Every read handed to the scheduler interface leaves it once, either as
-  // a command or served by the cache, and never both. A served codeword
-  // reaches the decoder within one cycle for each DRAM read outstanding in
-  // its lookup cycle.
+  // a command or served by the cache or from its reorder slot, and never
+  // twice. A served codeword reaches the decoder within one cycle for each
+  // DRAM read outstanding in its lookup cycle.
   bit rd_wanted[int];
   int srv_deadline[int];
   int reads_out;
@@ -462,9 +496,10 @@ module snd_pipe_chk #(
         if (rd_wanted.exists(trk_rd_id)) $error("snd_pipe_chk %m: read of entry %0d handed over twice", trk_rd_id);
         rd_wanted[trk_rd_id] = 1;
       end
-      if (lk_take) begin
+      if (lk_take || held_take) begin
         if (!rd_wanted.exists(lk_id)) $error("snd_pipe_chk %m: served read for entry %0d that wants none", lk_id);
         if (srv_deadline.exists(lk_id)) $error("snd_pipe_chk %m: entry %0d served twice", lk_id);
+        if (lk_take && held_take) $error("snd_pipe_chk %m: read of entry %0d served twice in one cycle", lk_id);
         rd_wanted.delete(lk_id);
         srv_deadline[lk_id] = srv_cycle + 1 + ((reads_out + sch_rd_cmd_valid < READS_MAX) ?
             reads_out + sch_rd_cmd_valid : READS_MAX - 1);

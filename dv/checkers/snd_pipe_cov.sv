@@ -47,6 +47,8 @@ module snd_pipe_cov #(
     input logic                       fill_merged,
     input logic                       lone_scrub,
     input logic                       reread_start,
+    input logic                       lone_kept,
+    input logic                       held_fill,
     input logic                       end_any,
     input logic                       end_more,
     input logic                       end_strict,
@@ -138,6 +140,8 @@ module snd_pipe_cov #(
       dec_status == DEC_CORRECTED);
   c_pipe_fill_merged_ue : cover property (@(posedge clk) rst_n && dec_valid && fill_merged && dec_status == DEC_UE);
   c_pipe_lone_read_scrub : cover property (@(posedge clk) rst_n && lone_scrub);
+  c_pipe_lone_kept : cover property (@(posedge clk) rst_n && lone_kept);
+  c_pipe_held_fill : cover property (@(posedge clk) rst_n && held_fill);
   c_pipe_err_patrol : cover property (@(posedge clk) rst_n && err_valid && err_patrol);
   c_pipe_err_demand_ue : cover property (@(posedge clk) rst_n && err_valid && !err_patrol && err_status == DEC_UE);
 

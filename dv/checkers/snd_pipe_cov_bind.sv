@@ -43,6 +43,8 @@ bind snd_pipe snd_pipe_cov #(
     .fill_merged       (u_tracker.tk_fill_has_buf_q[3] && (lb_vmask != '0)),
     .lone_scrub        (u_tracker.tk_lone_load_want),
     .reread_start      (u_tracker.tk_alloc_reread_ok),
+    .lone_kept         (u_tracker.rob_keep),
+    .held_fill         (u_tracker.back_take),
     .end_any           (u_tracker.end_grant != '0),
     .end_more          (u_tracker.tk_end_more),
     .end_strict        (u_tracker.tk_end_strict),

@@ -17,6 +17,7 @@ module snd_sched_if_chk #(
     input logic [  LINE_W-1:0] rd_line,
     input logic [    ID_W-1:0] rd_id,
     input logic                rd_patrol,
+    input logic                rd_held,
     input logic                wr_valid,
     input logic                wr_ready,
     input logic [  LINE_W-1:0] wr_line,
@@ -37,6 +38,13 @@ module snd_sched_if_chk #(
     input logic                wr_issue,
     input logic                rd_load,
     input logic                rd_load_patrol,
+    input logic                rd_load_held,
+    input logic                held_take,
+    input logic [    ID_W-1:0] held_id,
+    input logic                lk_lookup,
+    input logic                srv_fill_valid,
+    input logic                srv_fill_held,
+    input logic [  DATA_W-1:0] fill_codeword,
     input logic                lk_hold,
     input logic                lk_take,
     input logic [    ID_W-1:0] lk_id,
@@ -122,6 +130,19 @@ module snd_sched_if_chk #(
   a_serve_or_send : assert property (@(posedge clk) disable iff (!rst_n) !(lk_take && rd_issue))
   else $error("snd_sched_if_chk %m: read served and sent in one cycle");
 
+  // A held read is served from its reorder slot: it is never sent, takes no
+  // credit, is not looked up in the cache, and enters the decoder as a
+  // codeword of zeros
+  a_held_not_sent : assert property (@(posedge clk) disable iff (!rst_n) rd_load |-> !rd_load_held)
+  else $error("snd_sched_if_chk %m: held read loaded into the read command register");
+
+  a_held_no_lookup : assert property (@(posedge clk) disable iff (!rst_n) held_take |-> !lk_take && !lk_lookup)
+  else $error("snd_sched_if_chk %m: held read looked up in the retained line cache");
+
+  a_held_zeros : assert property (@(posedge clk) disable iff (!rst_n)
+      srv_fill_valid && srv_fill_held |-> fill_codeword == '0)
+  else $error("snd_sched_if_chk %m: held read enters the decoder with a codeword other than zeros");
+
   // --------------------------------------------------------------------------
   // Handshakes from the tracker and the encoder
   // --------------------------------------------------------------------------
@@ -157,12 +178,14 @@ module snd_sched_if_chk #(
   logic [LINE_W+ID_W-1:0] rd_expect_q[$];
   logic [LINE_W+ID_W+DATA_W-1:0] wr_expect_q[$];
   logic rd_patrol_expect_q[$];
+  logic rd_held_expect_q[$];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_expect_q.delete();
       wr_expect_q.delete();
       rd_patrol_expect_q.delete();
+      rd_held_expect_q.delete();
     end else begin
       if (sch_rd_cmd_valid) begin
         if (rd_expect_q.size() == 0) begin
@@ -189,6 +212,33 @@ module snd_sched_if_chk #(
       if (rd_valid && rd_ready) begin
         rd_expect_q.push_back({rd_line, rd_id});
         rd_patrol_expect_q.push_back(rd_patrol);
+        rd_held_expect_q.push_back(rd_held);
+      end
+
+      // Every read leaves the queue in order, held or not. The held flags
+      // are followed up to the cycle in which each read leaves, and a held
+      // read leaves only as held.
+      if (held_take || lk_take || rd_load) begin
+        if (rd_held_expect_q.size() == 0) begin
+          $error("snd_sched_if_chk %m: read leaves with no read taken");
+        end else begin
+          if (rd_held_expect_q[0] != held_take) begin
+            $error("snd_sched_if_chk %m: read taken with held flag %b leaves as held %b", rd_held_expect_q[0],
+                   held_take);
+          end
+          void'(rd_held_expect_q.pop_front());
+        end
+      end
+
+      if (held_take) begin
+        if (rd_expect_q.size() == 0 || held_id !== rd_expect_q[0][ID_W-1:0]) begin
+          $error("snd_sched_if_chk %m: held read of entry %h served out of order", held_id);
+        end
+        if (rd_expect_q.size() != 0) void'(rd_expect_q.pop_front());
+        if (rd_patrol_expect_q.size() != 0) begin
+          if (rd_patrol_expect_q[0]) $error("snd_sched_if_chk %m: patrol read %h served as held", held_id);
+          void'(rd_patrol_expect_q.pop_front());
+        end
       end
       if (wr_valid && wr_ready) begin
         wr_expect_q.push_back({wr_line, wr_id, wr_codeword});

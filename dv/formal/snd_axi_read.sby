@@ -1,5 +1,5 @@
 # ============================================================================
-# snd_axi_read.sby : per-ID order of read beats, bounded
+# snd_axi_read.sby : read order, slot release and read lines, bounded
 # ============================================================================
 
 [options]

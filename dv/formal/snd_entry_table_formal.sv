@@ -9,6 +9,7 @@ module snd_entry_table_formal (
     req_line,
     fill_id,
     entry_s2,
+    served_id,
     dec_valid,
     dec_entry,
     wb_entry,
@@ -64,6 +65,7 @@ module snd_entry_table_formal (
   input logic [SUB_LINE_W-1:0] req_line;
   input logic [ENTRY_W-1:0] fill_id;
   input logic [ENTRY_W-1:0] entry_s2;
+  input logic [ENTRY_W-1:0] served_id;
   input logic dec_valid;
   input logic [ENTRY_W-1:0] dec_entry;
   input logic [ENTRY_W-1:0] wb_entry;
@@ -141,6 +143,7 @@ module snd_entry_table_formal (
   logic [SLOT_W-1:0] head_s0;
   logic [QLEN_W-1:0] len_s0;
   logic lone_s2;
+  logic [ROB_W-1:0] rob_served;
   logic lone_s3;
   logic [BUF_W-1:0] buf_s3;
   logic empty_s3;
@@ -152,6 +155,7 @@ module snd_entry_table_formal (
   logic [SUB_LINE_W-1:0] rd_line;
   logic [ENTRY_W-1:0] rd_id;
   logic rd_patrol;
+  logic rd_held;
   logic wp_hit;
   logic [WP_W-1:0] wp_hit_index;
   logic wp_a_ready;
@@ -199,6 +203,8 @@ module snd_entry_table_formal (
       .len_s0      (len_s0),
       .entry_s2    (entry_s2),
       .lone_s2     (lone_s2),
+      .served_id   (served_id),
+      .rob_served  (rob_served),
       .dec_valid   (dec_valid),
       .dec_entry   (dec_entry),
       .lone_s3     (lone_s3),
@@ -251,6 +257,7 @@ module snd_entry_table_formal (
       .rd_line     (rd_line),
       .rd_id       (rd_id),
       .rd_patrol   (rd_patrol),
+      .rd_held     (rd_held),
       .rd_ready    (rd_ready)
   );
 
@@ -321,12 +328,18 @@ module snd_entry_table_formal (
 
   // Every other event names an entry in the state that the event leaves, a
   // READY load takes the candidate, and a fill arrives only after its read
-  // command was sent. That the candidate is READY is proved below.
+  // command was sent. A fill that took no context leaves the decoder for an
+  // entry still in FILL. A held line's read is served by the scheduler
+  // interface and never returns from the scheduler, so it takes no context
+  // at the decoder input. That the candidate is READY is proved below.
   always @(*) begin
-    if (rst_n && fill_load) assume ((fill_state == ENT_FILL) && !u_table.ent_rd_pend_q[fill_id]);
+    if (rst_n && fill_load) begin
+      assume ((fill_state == ENT_FILL) && !u_table.ent_rd_pend_q[fill_id] && !u_table.ent_held_q[fill_id]);
+    end
     if (rst_n && dec_valid) begin
       assume ((dec_state == ENT_FILL) || (dec_state == ENT_RUN));
       assume (!u_table.ent_rd_pend_q[dec_entry]);
+      assume (to_ctx_s3 || (dec_state == ENT_FILL));
     end
     if (rst_n && ready_load) assume (ready_valid);
     if (rst_n && reread_go) assume (reread_state == ENT_REREAD);
@@ -370,6 +383,9 @@ module snd_entry_table_formal (
   wire [ENT_ST_W-1:0] rd_state = u_table.ent_state_q[rd_id];
   wire [SUB_LINE_W-1:0] rd_entry_line = u_table.ent_line_q[rd_id];
   wire rd_entry_patrol = u_table.ent_patrol_q[rd_id];
+  wire rd_entry_held = u_table.ent_held_q[rd_id];
+  wire line_held_i = u_table.ent_held_q[entry_i];
+  wire lone_i = u_table.ent_lone_q[entry_i];
   wire rd_entry_pending = u_table.ent_rd_pend_q[rd_id];
   wire rd_any_pending = (u_table.ent_rd_pend_q != {ENTRIES{1'b0}});
 
@@ -437,5 +453,12 @@ module snd_entry_table_formal (
   f_et_read_wanted : assert property (@(posedge clk) !rst_n || !rd_valid || (rd_entry_pending &&
       (rd_line == rd_entry_line) && (rd_patrol == rd_entry_patrol)));
   f_et_read_offered : assert property (@(posedge clk) !rst_n || (rd_valid == rd_any_pending));
+
+  // A line held in its reorder slot belongs to an entry in REREAD or FILL
+  // that is not lone, and its read command carries the held flag, so the
+  // scheduler interface serves it without a DRAM read
+  f_et_held_state : assert property (@(posedge clk) !rst_n || !line_held_i || (((state_i == ENT_REREAD) ||
+      (state_i == ENT_FILL)) && !lone_i));
+  f_et_held_read : assert property (@(posedge clk) !rst_n || !rd_valid || (rd_held == rd_entry_held));
 
 endmodule

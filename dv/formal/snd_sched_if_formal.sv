@@ -9,6 +9,7 @@ module snd_sched_if_formal (
     input logic [ 32:0] rd_line,
     input logic [  6:0] rd_id,
     input logic         rd_patrol,
+    input logic         rd_held,
     input logic         lk_hit,
     input logic         lk_hold,
     input logic         wr_valid,
@@ -29,6 +30,7 @@ module snd_sched_if_formal (
   logic sch_rd_cmd_valid;
   logic sch_wr_cmd_valid;
   logic lk_take;
+  logic lk_lookup;
 
   // Addresses, IDs and codewords are not observed, so synthesis of
   // the model drops their registers
@@ -40,13 +42,14 @@ module snd_sched_if_formal (
       .rd_line          (rd_line),
       .rd_id            (rd_id),
       .rd_patrol        (rd_patrol),
+      .rd_held          (rd_held),
       .lk_valid         (),
       .lk_line          (),
       .lk_id            (),
       .lk_hit           (lk_hit),
       .lk_hold          (lk_hold),
       .lk_take          (lk_take),
-      .lk_lookup        (),
+      .lk_lookup        (lk_lookup),
       .srv_codeword     (640'd0),
       .wr_valid         (wr_valid),
       .wr_ready         (wr_ready),
@@ -58,6 +61,7 @@ module snd_sched_if_formal (
       .fill_codeword    (),
       .srv_fill_valid   (),
       .srv_fill_id      (),
+      .srv_fill_held    (),
       .done_valid       (),
       .done_id          (),
       .sch_rd_cmd_valid (sch_rd_cmd_valid),
@@ -106,13 +110,13 @@ module snd_sched_if_formal (
   end
 
   // Credits the engine holds, counted from the ports
-  wire [SHADOW_W-1:0] rd_held = rd_shadow_q - SHADOW_W'(sch_rd_cmd_valid);
-  wire [SHADOW_W-1:0] wr_held = wr_shadow_q - SHADOW_W'(sch_wr_cmd_valid);
+  wire [SHADOW_W-1:0] rd_in_hand = rd_shadow_q - SHADOW_W'(sch_rd_cmd_valid);
+  wire [SHADOW_W-1:0] wr_in_hand = wr_shadow_q - SHADOW_W'(sch_wr_cmd_valid);
 
   // The scheduler never lets the engine hold more than 255 credits of a kind
   always @(*) begin
-    if (rst_n && sch_rd_credit) assume (rd_held < CREDIT_MAX);
-    if (rst_n && sch_wr_credit) assume (wr_held < CREDIT_MAX);
+    if (rst_n && sch_rd_credit) assume (rd_in_hand < CREDIT_MAX);
+    if (rst_n && sch_wr_credit) assume (wr_in_hand < CREDIT_MAX);
   end
 
   // --------------------------------------------------------------------------
@@ -124,8 +128,8 @@ module snd_sched_if_formal (
 
   f_sif_rd_cmd_credit : assert property (@(posedge clk) !rst_n || !sch_rd_cmd_valid || rd_shadow_q != '0);
   f_sif_wr_cmd_credit : assert property (@(posedge clk) !rst_n || !sch_wr_cmd_valid || wr_shadow_q != '0);
-  f_sif_rd_count : assert property (@(posedge clk) !rst_n || SHADOW_W'(rd_count) == rd_held);
-  f_sif_wr_count : assert property (@(posedge clk) !rst_n || SHADOW_W'(wr_count) == wr_held);
+  f_sif_rd_count : assert property (@(posedge clk) !rst_n || SHADOW_W'(rd_count) == rd_in_hand);
+  f_sif_wr_count : assert property (@(posedge clk) !rst_n || SHADOW_W'(wr_count) == wr_in_hand);
   f_sif_rd_no_underflow : assert property (@(posedge clk) !rst_n || !u_sched_if.sif_rd_issue || rd_count != '0);
   f_sif_wr_no_underflow : assert property (@(posedge clk) !rst_n || !u_sched_if.sif_wr_issue || wr_count != '0);
   f_sif_rd_no_overflow : assert property (@(posedge clk)
@@ -140,5 +144,13 @@ module snd_sched_if_formal (
 
   // The store is left to a patrol check in its cycle
   f_sif_hold : assert property (@(posedge clk) !rst_n || !lk_hold || !lk_take);
+
+  // A held read never loads the read command register and is neither
+  // looked up nor served by the cache. Its credit is covered by the counts
+  // above, which follow the commands alone.
+  f_sif_held_no_cmd : assert property (@(posedge clk)
+      !rst_n || !u_sched_if.sif_rd_load || !u_sched_if.sif_rd_head_held);
+  f_sif_held_no_lookup : assert property (@(posedge clk)
+      !rst_n || !u_sched_if.sif_rd_serve_held || (!lk_take && !lk_lookup));
 
 endmodule

@@ -62,11 +62,19 @@ module snd_axi_front (
     rob0_wr_data,
     rob0_wr_poison,
     rob0_wr_error,
+    rob0_wr_keep,
+    rob0_back_valid,
+    rob0_back_slot,
+    rob0_back_data,
     rob1_wr_valid,
     rob1_wr_slot,
     rob1_wr_data,
     rob1_wr_poison,
-    rob1_wr_error
+    rob1_wr_error,
+    rob1_wr_keep,
+    rob1_back_valid,
+    rob1_back_slot,
+    rob1_back_data
 );
 
   `include "snd_params.vh"
@@ -150,6 +158,12 @@ module snd_axi_front (
   input wire [LINE_W-1:0] rob0_wr_data;
   input wire rob0_wr_poison;
   input wire rob0_wr_error;
+  input wire rob0_wr_keep;
+
+  // Kept lines read back by pipeline 0
+  input wire rob0_back_valid;
+  input wire [ROB_W-1:0] rob0_back_slot;
+  output wire [LINE_W-1:0] rob0_back_data;
 
   // Read lines from pipeline 1
   input wire rob1_wr_valid;
@@ -157,6 +171,12 @@ module snd_axi_front (
   input wire [LINE_W-1:0] rob1_wr_data;
   input wire rob1_wr_poison;
   input wire rob1_wr_error;
+  input wire rob1_wr_keep;
+
+  // Kept lines read back by pipeline 1
+  input wire rob1_back_valid;
+  input wire [ROB_W-1:0] rob1_back_slot;
+  output wire [LINE_W-1:0] rob1_back_data;
 
   // Exclusive accesses run as normal accesses and are answered OKAY
   wire axi_lock_unused = axi_arlock | axi_awlock;
@@ -166,40 +186,48 @@ module snd_axi_front (
   // ==========================================================================
 
   snd_axi_read u_read (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .axi_arid      (axi_arid),
-      .axi_araddr    (axi_araddr),
-      .axi_arlen     (axi_arlen),
-      .axi_arsize    (axi_arsize),
-      .axi_arburst   (axi_arburst),
-      .axi_arvalid   (axi_arvalid),
-      .axi_arready   (axi_arready),
-      .axi_rid       (axi_rid),
-      .axi_rdata     (axi_rdata),
-      .axi_rresp     (axi_rresp),
-      .axi_rlast     (axi_rlast),
-      .axi_ruser     (axi_ruser),
-      .axi_rvalid    (axi_rvalid),
-      .axi_rready    (axi_rready),
-      .rd0_valid     (rd0_valid),
-      .rd0_ready     (rd0_ready),
-      .rd0_line      (rd0_line),
-      .rd0_rob       (rd0_rob),
-      .rd1_valid     (rd1_valid),
-      .rd1_ready     (rd1_ready),
-      .rd1_line      (rd1_line),
-      .rd1_rob       (rd1_rob),
-      .rob0_wr_valid (rob0_wr_valid),
-      .rob0_wr_slot  (rob0_wr_slot),
-      .rob0_wr_data  (rob0_wr_data),
-      .rob0_wr_poison(rob0_wr_poison),
-      .rob0_wr_error (rob0_wr_error),
-      .rob1_wr_valid (rob1_wr_valid),
-      .rob1_wr_slot  (rob1_wr_slot),
-      .rob1_wr_data  (rob1_wr_data),
-      .rob1_wr_poison(rob1_wr_poison),
-      .rob1_wr_error (rob1_wr_error)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .axi_arid       (axi_arid),
+      .axi_araddr     (axi_araddr),
+      .axi_arlen      (axi_arlen),
+      .axi_arsize     (axi_arsize),
+      .axi_arburst    (axi_arburst),
+      .axi_arvalid    (axi_arvalid),
+      .axi_arready    (axi_arready),
+      .axi_rid        (axi_rid),
+      .axi_rdata      (axi_rdata),
+      .axi_rresp      (axi_rresp),
+      .axi_rlast      (axi_rlast),
+      .axi_ruser      (axi_ruser),
+      .axi_rvalid     (axi_rvalid),
+      .axi_rready     (axi_rready),
+      .rd0_valid      (rd0_valid),
+      .rd0_ready      (rd0_ready),
+      .rd0_line       (rd0_line),
+      .rd0_rob        (rd0_rob),
+      .rd1_valid      (rd1_valid),
+      .rd1_ready      (rd1_ready),
+      .rd1_line       (rd1_line),
+      .rd1_rob        (rd1_rob),
+      .rob0_wr_valid  (rob0_wr_valid),
+      .rob0_wr_slot   (rob0_wr_slot),
+      .rob0_wr_data   (rob0_wr_data),
+      .rob0_wr_poison (rob0_wr_poison),
+      .rob0_wr_error  (rob0_wr_error),
+      .rob0_wr_keep   (rob0_wr_keep),
+      .rob0_back_valid(rob0_back_valid),
+      .rob0_back_slot (rob0_back_slot),
+      .rob0_back_data (rob0_back_data),
+      .rob1_wr_valid  (rob1_wr_valid),
+      .rob1_wr_slot   (rob1_wr_slot),
+      .rob1_wr_data   (rob1_wr_data),
+      .rob1_wr_poison (rob1_wr_poison),
+      .rob1_wr_error  (rob1_wr_error),
+      .rob1_wr_keep   (rob1_wr_keep),
+      .rob1_back_valid(rob1_back_valid),
+      .rob1_back_slot (rob1_back_slot),
+      .rob1_back_data (rob1_back_data)
   );
 
   // ==========================================================================

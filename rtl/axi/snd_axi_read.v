@@ -32,11 +32,19 @@ module snd_axi_read (
     rob0_wr_data,
     rob0_wr_poison,
     rob0_wr_error,
+    rob0_wr_keep,
+    rob0_back_valid,
+    rob0_back_slot,
+    rob0_back_data,
     rob1_wr_valid,
     rob1_wr_slot,
     rob1_wr_data,
     rob1_wr_poison,
-    rob1_wr_error
+    rob1_wr_error,
+    rob1_wr_keep,
+    rob1_back_valid,
+    rob1_back_slot,
+    rob1_back_data
 );
 
   `include "snd_params.vh"
@@ -81,6 +89,12 @@ module snd_axi_read (
   input wire [LINE_W-1:0] rob0_wr_data;
   input wire rob0_wr_poison;
   input wire rob0_wr_error;
+  input wire rob0_wr_keep;
+
+  // Kept lines read back by pipeline 0
+  input wire rob0_back_valid;
+  input wire [ROB_W-1:0] rob0_back_slot;
+  output wire [LINE_W-1:0] rob0_back_data;
 
   // Read lines from pipeline 1
   input wire rob1_wr_valid;
@@ -88,6 +102,12 @@ module snd_axi_read (
   input wire [LINE_W-1:0] rob1_wr_data;
   input wire rob1_wr_poison;
   input wire rob1_wr_error;
+  input wire rob1_wr_keep;
+
+  // Kept lines read back by pipeline 1
+  input wire rob1_back_valid;
+  input wire [ROB_W-1:0] rob1_back_slot;
+  output wire [LINE_W-1:0] rob1_back_data;
 
   localparam QUEUE_DEPTH = 4;
   localparam QUEUE_W = AXI_ID_W + ADDR_W + AXI_LEN_W + AXI_SIZE_W + AXI_BURST_W;
@@ -330,6 +350,10 @@ module snd_axi_read (
       .rob_fill_data   (rob0_wr_data),
       .rob_fill_poison (rob0_wr_poison),
       .rob_fill_error  (rob0_wr_error),
+      .rob_fill_keep   (rob0_wr_keep),
+      .rob_back_valid  (rob0_back_valid),
+      .rob_back_slot   (rob0_back_slot),
+      .rob_back_data   (rob0_back_data),
       .rob_issue_valid (rob0_issue_valid),
       .rob_issue_go    (axr_issue && !axr_sel_pipe),
       .rob_issue_id    (rob0_issue_id),
@@ -362,6 +386,10 @@ module snd_axi_read (
       .rob_fill_data   (rob1_wr_data),
       .rob_fill_poison (rob1_wr_poison),
       .rob_fill_error  (rob1_wr_error),
+      .rob_fill_keep   (rob1_wr_keep),
+      .rob_back_valid  (rob1_back_valid),
+      .rob_back_slot   (rob1_back_slot),
+      .rob_back_data   (rob1_back_data),
       .rob_issue_valid (rob1_issue_valid),
       .rob_issue_go    (axr_issue && axr_sel_pipe),
       .rob_issue_id    (rob1_issue_id),

@@ -23,6 +23,10 @@ module snd_axi_rob (
     rob_fill_data,
     rob_fill_poison,
     rob_fill_error,
+    rob_fill_keep,
+    rob_back_valid,
+    rob_back_slot,
+    rob_back_data,
     rob_issue_valid,
     rob_issue_go,
     rob_issue_id,
@@ -64,6 +68,12 @@ module snd_axi_rob (
   input wire [LINE_W-1:0] rob_fill_data;
   input wire rob_fill_poison;
   input wire rob_fill_error;
+  input wire rob_fill_keep;
+
+  // Read-back of a kept line
+  input wire rob_back_valid;
+  input wire [ROB_W-1:0] rob_back_slot;
+  output wire [LINE_W-1:0] rob_back_data;
 
   // R issue
   output wire rob_issue_valid;
@@ -80,7 +90,8 @@ module snd_axi_rob (
   integer                 i;
 
   // Slot state. A head slot holds the oldest beat of its ID that is not yet
-  // on R, and a tail slot the youngest.
+  // on R, and a tail slot the youngest. A kept slot holds a line that its
+  // pipeline has still to read back.
   reg     [ROB_SLOTS-1:0] rob_busy_q;
   reg     [ROB_SLOTS-1:0] rob_filled_q;
   reg     [ROB_SLOTS-1:0] rob_head_q;
@@ -88,6 +99,7 @@ module snd_axi_rob (
   reg     [ROB_SLOTS-1:0] rob_last_q;
   reg     [ROB_SLOTS-1:0] rob_poison_q;
   reg     [ROB_SLOTS-1:0] rob_error_q;
+  reg     [ROB_SLOTS-1:0] rob_kept_q;
   reg     [ AXI_ID_W-1:0] rob_id_q       [0:ROB_SLOTS-1];
   reg     [ROB_REF_W-1:0] rob_link_q     [0:ROB_SLOTS-1];
 
@@ -100,6 +112,8 @@ module snd_axi_rob (
   wire    [ROB_SLOTS-1:0] rob_link_hot;
   wire    [ROB_SLOTS-1:0] rob_grant;
   wire    [ROB_SLOTS-1:0] rob_rd_hot;
+  wire    [ROB_SLOTS-1:0] rob_keep_hot;
+  wire    [ROB_SLOTS-1:0] rob_back_hot;
 
   // ==========================================================================
   // Free slot
@@ -114,7 +128,7 @@ module snd_axi_rob (
     for (level = 0; level <= PREFIX_LEVELS; level = level + 1) begin : g_free
       wire [ROB_SLOTS-1:0] upto;
       if (level == 0) begin : g_leaf
-        assign upto = ~rob_busy_q;
+        assign upto = ~(rob_busy_q | rob_kept_q);
       end else begin : g_node
         localparam SPAN = 1 << (level - 1);
         assign upto = g_free[level-1].upto | (g_free[level-1].upto << SPAN);
@@ -123,7 +137,7 @@ module snd_axi_rob (
   endgenerate
 
   wire [ROB_SLOTS-1:0] rob_free_upto = g_free[PREFIX_LEVELS].upto;
-  wire [ROB_SLOTS-1:0] rob_free_hot = ~rob_busy_q & ~{rob_free_upto[ROB_SLOTS-2:0], 1'b0};
+  wire [ROB_SLOTS-1:0] rob_free_hot = ~(rob_busy_q | rob_kept_q) & ~{rob_free_upto[ROB_SLOTS-2:0], 1'b0};
   reg  [    ROB_W-1:0] rob_first_free;
 
   always @(*) begin
@@ -180,7 +194,9 @@ module snd_axi_rob (
   wire [ROB_SLOTS-1:0] rob_any_before = {rob_any_upto[ROB_SLOTS-2:0], 1'b0};
   wire                 rob_upper_found = rob_upper_upto[ROB_SLOTS-1];
 
-  assign rob_issue_valid = rob_any_upto[ROB_SLOTS-1];
+  // No beat is offered in a read-back cycle, because the read-back holds the
+  // RAM read port. The R selection then takes the other bank's beat.
+  assign rob_issue_valid = rob_any_upto[ROB_SLOTS-1] && !rob_back_valid;
   assign rob_grant       = rob_upper_found ? (rob_upper_req & ~rob_upper_before) : (rob_eligible & ~rob_any_before);
 
   // Slots above the grant, where the next search starts
@@ -232,6 +248,8 @@ module snd_axi_rob (
       assign rob_head_hot[s]   = rob_head_set && (rob_head_slot == s);
       assign rob_tail_match[s] = rob_busy_q[s] && rob_tail_q[s] && (rob_id_q[s] == rob_tail_id);
       assign rob_link_hot[s]   = rob_link_wr && rob_tail_match[s];
+      assign rob_keep_hot[s]   = rob_fill_hot[s] && rob_fill_keep;
+      assign rob_back_hot[s]   = rob_back_valid && (rob_back_slot == s);
 
       // Beat fields
       always @(posedge clk) begin
@@ -251,7 +269,9 @@ module snd_axi_rob (
   endgenerate
 
   // A slot is released when its line is read out, so it can be allocated
-  // again while the beat still waits in the R output queue.
+  // again while the beat still waits in the R output queue. A kept line holds
+  // the slot on its own until it is read back, and the slot is free once the
+  // beat and the kept line have both left, in either order.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rob_busy_q   <= {ROB_SLOTS{1'b0}};
@@ -259,18 +279,24 @@ module snd_axi_rob (
       rob_head_q   <= {ROB_SLOTS{1'b0}};
       rob_tail_q   <= {ROB_SLOTS{1'b0}};
       rob_hand_q   <= {ROB_SLOTS{1'b0}};
+      rob_kept_q   <= {ROB_SLOTS{1'b0}};
     end else begin
       rob_busy_q   <= (rob_busy_q | rob_alloc_hot) & ~rob_rd_hot;
       rob_filled_q <= (rob_filled_q | rob_fill_hot) & ~rob_rd_hot;
       rob_head_q   <= (rob_head_now & ~rob_rd_hot) | (rob_alloc_head ? rob_alloc_hot : {ROB_SLOTS{1'b0}});
       rob_tail_q   <= (rob_tail_q & ~rob_rd_hot & ~rob_link_hot) | rob_alloc_hot;
       rob_hand_q   <= rob_head_hot;
+      rob_kept_q   <= (rob_kept_q | rob_keep_hot) & ~rob_back_hot;
     end
   end
 
   // ==========================================================================
   // Line data
   // ==========================================================================
+
+  // RAM read port, read-back first
+  wire             rob_ram_rd_en = rob_rd_en || rob_back_valid;
+  wire [ROB_W-1:0] rob_ram_rd_slot = rob_back_valid ? rob_back_slot : rob_rd_slot;
 
   snd_ram_1r1w #(
       .DEPTH (ROB_SLOTS),
@@ -283,9 +309,29 @@ module snd_axi_rob (
       .wr_addr(rob_fill_slot),
       .wr_data(rob_fill_data),
       .wr_mask(1'b1),
-      .rd_en  (rob_rd_en),
-      .rd_addr(rob_rd_slot),
+      .rd_en  (rob_ram_rd_en),
+      .rd_addr(rob_ram_rd_slot),
       .rd_data(rob_rd_data)
   );
+
+  // Read-back line, registered so that it leaves the bank from a flop
+  reg              rob_back_fly_q;
+  reg [LINE_W-1:0] rob_back_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_back_fly_q <= 1'b0;
+    end else begin
+      rob_back_fly_q <= rob_back_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rob_back_fly_q) begin
+      rob_back_data_q <= rob_rd_data;
+    end
+  end
+
+  assign rob_back_data = rob_back_data_q;
 
 endmodule

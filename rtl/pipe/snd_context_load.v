@@ -174,8 +174,9 @@ module snd_context_load (
   assign ready_ctx  = cl_ready_ctx;
 
   // Lone read corrected with demand scrub on: the data went to its reorder
-  // slot, and the corrected line goes to a context, else a buffer, else the
-  // entry reads it again, so that it is written back.
+  // slot, and the corrected line goes to a context, else a buffer, else it
+  // stays in the slot until the entry's re-read takes it back, so that it is
+  // written back.
   wire cl_lone_load = lone_want && (cl_free_after_ready != {CONTEXTS{1'b0}});
   wire [CTX_W-1:0] cl_lone_ctx = first_ctx(cl_free_after_ready);
   wire [CONTEXTS-1:0] cl_free_after_lone = cl_free_after_ready &

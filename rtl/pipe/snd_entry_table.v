@@ -42,6 +42,8 @@ module snd_entry_table (
     patrol_s0,
     entry_s2,
     lone_s2,
+    served_id,
+    rob_served,
     dec_valid,
     dec_entry,
     lone_s3,
@@ -96,6 +98,7 @@ module snd_entry_table (
     rd_line,
     rd_id,
     rd_patrol,
+    rd_held,
     rd_ready,
     class_count
 );
@@ -155,6 +158,10 @@ module snd_entry_table (
   // Fill one cycle ahead of the decoder output
   input wire [ENTRY_W-1:0] entry_s2;
   output wire lone_s2;
+
+  // Served codeword entering the decoder
+  input wire [ENTRY_W-1:0] served_id;
+  output wire [ROB_W-1:0] rob_served;
 
   // Fill leaving the decoder
   input wire dec_valid;
@@ -225,6 +232,7 @@ module snd_entry_table (
   output reg [SUB_LINE_W-1:0] rd_line;
   output reg [ENTRY_W-1:0] rd_id;
   output reg rd_patrol;
+  output reg rd_held;
   input wire rd_ready;
 
   // Entries held by the atomics of each class
@@ -263,6 +271,7 @@ module snd_entry_table (
   reg     [   ENTRIES-1:0] ent_lone_q;
   reg     [   ENTRIES-1:0] ent_patrol_q;
   reg     [   ENTRIES-1:0] ent_rd_pend_q;
+  reg     [   ENTRIES-1:0] ent_held_q;
 
   reg     [   ENTRIES-1:0] ent_free_v;
   reg     [   ENTRIES-1:0] ent_ready_v;
@@ -377,6 +386,8 @@ module snd_entry_table (
   assign patrol_s0  = ent_patrol_q[fill_id];
 
   assign lone_s2    = ent_lone_q[entry_s2];
+
+  assign rob_served = ent_rob_q[served_id];
 
   assign lone_s3    = ent_lone_q[dec_entry];
   assign buf_s3     = ent_buf_q[dec_entry];
@@ -524,16 +535,19 @@ module snd_entry_table (
   reg [ENTRY_W-1:0] rd_pick_entry;
   reg [SUB_LINE_W-1:0] rd_pick_line;
   reg rd_pick_patrol;
+  reg rd_pick_held;
 
   always @(*) begin
     rd_pick_entry  = {ENTRY_W{1'b0}};
     rd_pick_line   = {SUB_LINE_W{1'b0}};
     rd_pick_patrol = 1'b0;
+    rd_pick_held   = 1'b0;
     for (v = 0; v < ENTRIES; v = v + 1) begin
       if (rd_hot[v]) begin
         rd_pick_entry  = rd_pick_entry | v[ENTRY_W-1:0];
         rd_pick_line   = rd_pick_line | ent_line_q[v];
         rd_pick_patrol = rd_pick_patrol | ent_patrol_q[v];
+        rd_pick_held   = rd_pick_held | ent_held_q[v];
       end
     end
   end
@@ -563,14 +577,17 @@ module snd_entry_table (
       rd_id     <= acc_entry;
       rd_line   <= req_line;
       rd_patrol <= acc_patrol;
+      rd_held   <= 1'b0;
     end else if (rd_reread_first) begin
       rd_id     <= reread_id;
       rd_line   <= ent_line_q[reread_id];
       rd_patrol <= ent_patrol_q[reread_id];
+      rd_held   <= ent_held_q[reread_id];
     end else begin
       rd_id     <= rd_pick_entry;
       rd_line   <= rd_pick_line;
       rd_patrol <= rd_pick_patrol;
+      rd_held   <= rd_pick_held;
     end
   end
 
@@ -774,6 +791,30 @@ module snd_entry_table (
         // Read command sent
         if (rd_take && (rd_id == e[ENTRY_W-1:0])) begin
           ent_rd_pend_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lines held in their reorder slots
+  // ==========================================================================
+
+  // A corrected lone read that finds neither a context nor a buffer leaves
+  // its line in its reorder slot and goes to REREAD. The flag goes with the
+  // re-read to the scheduler interface, which takes the line from the slot
+  // instead of reading DRAM, and clears as that fill leaves the decoder.
+  wire et_hold = dec_valid && !to_ctx_s3 && lone_s3 && !lone_load && !lone_save && lone_want;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_held_q <= {ENTRIES{1'b0}};
+    end else begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (et_freed_v[e]) begin
+          ent_held_q[e] <= 1'b0;
+        end else if (dec_valid && (dec_entry == e[ENTRY_W-1:0])) begin
+          ent_held_q[e] <= et_hold;
         end
       end
     end

@@ -45,6 +45,7 @@ module snd_hazard_tracker (
     fill_id,
     served_valid,
     served_id,
+    served_held,
     dec_valid,
     dec_entry,
     dec_status,
@@ -65,6 +66,10 @@ module snd_hazard_tracker (
     rob_poison,
     rob_error,
     rob_busy,
+    rob_keep,
+    back_valid,
+    back_slot,
+    back_take,
     err_valid,
     err_line,
     err_status,
@@ -142,6 +147,7 @@ module snd_hazard_tracker (
     rd_line,
     rd_id,
     rd_patrol,
+    rd_held,
     rd_ready
 );
 
@@ -200,6 +206,7 @@ module snd_hazard_tracker (
   input wire [ENTRY_W-1:0] fill_id;
   input wire served_valid;
   input wire [ENTRY_W-1:0] served_id;
+  input wire served_held;
   input wire dec_valid;
   input wire [ENTRY_W-1:0] dec_entry;
   input wire [DEC_W-1:0] dec_status;
@@ -226,6 +233,10 @@ module snd_hazard_tracker (
   output wire rob_poison;
   output wire rob_error;
   output wire rob_busy;
+  output wire rob_keep;
+  output wire back_valid;
+  output wire [ROB_W-1:0] back_slot;
+  output wire back_take;
   output wire err_valid;
   output wire [SUB_LINE_W-1:0] err_line;
   output wire [DEC_W-1:0] err_status;
@@ -311,6 +322,7 @@ module snd_hazard_tracker (
   output wire [SUB_LINE_W-1:0] rd_line;
   output wire [ENTRY_W-1:0] rd_id;
   output wire rd_patrol;
+  output wire rd_held;
   input wire rd_ready;
 
   function [CTX_W-1:0] first_ctx;
@@ -410,7 +422,9 @@ module snd_hazard_tracker (
   // codeword served by the retained line cache enters in a cycle without a
   // read data return and takes no context on its way in, so the decisions
   // of that cycle stay with the return's port and its line goes to its
-  // buffer or reorder slot at the decoder output.
+  // buffer or reorder slot at the decoder output. A held read's fill is a
+  // served codeword of zeros. Its line is read back from the reorder slot
+  // in stage 1, from a register, and arrives as the fill leaves the decoder.
   reg [DEC_STAGES-1:1] tk_fill_valid_q;
   reg [ENTRY_W-1:0] tk_fill_entry_q[1:DEC_STAGES-1];
   reg [DEC_STAGES:1] tk_fill_to_ctx_q;
@@ -419,6 +433,9 @@ module snd_hazard_tracker (
   reg [BUF_W-1:0] tk_fill_buf_q[1:DEC_STAGES];
   reg [DEC_STAGES-1:1] tk_fill_patrol_q;
   reg [SUB_LINE_W-1:0] tk_fill_line_q[1:DEC_STAGES-1];
+  reg [DEC_STAGES:1] tk_fill_held_q;
+  reg [ROB_W-1:0] tk_back_slot_q;
+  wire [ROB_W-1:0] tk_served_rob;
 
   wire [ENTRY_W-1:0] tk_fill_entry_s3 = dec_entry;
   wire tk_fill_valid_s3 = dec_valid;
@@ -428,13 +445,16 @@ module snd_hazard_tracker (
   wire tk_fill_to_ctx_s3 = tk_fill_valid_s3 && tk_fill_to_ctx_q[3];
   wire tk_fill_to_buf_s3 = tk_fill_valid_s3 && !tk_fill_to_ctx_q[3] && !tk_fill_lone_s3;
   wire tk_fill_to_rob_s3 = tk_fill_valid_s3 && !tk_fill_to_ctx_q[3] && tk_fill_lone_s3;
+  wire tk_fill_held_s3 = tk_fill_valid_s3 && tk_fill_held_q[3];
 
   // An uncorrectable patrol fill whose line the cache held at the check
   // takes the retained line in place of the raw data, poisoned only when
-  // it was written poisoned, and dirty, so that it is written back.
+  // it was written poisoned, and dirty, so that it is written back. A held
+  // fill decodes clean and takes its corrected line back, dirty as well.
   wire tk_fill_repair_s3 = held_valid && (dec_status == DEC_UE);
   wire tk_fill_poison_s3 = tk_fill_repair_s3 ? held_poison : tk_fill_bad_s3;
-  wire tk_fill_make_dirty_s3 = tk_fill_scrub_s3 || tk_fill_repair_s3;
+  wire tk_fill_make_dirty_s3 = tk_fill_scrub_s3 || tk_fill_repair_s3 || tk_fill_held_s3;
+  wire tk_fill_fixed_s3 = tk_fill_corrected_s3 || tk_fill_held_s3;
   wire tk_fill_dirty_s3 = lb_dirty[tk_fill_buf_s3] || tk_fill_make_dirty_s3;
 
   assign check_valid  = tk_fill_patrol_q[2];
@@ -471,7 +491,7 @@ module snd_hazard_tracker (
   wire [BANKS-1:0] tk_ready_bank = {tk_ready_buf[0], !tk_ready_buf[0]};
 
   // Lone read corrected with demand scrub on: a context, else a buffer,
-  // else a fresh read
+  // else its reorder slot until a re-read takes the line back
   wire tk_lone_load_want = tk_fill_to_rob_s3 && tk_fill_scrub_s3;
 
   // ==========================================================================
@@ -484,6 +504,10 @@ module snd_hazard_tracker (
   wire tk_alloc_lone_bank = !tk_bank_has[0];
   wire [BUF_W-1:0] tk_alloc_lone_buf = tk_alloc_lone_bank ? tk_bank_pick1 : tk_bank_pick0;
   wire [BANKS-1:0] tk_banks_after_lone = tk_alloc_lone_ok ? {tk_alloc_lone_bank, !tk_alloc_lone_bank} : {BANKS{1'b0}};
+
+  // With neither, the line stays in its reorder slot
+  assign rob_keep = tk_alloc_lone_want && !tk_alloc_lone_ok;
+
   wire [   BANKS-1:0] wr_fill = (tk_fill_to_buf_s3 ? {tk_fill_buf_s3[0], !tk_fill_buf_s3[0]} : {BANKS{1'b0}}) |
       tk_banks_after_lone;
 
@@ -677,6 +701,9 @@ module snd_hazard_tracker (
   assign rob_poison       = tk_fill_poison_s3 && !cfg_ue_error;
   assign rob_error        = tk_fill_poison_s3 && cfg_ue_error;
   assign rob_busy         = tk_fill_valid_q[2] && tk_fill_lone_s2;
+  assign back_valid       = tk_fill_held_q[1];
+  assign back_slot        = tk_back_slot_q;
+  assign back_take        = tk_fill_held_s3;
 
   reg                  tk_error_valid_q;
   reg [SUB_LINE_W-1:0] tk_error_line_q;
@@ -784,7 +811,7 @@ module snd_hazard_tracker (
   assign lb_fill_all       = tk_alloc_lone_ok;
   assign lb_fill_poison    = tk_fill_poison_s3;
   assign lb_fill_dirty     = tk_fill_make_dirty_s3;
-  assign lb_fill_corrected = tk_fill_corrected_s3;
+  assign lb_fill_corrected = tk_fill_fixed_s3;
   assign lb_merge_valid    = tk_acc && tk_merge;
   assign lb_merge_buf      = tk_hit ? tk_hit_buf : tk_new_buf;
   assign lb_merge_full     = tk_req_fwrite;
@@ -858,6 +885,8 @@ module snd_hazard_tracker (
       .patrol_s0  (tk_fill_patrol_s0),
       .entry_s2   (tk_fill_entry_q[2]),
       .lone_s2    (tk_fill_lone_s2),
+      .served_id  (served_id),
+      .rob_served (tk_served_rob),
       .dec_valid  (dec_valid),
       .dec_entry  (dec_entry),
       .lone_s3    (tk_fill_lone_s3),
@@ -912,6 +941,7 @@ module snd_hazard_tracker (
       .rd_line    (rd_line),
       .rd_id      (rd_id),
       .rd_patrol  (rd_patrol),
+      .rd_held    (rd_held),
       .rd_ready   (rd_ready),
       .class_count(tk_class_count)
   );
@@ -957,7 +987,7 @@ module snd_hazard_tracker (
       .ctx_s3      (tk_fill_ctx_q[3]),
       .poison_s3   (tk_fill_poison_s3 && !(tk_fill_has_buf_q[3] && lb_full[tk_fill_buf_q[3]])),
       .dirty_s3    ((tk_fill_has_buf_q[3] && lb_dirty[tk_fill_buf_q[3]]) || tk_fill_make_dirty_s3),
-      .corrected_s3(tk_fill_corrected_s3),
+      .corrected_s3(tk_fill_fixed_s3),
       .lb_poison   (lb_poison),
       .lb_dirty    (lb_dirty),
       .lb_corrected(lb_corrected),
@@ -1059,11 +1089,13 @@ module snd_hazard_tracker (
       tk_fill_to_ctx_q  <= {DEC_STAGES{1'b0}};
       tk_fill_has_buf_q <= {DEC_STAGES{1'b0}};
       tk_fill_patrol_q  <= {(DEC_STAGES - 1) {1'b0}};
+      tk_fill_held_q    <= {DEC_STAGES{1'b0}};
     end else begin
       tk_fill_valid_q   <= {tk_fill_valid_q[1], fill_valid || served_valid};
       tk_fill_to_ctx_q  <= {tk_fill_to_ctx_q[2:1], tk_fill_load};
       tk_fill_has_buf_q <= {tk_fill_has_buf_q[2:1], tk_fill_has_buf_s0};
       tk_fill_patrol_q  <= {tk_fill_patrol_q[1], fill_valid && tk_fill_patrol_s0};
+      tk_fill_held_q    <= {tk_fill_held_q[2:1], served_valid && served_held};
     end
   end
 
@@ -1075,6 +1107,7 @@ module snd_hazard_tracker (
     tk_fill_line_q[2]  <= tk_fill_line_q[1];
     tk_fill_ctx_q[1]   <= tk_fill_load_ctx;
     tk_fill_buf_q[1]   <= tk_fill_buf_s0;
+    tk_back_slot_q     <= tk_served_rob;
     for (s = 2; s <= DEC_STAGES; s = s + 1) begin
       tk_fill_ctx_q[s] <= tk_fill_ctx_q[s-1];
       tk_fill_buf_q[s] <= tk_fill_buf_q[s-1];

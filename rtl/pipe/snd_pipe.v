@@ -54,6 +54,10 @@ module snd_pipe #(
     rob_wr_data,
     rob_wr_poison,
     rob_wr_error,
+    rob_wr_keep,
+    rob_back_valid,
+    rob_back_slot,
+    rob_back_data,
     rsp_valid,
     rsp_ready,
     rsp_tag,
@@ -166,6 +170,12 @@ module snd_pipe #(
   output wire [LINE_W-1:0] rob_wr_data;
   output wire rob_wr_poison;
   output wire rob_wr_error;
+  output wire rob_wr_keep;
+
+  // Lines read back from kept reorder slots, the data two cycles later
+  output wire rob_back_valid;
+  output wire [ROB_W-1:0] rob_back_slot;
+  input wire [LINE_W-1:0] rob_back_data;
 
   // Atomic responses
   output wire rsp_valid;
@@ -432,6 +442,7 @@ module snd_pipe #(
   wire [CW_W-1:0] sif_fill_codeword;
   wire sif_srv_fill_valid;
   wire [SCH_ID_W-1:0] sif_srv_fill_id;
+  wire sif_srv_fill_held;
   wire [ENTRY_W-1:0] sif_srv_fill_entry;
   wire sif_done_valid;
   wire [SCH_ID_W-1:0] sif_done_id;
@@ -467,6 +478,8 @@ module snd_pipe #(
   wire trk_rob_poison;
   wire trk_rob_error;
   wire trk_rob_busy;
+  wire trk_rob_keep;
+  wire trk_back_take;
   wire [BUFFERS-1:0] trk_lb_alloc_mask;
   wire trk_lb_fill_valid;
   wire [BUF_W-1:0] trk_lb_fill_buf;
@@ -518,6 +531,7 @@ module snd_pipe #(
   wire [SUB_LINE_W-1:0] trk_rd_line;
   wire [ENTRY_W-1:0] trk_rd_id;
   wire trk_rd_patrol;
+  wire trk_rd_held;
 
   // Line buffer
   wire [STRB_W-1:0] lb_vmask;
@@ -647,6 +661,7 @@ module snd_pipe #(
       .fill_id          (sif_fill_entry),
       .served_valid     (sif_srv_fill_valid),
       .served_id        (sif_srv_fill_entry),
+      .served_held      (sif_srv_fill_held),
       .dec_valid        (dec_valid),
       .dec_entry        (dec_meta),
       .dec_status       (dec_status),
@@ -667,6 +682,10 @@ module snd_pipe #(
       .rob_poison       (trk_rob_poison),
       .rob_error        (trk_rob_error),
       .rob_busy         (trk_rob_busy),
+      .rob_keep         (trk_rob_keep),
+      .back_valid       (rob_back_valid),
+      .back_slot        (rob_back_slot),
+      .back_take        (trk_back_take),
       .err_valid        (err_valid),
       .err_line         (err_line),
       .err_status       (err_status),
@@ -744,6 +763,7 @@ module snd_pipe #(
       .rd_line          (trk_rd_line),
       .rd_id            (trk_rd_id),
       .rd_patrol        (trk_rd_patrol),
+      .rd_held          (trk_rd_held),
       .rd_ready         (sif_rd_ready)
   );
 
@@ -796,14 +816,19 @@ module snd_pipe #(
   // ==========================================================================
 
   // A repaired patrol fill takes the retained line, read from the cache's
-  // store in the cycle before, in place of the decoder's raw data
+  // store in the cycle before, in place of the decoder's raw data. A held
+  // fill takes the line read back from its reorder slot. The two never meet,
+  // because a held fill decodes clean.
   snd_ecc_extract u_held_extract (
       .in_codeword(retain_rd_codeword),
       .in_poison  (retain_held_poison),
       .out_line   (retain_held_line)
   );
 
-  assign fill_data = trk_repair_valid ? retain_held_line : dec_line;
+  wire fill_decoded = !(trk_repair_valid || trk_back_take);
+
+  assign fill_data = ({LINE_W{trk_repair_valid}} & retain_held_line) | ({LINE_W{trk_back_take}} & rob_back_data) |
+      ({LINE_W{fill_decoded}} & dec_line);
 
   // Bytes already written in the buffer win over the fill
   wire [LINE_W-1:0] fm_buffer = trk_fm_bank ? lb_rd1_data : lb_rd0_data;
@@ -929,6 +954,7 @@ module snd_pipe #(
   // A lone read's fill and a replayed read never meet: the sequencer holds
   // a read back when a lone fill may leave the decoder in its cycle.
   reg              rob_valid_q;
+  reg              rob_keep_q;
   reg [ ROB_W-1:0] rob_slot_q;
   reg [LINE_W-1:0] rob_data_q;
   reg              rob_poison_q;
@@ -937,8 +963,10 @@ module snd_pipe #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rob_valid_q <= 1'b0;
+      rob_keep_q  <= 1'b0;
     end else begin
       rob_valid_q <= trk_rob_valid || seq_rob_valid;
+      rob_keep_q  <= trk_rob_keep;
     end
   end
 
@@ -961,6 +989,7 @@ module snd_pipe #(
   assign rob_wr_data   = rob_data_q;
   assign rob_wr_poison = rob_poison_q;
   assign rob_wr_error  = rob_error_q;
+  assign rob_wr_keep   = rob_keep_q;
 
   // ==========================================================================
   // Write-back
@@ -1134,6 +1163,7 @@ module snd_pipe #(
       .rd_line          (trk_rd_line),
       .rd_id            (sif_rd_id),
       .rd_patrol        (trk_rd_patrol),
+      .rd_held          (trk_rd_held),
       .lk_valid         (sif_lk_valid),
       .lk_line          (sif_lk_line),
       .lk_id            (sif_lk_id),
@@ -1152,6 +1182,7 @@ module snd_pipe #(
       .fill_codeword    (sif_fill_codeword),
       .srv_fill_valid   (sif_srv_fill_valid),
       .srv_fill_id      (sif_srv_fill_id),
+      .srv_fill_held    (sif_srv_fill_held),
       .done_valid       (sif_done_valid),
       .done_id          (sif_done_id),
       .sch_rd_cmd_valid (sch_rd_cmd_valid),

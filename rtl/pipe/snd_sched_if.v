@@ -10,6 +10,7 @@ module snd_sched_if (
     rd_line,
     rd_id,
     rd_patrol,
+    rd_held,
     lk_valid,
     lk_line,
     lk_id,
@@ -28,6 +29,7 @@ module snd_sched_if (
     fill_codeword,
     srv_fill_valid,
     srv_fill_id,
+    srv_fill_held,
     done_valid,
     done_id,
     sch_rd_cmd_valid,
@@ -57,6 +59,7 @@ module snd_sched_if (
   input wire [SUB_LINE_W-1:0] rd_line;
   input wire [SCH_ID_W-1:0] rd_id;
   input wire rd_patrol;
+  input wire rd_held;
 
   // Lookup of the head read in the retained line cache, and the codeword
   // of a served read, one cycle after its lookup. The store is not read
@@ -78,12 +81,14 @@ module snd_sched_if (
   input wire [CW_W-1:0] wr_codeword;
 
   // Returns, never held back, and served codewords in cycles without a read
-  // data return. The codeword is that of either.
+  // data return. The codeword is that of either. A held read is served as a
+  // codeword of zeros, its line following from its reorder slot.
   output wire fill_valid;
   output wire [SCH_ID_W-1:0] fill_id;
   output wire [CW_W-1:0] fill_codeword;
   output wire srv_fill_valid;
   output wire [SCH_ID_W-1:0] srv_fill_id;
+  output wire srv_fill_held;
   output wire done_valid;
   output wire [SCH_ID_W-1:0] done_id;
 
@@ -104,9 +109,9 @@ module snd_sched_if (
   input wire [SCH_ID_W-1:0] sch_wr_done_id;
 
   localparam RDQ_DEPTH = 4;
-  localparam RDQ_W = SUB_LINE_W + SCH_ID_W + 1;
+  localparam RDQ_W = SUB_LINE_W + SCH_ID_W + 2;
   localparam WRQ_W = SUB_LINE_W + SCH_ID_W + CW_W;
-  localparam SRVQ_W = SCH_ID_W + CW_W;
+  localparam SRVQ_W = SCH_ID_W + 1 + CW_W;
   localparam RDQ_CNT_W = $clog2(RDQ_DEPTH + 1);
   localparam WRQ_CNT_W = $clog2(WRQ_DEPTH + 1);
 
@@ -122,6 +127,7 @@ module snd_sched_if (
   wire                  sif_rd_bypass;
   wire                  sif_rd_issue;
   wire                  sif_rd_serve;
+  wire                  sif_rd_serve_held;
   wire                  sif_rd_leave;
   wire                  sif_rd_credit_held;
   wire                  sif_srvq_valid;
@@ -139,29 +145,33 @@ module snd_sched_if (
   // line and no served codeword waits, else sent when a read credit is held
   // and no served codeword waits or arrives. A hit that finds the return
   // path busy, or the store held by a patrol check, waits rather than go
-  // to DRAM.
+  // to DRAM. A held read is served by the same rule without a lookup, and
+  // it does not wait for a patrol check because it reads no store.
   wire                  sif_rd_head_valid = sif_rdq_valid || rd_valid;
   wire [SUB_LINE_W-1:0] sif_rd_head_line;
   wire [  SCH_ID_W-1:0] sif_rd_head_id;
   wire                  sif_rd_head_patrol;
+  wire                  sif_rd_head_held;
 
-  assign {sif_rd_head_line, sif_rd_head_id, sif_rd_head_patrol} = sif_rdq_valid ? sif_rdq_data :
-      {rd_line, rd_id, rd_patrol};
+  assign {sif_rd_head_line, sif_rd_head_id, sif_rd_head_patrol, sif_rd_head_held} = sif_rdq_valid ? sif_rdq_data :
+      {rd_line, rd_id, rd_patrol, rd_held};
 
-  assign lk_valid = sif_rd_head_valid && !sif_rd_head_patrol;
+  assign lk_valid = sif_rd_head_valid && !sif_rd_head_patrol && !sif_rd_head_held;
   assign lk_line = sif_rd_head_line;
   assign lk_id = sif_rd_head_id;
 
   assign sif_rd_credit_held = (sif_rd_credit_q != {CREDIT_W{1'b0}});
   assign sif_rd_serve = lk_valid && lk_hit && !sif_srvq_valid && !lk_hold;
-  assign sif_rd_issue = sif_rd_head_valid && !(lk_valid && lk_hit) && sif_rd_credit_held && !sif_srv_wait;
-  assign sif_rd_leave = sif_rd_serve || sif_rd_issue;
+  assign sif_rd_serve_held = sif_rd_head_valid && sif_rd_head_held && !sif_srvq_valid;
+  assign sif_rd_issue = sif_rd_head_valid && !sif_rd_head_held && !(lk_valid && lk_hit) && sif_rd_credit_held &&
+      !sif_srv_wait;
+  assign sif_rd_leave = sif_rd_serve || sif_rd_serve_held || sif_rd_issue;
   assign sif_rd_pop = sif_rdq_valid && sif_rd_leave;
   assign sif_rd_bypass = !sif_rdq_valid && rd_valid && sif_rd_leave;
   assign sif_rd_push = rd_valid && !sif_rd_bypass;
 
   assign lk_take = sif_rd_serve;
-  assign lk_lookup = sif_rd_leave && !sif_rd_head_patrol;
+  assign lk_lookup = sif_rd_leave && lk_valid;
 
   snd_fifo #(
       .WIDTH(RDQ_W),
@@ -171,7 +181,7 @@ module snd_sched_if (
       .rst_n    (rst_n),
       .in_valid (sif_rd_push),
       .in_ready (rd_ready),
-      .in_data  ({rd_line, rd_id, rd_patrol}),
+      .in_data  ({rd_line, rd_id, rd_patrol, rd_held}),
       .out_valid(sif_rdq_valid),
       .out_ready(sif_rd_pop),
       .out_data (sif_rdq_data),
@@ -301,21 +311,27 @@ module snd_sched_if (
   wire                  sif_srv_pop;
 
   reg                   sif_srv_valid_q;
+  reg                   sif_srv_held_q;
   reg  [  SCH_ID_W-1:0] sif_srv_id_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sif_srv_valid_q <= 1'b0;
+      sif_srv_held_q  <= 1'b0;
     end else begin
-      sif_srv_valid_q <= sif_rd_serve;
+      sif_srv_valid_q <= sif_rd_serve || sif_rd_serve_held;
+      sif_srv_held_q  <= sif_rd_serve_held;
     end
   end
 
   always @(posedge clk) begin
-    if (sif_rd_serve) begin
+    if (sif_rd_serve || sif_rd_serve_held) begin
       sif_srv_id_q <= sif_rd_head_id;
     end
   end
+
+  // A held read's codeword is forced to zeros by its registered flag
+  wire [CW_W-1:0] sif_srv_word = sif_srv_held_q ? {CW_W{1'b0}} : srv_codeword;
 
   assign sif_srv_pop  = sif_srvq_valid && !sch_rd_data_valid;
   assign sif_srv_push = sif_srv_valid_q && (sch_rd_data_valid || sif_srvq_valid);
@@ -329,7 +345,7 @@ module snd_sched_if (
       .rst_n    (rst_n),
       .in_valid (sif_srv_push),
       .in_ready (sif_srvq_ready),
-      .in_data  ({sif_srv_id_q, srv_codeword}),
+      .in_data  ({sif_srv_id_q, sif_srv_held_q, sif_srv_word}),
       .out_valid(sif_srvq_valid),
       .out_ready(sif_srv_pop),
       .out_data (sif_srvq_data),
@@ -340,15 +356,17 @@ module snd_sched_if (
   // comes from registers, so that no ID passes a select on the return's
   // valid before the tracker's decisions at the decoder input.
   wire [SCH_ID_W-1:0] sif_srvq_id;
+  wire                sif_srvq_held;
   wire [    CW_W-1:0] sif_srvq_codeword;
 
-  assign {sif_srvq_id, sif_srvq_codeword} = sif_srvq_data;
+  assign {sif_srvq_id, sif_srvq_held, sif_srvq_codeword} = sif_srvq_data;
 
   assign fill_valid = sch_rd_data_valid;
   assign fill_id = sch_rd_data_id;
-  assign fill_codeword = sch_rd_data_valid ? sch_rd_data : sif_srvq_valid ? sif_srvq_codeword : srv_codeword;
+  assign fill_codeword = sch_rd_data_valid ? sch_rd_data : sif_srvq_valid ? sif_srvq_codeword : sif_srv_word;
   assign srv_fill_valid = !sch_rd_data_valid && sif_srv_wait;
   assign srv_fill_id = sif_srvq_valid ? sif_srvq_id : sif_srv_id_q;
+  assign srv_fill_held = sif_srvq_valid ? sif_srvq_held : sif_srv_held_q;
 
   assign done_valid = sch_wr_done_valid;
   assign done_id = sch_wr_done_id;

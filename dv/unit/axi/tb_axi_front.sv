@@ -29,6 +29,9 @@ module tb_axi_front;
   int   fill_max = 60;
   int   acc_min = 1;
   int   acc_max = 20;
+  int   keep_pct = 0;  // percent of line returns kept for read-back
+  int   back_min = 1;  // cycles from a kept line's return to its read-back
+  int   back_max = 40;
   int   max_len = 31;  // INCR length limit, a few bursts still get 256 beats
   int   region_lines = 48;  // lines in the address pool
   int   perf = 0;  // throughput run
@@ -92,6 +95,10 @@ module tb_axi_front;
   logic [511:0] fill_data          [2];
   logic         fill_poison        [2];
   logic         fill_error         [2];
+  logic         fill_keep          [2];
+  logic         back_valid         [2];
+  logic [  6:0] back_slot          [2];
+  wire  [511:0] back_data          [2];
 
   initial begin
     for (int p = 0; p < 2; p++) begin
@@ -103,74 +110,85 @@ module tb_axi_front;
       fill_data[p]   = '0;
       fill_poison[p] = 1'b0;
       fill_error[p]  = 1'b0;
+      fill_keep[p]   = 1'b0;
+      back_valid[p]  = 1'b0;
+      back_slot[p]   = '0;
     end
   end
 
   snd_axi_front dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .axi_awid      (axi_awid),
-      .axi_awaddr    (axi_awaddr),
-      .axi_awlen     (axi_awlen),
-      .axi_awsize    (axi_awsize),
-      .axi_awburst   (axi_awburst),
-      .axi_awlock    (axi_awlock),
-      .axi_awvalid   (axi_awvalid),
-      .axi_awready   (axi_awready),
-      .axi_wdata     (axi_wdata),
-      .axi_wstrb     (axi_wstrb),
-      .axi_wlast     (axi_wlast),
-      .axi_wvalid    (axi_wvalid),
-      .axi_wready    (axi_wready),
-      .axi_bid       (axi_bid),
-      .axi_bresp     (axi_bresp),
-      .axi_bvalid    (axi_bvalid),
-      .axi_bready    (axi_bready),
-      .axi_arid      (axi_arid),
-      .axi_araddr    (axi_araddr),
-      .axi_arlen     (axi_arlen),
-      .axi_arsize    (axi_arsize),
-      .axi_arburst   (axi_arburst),
-      .axi_arlock    (axi_arlock),
-      .axi_arvalid   (axi_arvalid),
-      .axi_arready   (axi_arready),
-      .axi_rid       (axi_rid),
-      .axi_rdata     (axi_rdata),
-      .axi_rresp     (axi_rresp),
-      .axi_rlast     (axi_rlast),
-      .axi_ruser     (axi_ruser),
-      .axi_rvalid    (axi_rvalid),
-      .axi_rready    (axi_rready),
-      .rd0_valid     (rd_valid[0]),
-      .rd0_ready     (rd_ready[0]),
-      .rd0_line      (rd_line[0]),
-      .rd0_rob       (rd_rob[0]),
-      .rd1_valid     (rd_valid[1]),
-      .rd1_ready     (rd_ready[1]),
-      .rd1_line      (rd_line[1]),
-      .rd1_rob       (rd_rob[1]),
-      .wr0_valid     (wr_valid[0]),
-      .wr0_ready     (wr_ready[0]),
-      .wr0_line      (wr_line[0]),
-      .wr0_data      (wr_data[0]),
-      .wr0_strb      (wr_strb[0]),
-      .wr0_accept    (wr_accept[0]),
-      .wr1_valid     (wr_valid[1]),
-      .wr1_ready     (wr_ready[1]),
-      .wr1_line      (wr_line[1]),
-      .wr1_data      (wr_data[1]),
-      .wr1_strb      (wr_strb[1]),
-      .wr1_accept    (wr_accept[1]),
-      .rob0_wr_valid (fill_valid[0]),
-      .rob0_wr_slot  (fill_slot[0]),
-      .rob0_wr_data  (fill_data[0]),
-      .rob0_wr_poison(fill_poison[0]),
-      .rob0_wr_error (fill_error[0]),
-      .rob1_wr_valid (fill_valid[1]),
-      .rob1_wr_slot  (fill_slot[1]),
-      .rob1_wr_data  (fill_data[1]),
-      .rob1_wr_poison(fill_poison[1]),
-      .rob1_wr_error (fill_error[1])
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .axi_awid       (axi_awid),
+      .axi_awaddr     (axi_awaddr),
+      .axi_awlen      (axi_awlen),
+      .axi_awsize     (axi_awsize),
+      .axi_awburst    (axi_awburst),
+      .axi_awlock     (axi_awlock),
+      .axi_awvalid    (axi_awvalid),
+      .axi_awready    (axi_awready),
+      .axi_wdata      (axi_wdata),
+      .axi_wstrb      (axi_wstrb),
+      .axi_wlast      (axi_wlast),
+      .axi_wvalid     (axi_wvalid),
+      .axi_wready     (axi_wready),
+      .axi_bid        (axi_bid),
+      .axi_bresp      (axi_bresp),
+      .axi_bvalid     (axi_bvalid),
+      .axi_bready     (axi_bready),
+      .axi_arid       (axi_arid),
+      .axi_araddr     (axi_araddr),
+      .axi_arlen      (axi_arlen),
+      .axi_arsize     (axi_arsize),
+      .axi_arburst    (axi_arburst),
+      .axi_arlock     (axi_arlock),
+      .axi_arvalid    (axi_arvalid),
+      .axi_arready    (axi_arready),
+      .axi_rid        (axi_rid),
+      .axi_rdata      (axi_rdata),
+      .axi_rresp      (axi_rresp),
+      .axi_rlast      (axi_rlast),
+      .axi_ruser      (axi_ruser),
+      .axi_rvalid     (axi_rvalid),
+      .axi_rready     (axi_rready),
+      .rd0_valid      (rd_valid[0]),
+      .rd0_ready      (rd_ready[0]),
+      .rd0_line       (rd_line[0]),
+      .rd0_rob        (rd_rob[0]),
+      .rd1_valid      (rd_valid[1]),
+      .rd1_ready      (rd_ready[1]),
+      .rd1_line       (rd_line[1]),
+      .rd1_rob        (rd_rob[1]),
+      .wr0_valid      (wr_valid[0]),
+      .wr0_ready      (wr_ready[0]),
+      .wr0_line       (wr_line[0]),
+      .wr0_data       (wr_data[0]),
+      .wr0_strb       (wr_strb[0]),
+      .wr0_accept     (wr_accept[0]),
+      .wr1_valid      (wr_valid[1]),
+      .wr1_ready      (wr_ready[1]),
+      .wr1_line       (wr_line[1]),
+      .wr1_data       (wr_data[1]),
+      .wr1_strb       (wr_strb[1]),
+      .wr1_accept     (wr_accept[1]),
+      .rob0_wr_valid  (fill_valid[0]),
+      .rob0_wr_slot   (fill_slot[0]),
+      .rob0_wr_data   (fill_data[0]),
+      .rob0_wr_poison (fill_poison[0]),
+      .rob0_wr_error  (fill_error[0]),
+      .rob0_wr_keep   (fill_keep[0]),
+      .rob0_back_valid(back_valid[0]),
+      .rob0_back_slot (back_slot[0]),
+      .rob0_back_data (back_data[0]),
+      .rob1_wr_valid  (fill_valid[1]),
+      .rob1_wr_slot   (fill_slot[1]),
+      .rob1_wr_data   (fill_data[1]),
+      .rob1_wr_poison (fill_poison[1]),
+      .rob1_wr_error  (fill_error[1]),
+      .rob1_wr_keep   (fill_keep[1]),
+      .rob1_back_valid(back_valid[1]),
+      .rob1_back_slot (back_slot[1]),
+      .rob1_back_data (back_data[1])
   );
 
   // ==========================================================================
@@ -209,6 +227,18 @@ module tb_axi_front;
   int r_expect[256][$];  // beats each ID must return next
   pend_t rd_pending[2][$];  // dispatched, line not yet returned
   int rb_next = 0;
+
+  // Kept lines, waiting for read-back and then for their data
+  typedef struct {
+    int slot;
+    logic [511:0] data;
+    longint due;
+  } kept_t;
+
+  kept_t kept[2][$];  // returned with keep, not yet read back
+  kept_t back_check[2][$];  // read back, line due on rob_back_data
+  int n_kept = 0;
+  int n_back = 0;
 
   // Write beats and bursts, by serial number
   burst_t wburst[int];
@@ -357,7 +387,8 @@ module tb_axi_front;
     int n = 0;
     for (int i = 0; i < 256; i++) n += r_expect[i].size();
     return n + aw_order.size() + w_order.size() + rd_pending[0].size() + rd_pending[1].size() +
-        wr_pending[0].size() + wr_pending[1].size();
+        wr_pending[0].size() + wr_pending[1].size() + kept[0].size() + kept[1].size() + back_check[0].size() +
+        back_check[1].size();
   endfunction
 
   // ==========================================================================
@@ -372,6 +403,8 @@ module tb_axi_front;
       wr_expect[p].delete();
       wr_pending[p].delete();
       wr_last_due[p] = 0;
+      kept[p].delete();
+      back_check[p].delete();
     end
     aw_order.delete();
     w_order.delete();
@@ -456,11 +489,25 @@ module tb_axi_front;
           for (int i = 0; i < rd_pending[p].size(); i++)
           if (rd_pending[p][i].slot == rd_rob[p])
             fail($sformatf("pipeline %0d reorder slot %0d given twice", p, rd_rob[p]));
+          for (int i = 0; i < kept[p].size(); i++)
+          if (kept[p][i].slot == rd_rob[p])
+            fail($sformatf("pipeline %0d reorder slot %0d given while its line is kept", p, rd_rob[p]));
           e.beat = k;
           e.slot = rd_rob[p];
           e.due  = cycle + urange(fill_min, fill_max);
           rd_pending[p].push_back(e);
         end
+        last_progress = cycle;
+      end
+    end
+
+    // Kept lines read back, due in the second cycle after the read-back
+    for (int p = 0; p < 2; p++) begin
+      if (back_check[p].size() != 0 && back_check[p][0].due == cycle) begin
+        kept_t e = back_check[p].pop_front();
+        if (back_data[p] !== e.data)
+          fail($sformatf("pipeline %0d read-back of reorder slot %0d data differs", p, e.slot));
+        n_back++;
         last_progress = cycle;
       end
     end
@@ -603,11 +650,30 @@ module tb_axi_front;
       rd_ready[p] <= chance(p ? pipe1_ready_pct : pipe0_ready_pct);
       wr_ready[p] <= chance(p ? pipe1_ready_pct : pipe0_ready_pct);
 
+      // Read-back, any due kept line in any order. The line is expected two
+      // cycles after the DUT sees the request, which is one cycle from now.
+      pick.delete();
+      for (int i = 0; i < kept[p].size(); i++) if (kept[p][i].due <= cycle) pick.push_back(i);
+      if (pick.size() != 0) begin
+        int i = pick[urange(0, pick.size()-1)];
+        kept_t e = kept[p][i];
+        e.due = cycle + 3;
+        back_check[p].push_back(e);
+        kept[p].delete(i);
+        back_valid[p] <= 1'b1;
+        back_slot[p]  <= 7'(e.slot);
+      end else begin
+        back_valid[p] <= 1'b0;
+        back_slot[p]  <= 7'($urandom);
+      end
+
       // Line return, any due read in any order
+      pick.delete();
       for (int i = 0; i < rd_pending[p].size(); i++) if (rd_pending[p][i].due <= cycle) pick.push_back(i);
       if (pick.size() != 0) begin
         int i = pick[urange(0, pick.size()-1)];
         int k = rd_pending[p][i].beat;
+        bit keep = chance(keep_pct);
         rb_data[k]   = mem_read(rb_addr[k][39:6]);
         rb_poison[k] = perf ? 1'b0 : chance(10);
         rb_error[k]  = perf ? 1'b0 : chance(10);
@@ -617,11 +683,21 @@ module tb_axi_front;
         fill_data[p]   <= rb_data[k];
         fill_poison[p] <= rb_poison[k];
         fill_error[p]  <= rb_error[k];
+        fill_keep[p]   <= keep;
+        if (keep) begin
+          kept_t e;
+          e.slot = rd_pending[p][i].slot;
+          e.data = rb_data[k];
+          e.due  = cycle + urange(back_min, back_max);
+          kept[p].push_back(e);
+          n_kept++;
+        end
         rd_pending[p].delete(i);
       end else begin
         fill_valid[p] <= 1'b0;
         fill_slot[p]  <= 7'($urandom);
         fill_data[p]  <= rand_line();
+        fill_keep[p]  <= 1'b0;
       end
 
       // Tracker accepts, in dispatch order
@@ -651,6 +727,8 @@ module tb_axi_front;
       wr_ready[p]   <= 1'b0;
       wr_accept[p]  <= 1'b0;
       fill_valid[p] <= 1'b0;
+      fill_keep[p]  <= 1'b0;
+      back_valid[p] <= 1'b0;
     end
   endtask
 
@@ -678,6 +756,9 @@ module tb_axi_front;
     void'($value$plusargs("fill_max=%d", fill_max));
     void'($value$plusargs("acc_min=%d", acc_min));
     void'($value$plusargs("acc_max=%d", acc_max));
+    void'($value$plusargs("keep=%d", keep_pct));
+    void'($value$plusargs("back_min=%d", back_min));
+    void'($value$plusargs("back_max=%d", back_max));
     void'($value$plusargs("max_len=%d", max_len));
     void'($value$plusargs("region_lines=%d", region_lines));
     void'($value$plusargs("perf=%d", perf));
@@ -702,6 +783,8 @@ module tb_axi_front;
       pipe1_ready_pct = 100;
       resets          = 0;
     end
+    // A read-back never meets the write of its own line
+    if (back_min < 1) back_min = 1;
     if (pipe0_ready_pct < 0) pipe0_ready_pct = pipe_ready_pct;
     if (pipe1_ready_pct < 0) pipe1_ready_pct = pipe_ready_pct;
     resets_left = resets;
@@ -751,8 +834,17 @@ module tb_axi_front;
     int spare_fills = 0;
     for (int p = 0; p < 2; p++) spare_fills += rd_expect[p].size() + wr_expect[p].size();
     if (spare_fills != 0) fail($sformatf("%0d beats never dispatched", spare_fills));
+
+    // With every beat out and every kept line read back, no slot may stay taken
+    for (int p = 0; p < 2; p++) begin
+      logic [ROB_SLOTS-1:0] taken = p ? dut.u_read.u_rob1.rob_busy_q | dut.u_read.u_rob1.rob_kept_q :
+          dut.u_read.u_rob0.rob_busy_q | dut.u_read.u_rob0.rob_kept_q;
+      if (taken != '0) fail($sformatf("pipeline %0d reorder slots still taken at the end: %h", p, taken));
+    end
+
     $display("cycles %0d, read bursts %0d (%0d beats), write bursts %0d (%0d beats)", cycle, rd_issued, rb_next,
              wr_issued, wbeat_next);
+    if (keep_pct != 0) $display("kept lines %0d, read back and checked %0d", n_kept, n_back);
     if (perf) begin
       real r_rate = real'(r_count) / real'(r_last - r_first + 1);
       real w_rate_seen = real'(w_count) / real'(w_last - w_first + 1);

@@ -90,6 +90,10 @@ module snd_pipe_dir_tb;
   logic [511:0] rob_wr_data;
   logic         rob_wr_poison;
   logic         rob_wr_error;
+  logic         rob_wr_keep;
+  logic         rob_back_valid;
+  logic [  6:0] rob_back_slot;
+  logic [511:0] rob_back_data;
   logic         rsp_valid;
   logic         rsp_ready = 1'b1;
   logic [  9:0] rsp_tag;
@@ -187,6 +191,10 @@ module snd_pipe_dir_tb;
       .rob_wr_data      (rob_wr_data),
       .rob_wr_poison    (rob_wr_poison),
       .rob_wr_error     (rob_wr_error),
+      .rob_wr_keep      (rob_wr_keep),
+      .rob_back_valid   (rob_back_valid),
+      .rob_back_slot    (rob_back_slot),
+      .rob_back_data    (rob_back_data),
       .rsp_valid        (rsp_valid),
       .rsp_ready        (rsp_ready),
       .rsp_tag          (rsp_tag),
@@ -404,6 +412,7 @@ module snd_pipe_dir_tb;
 
   exp_rsp_t exp_rsp   [int];
   bit [511:0] exp_rob [int];
+  bit [511:0] rob_kept[int];
   int       n_acc = 0;
   int       n_rsp = 0;
   int       n_rob = 0;
@@ -516,7 +525,8 @@ module snd_pipe_dir_tb;
             fail($sformatf("slot %0d: read data or status differ", rob_wr_slot));
           end
           exp_rob.delete(rob_wr_slot);
-          rob_busy[rob_wr_slot] = 0;
+          if (rob_wr_keep) rob_kept[rob_wr_slot] = rob_wr_data;
+          else rob_busy[rob_wr_slot] = 0;
         end
       end
 
@@ -542,6 +552,30 @@ module snd_pipe_dir_tb;
         if (err_patrol) n_patrol++;
         patrol_next[err_line] = 0;
         events_of[err_line] = events_of.exists(err_line) ? events_of[err_line] + 1 : 1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reorder slots kept for held lines
+  // ==========================================================================
+
+  // A kept slot is read back once, its line arriving in the second cycle
+  // after the request, with noise from the cycle count in other cycles
+  bit         back_d1_valid = 1'b0;
+  bit [511:0] back_d1_data;
+
+  always @(posedge clk) begin
+    back_d1_valid <= 1'b0;
+    rob_back_data <= back_d1_valid ? back_d1_data : {16{32'(cyc) * 32'h9e37_79b9}};
+    if (rst_n && rob_back_valid) begin
+      if (!rob_kept.exists(rob_back_slot)) begin
+        fail($sformatf("read-back of reorder slot %0d, which is not kept", rob_back_slot));
+      end else begin
+        back_d1_valid <= 1'b1;
+        back_d1_data  <= rob_kept[rob_back_slot];
+        rob_kept.delete(rob_back_slot);
+        rob_busy[rob_back_slot] = 0;
       end
     end
   end
@@ -782,6 +816,7 @@ module snd_pipe_dir_tb;
     drain();
     check_memory();
     if (u_dram.errors != 0) errors += u_dram.errors;
+    if (rob_kept.size() != 0) fail($sformatf("%0d reorder slots kept and never read back", rob_kept.size()));
     $display("%0d accepted, %0d responses, %0d reads returned, %0d DRAM reads, %0d DRAM writes", n_acc, n_rsp, n_rob,
              u_dram.reads, u_dram.writes);
     if (errors == 0) $display("TEST PASSED");

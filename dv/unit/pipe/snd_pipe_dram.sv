@@ -38,6 +38,7 @@ module snd_pipe_dram (
   int wr_lat_max = 40;
   bit hold_wr_credits = 0;
   bit hold_rd_credits = 0;
+  bit wr_credit_at_done = 0;  // a write credit comes back with its completion
   int ce_pct = 0;          // single-device error on a read return
   int mark_pct = 0;        // error on the marked device
   int errors = 0;
@@ -68,6 +69,10 @@ module snd_pipe_dram (
   int  wr_tokens;
   int  rd_held;            // credits the engine holds
   int  wr_held;
+
+  // A write credit comes back as its command is taken, or with its
+  // completion, which bounds the writes in flight by the credits
+  wire wr_back = wr_credit_at_done ? wr_done_valid : wr_cmd_valid;
 
   // Error events the engine must report, in fill order
   event_t events[$];
@@ -147,8 +152,8 @@ module snd_pipe_dram (
       end
       if (wr_tokens > 0 && !hold_wr_credits) begin
         wr_credit <= 1'b1;
-        wr_tokens <= wr_tokens - 1 + (wr_cmd_valid ? 1 : 0);
-      end else if (wr_cmd_valid) begin
+        wr_tokens <= wr_tokens - 1 + (wr_back ? 1 : 0);
+      end else if (wr_back) begin
         wr_tokens <= wr_tokens + 1;
       end
       rd_held <= rd_held + (rd_credit ? 1 : 0) - (rd_cmd_valid ? 1 : 0);

@@ -92,6 +92,10 @@ module snd_pipe_tb;
   logic [511:0] rob_wr_data;
   logic         rob_wr_poison;
   logic         rob_wr_error;
+  logic         rob_wr_keep;
+  logic         rob_back_valid;
+  logic [  6:0] rob_back_slot;
+  logic [511:0] rob_back_data;
   logic         rsp_valid;
   logic         rsp_ready = 1'b1;
   logic [  9:0] rsp_tag;
@@ -189,6 +193,10 @@ module snd_pipe_tb;
       .rob_wr_data      (rob_wr_data),
       .rob_wr_poison    (rob_wr_poison),
       .rob_wr_error     (rob_wr_error),
+      .rob_wr_keep      (rob_wr_keep),
+      .rob_back_valid   (rob_back_valid),
+      .rob_back_slot    (rob_back_slot),
+      .rob_back_data    (rob_back_data),
       .rsp_valid        (rsp_valid),
       .rsp_ready        (rsp_ready),
       .rsp_tag          (rsp_tag),
@@ -432,6 +440,7 @@ module snd_pipe_tb;
 
   exp_rsp_t exp_rsp[int];
   exp_rob_t exp_rob[int];
+  line_t rob_kept[int];
   int rsp_cycle[int];
   int amo_acc_cycle[int];
 
@@ -440,6 +449,8 @@ module snd_pipe_tb;
   int n_rsp = 0;
   int n_rob = 0;
   int n_wr_accept = 0;
+  int n_kept = 0;
+  int n_back = 0;
 
   function automatic void touch(line_addr_t line);
     int status;
@@ -690,10 +701,16 @@ module snd_pipe_tb;
                            rob_wr_poison, e.poison, rob_wr_error, e.error));
           end
           exp_rob.delete(rob_wr_slot);
-          rob_busy[rob_wr_slot] = 0;
-          robs_out--;
+          if (rob_wr_keep) begin
+            rob_kept[rob_wr_slot] = rob_wr_data;
+            n_kept++;
+          end else begin
+            rob_busy[rob_wr_slot] = 0;
+            robs_out--;
+          end
         end
       end
+      if (rob_wr_keep && !rob_wr_valid) fail("reorder slot kept without a write");
 
       if (err_valid) begin
         if (u_dram.events.size() == 0) begin
@@ -709,6 +726,46 @@ module snd_pipe_tb;
         end
       end
     end
+  end
+
+  // ==========================================================================
+  // Reorder slots kept for held lines
+  // ==========================================================================
+
+  // A kept slot stays busy after its line went out until the pipeline reads
+  // the line back. The line returns in the second cycle after the request,
+  // as the front end's RAM read and output register give it, and other
+  // cycles carry noise. The noise is made from the cycle count, so that the
+  // random stream of the stimulus is the same as without it.
+  bit    back_d1_valid = 1'b0;
+  line_t back_d1_data;
+
+  always @(posedge clk) begin
+    back_d1_valid <= 1'b0;
+    rob_back_data <= back_d1_valid ? back_d1_data : {16{32'(cyc) * 32'h9e37_79b9}};
+    if (rst_n && rob_back_valid) begin
+      n_back++;
+      if (!rob_kept.exists(rob_back_slot)) begin
+        fail($sformatf("read-back of reorder slot %0d, which is not kept", rob_back_slot));
+      end else begin
+        back_d1_valid <= 1'b1;
+        back_d1_data  <= rob_kept[rob_back_slot];
+        rob_kept.delete(rob_back_slot);
+        rob_busy[rob_back_slot] = 0;
+        robs_out--;
+      end
+    end
+  end
+
+  // Read commands and error events of each line
+  int rd_cmds_of[line_addr_t];
+  int events_of[line_addr_t];
+
+  always @(posedge clk) begin
+    if (rst_n && sch_rd_cmd_valid) begin
+      rd_cmds_of[sch_rd_cmd_addr] = (rd_cmds_of.exists(sch_rd_cmd_addr) ? rd_cmds_of[sch_rd_cmd_addr] : 0) + 1;
+    end
+    if (rst_n && err_valid) events_of[err_line] = (events_of.exists(err_line) ? events_of[err_line] : 0) + 1;
   end
 
   // ==========================================================================
@@ -1560,6 +1617,83 @@ module snd_pipe_tb;
     drain();
   endtask
 
+  // A lone read corrected with demand scrub while every context and every
+  // buffer is held by dirty lines that cannot leave, because the scheduler
+  // grants no write credit. Its line waits in its reorder slot and is
+  // written back, corrected, once the credits come, after one read command
+  // and one error event.
+  task automatic test_held();
+    line_addr_t line = 33'h0_0015_0000;
+    line_addr_t busy = 33'h0_0015_1000;
+    bit [9:0] tag;
+    int start;
+    int kept_before;
+    int back_before;
+    cfg_wb_delay <= 16'd3000;
+    u_dram.rd_lat_min = 20;
+    u_dram.rd_lat_max = 40;
+    u_dram.hold_wr_credits = 1;
+    reset_engine();
+    repeat (20) @(posedge clk);
+    if (u_dut.u_sched_if.sif_wr_credit_q != 0) fail("write credits granted although the test withholds them");
+
+    // Dirty lines until every context and every buffer is held
+    for (int i = 0; i < 96; i++) send_amo(busy + i, 0, OP_ADD, 3, i + 1, 0, tag);
+    start = cyc;
+    while (!(u_dut.u_tracker.tk_bank_has == 2'b00 && u_dut.u_tracker.tk_ctx_free == 4'b0000 &&
+             u_dram.rd_pend.size() == 0) && cyc - start < 20000) begin
+      @(posedge clk);
+    end
+    if (cyc - start >= 20000) begin
+      fail("contexts and buffers not all held with the write credits withheld");
+      return;
+    end
+    repeat (20) @(posedge clk);
+
+    // The lone read, corrected on its one DRAM read
+    kept_before = n_kept;
+    back_before = n_back;
+    u_dram.ce_pct = 100;
+    send_read(line);
+    start = cyc;
+    while (!(rd_cmds_of.exists(line) && u_dram.rd_pend.size() == 0) && cyc - start < 2000) @(posedge clk);
+    u_dram.ce_pct = 0;
+    while (exp_rob.size() != 0 && cyc - start < 2000) @(posedge clk);
+    repeat (200) @(posedge clk);
+    if (n_kept != kept_before + 1) fail($sformatf("%0d reorder slots kept, 1 expected", n_kept - kept_before));
+    if (n_back != back_before) fail("line read back while no buffer is free");
+    if (u_dram.wr_seen.exists(line)) fail("held line written before the write credits came");
+
+    // Write credits back: the line is read back from its slot once and
+    // written back with its corrected data
+    u_dram.hold_wr_credits = 0;
+    drain();
+    if (n_back != back_before + 1) begin
+      fail($sformatf("%0d read-backs of the held line, 1 expected", n_back - back_before));
+    end
+    if (!rd_cmds_of.exists(line) || rd_cmds_of[line] != 1) begin
+      fail($sformatf("%0d read commands for the held line, 1 expected",
+                     rd_cmds_of.exists(line) ? rd_cmds_of[line] : 0));
+    end
+    if (!events_of.exists(line) || events_of[line] != 1) begin
+      fail($sformatf("%0d error events for the held line, 1 expected", events_of.exists(line) ? events_of[line] : 0));
+    end
+    if (!u_dram.wr_seen.exists(line) || u_dram.wr_seen[line] != 1) begin
+      fail($sformatf("held line written back %0d times, once expected",
+                     u_dram.wr_seen.exists(line) ? u_dram.wr_seen[line] : 0));
+    end
+    begin
+      int status;
+      line_t data;
+      int device;
+      bit marked;
+      decode(u_dram.stored(line), 1'b0, 0, status, data, device, marked);
+      if (status != DEC_CLEAN || data != ref_data[line]) fail("held line written back without its corrected data");
+    end
+    $display("MEASURE held: %0d kept, %0d read back, %0d read commands and %0d events for the line",
+             n_kept - kept_before, n_back - back_before, rd_cmds_of[line], events_of.exists(line) ? events_of[line] : 0);
+  endtask
+
   // Reset in the middle of traffic, then an access in the first cycle after
   task automatic test_reset_mid();
     for (int round = 0; round < 3; round++) begin
@@ -1580,6 +1714,7 @@ module snd_pipe_tb;
       scrub_sent.delete();
       exp_rsp.delete();
       exp_rob.delete();
+      rob_kept.delete();
       ref_data.delete();
       ref_poison.delete();
       foreach (tag_busy[i]) tag_busy[i] = 0;
@@ -2125,6 +2260,12 @@ module snd_pipe_tb;
     if ($value$plusargs("wb_delay=%d", seed)) cfg_wb_delay <= 16'(seed);
     if ($value$plusargs("yield_ops=%d", seed)) cfg_yield_ops <= 7'(seed);
     if ($value$plusargs("ce=%d", seed)) u_dram.ce_pct = seed;
+    if ($value$plusargs("wr_credits=%d", seed)) u_dram.wr_credits = seed;
+    if ($test$plusargs("wr_credit_at_done")) u_dram.wr_credit_at_done = 1;
+    if ($value$plusargs("wlat=%d", seed)) begin
+      u_dram.wr_lat_min = seed;
+      u_dram.wr_lat_max = seed;
+    end
     if ($value$plusargs("lat=%d", seed)) begin
       u_dram.rd_lat_min = seed;
       u_dram.rd_lat_max = seed;
@@ -2164,6 +2305,7 @@ module snd_pipe_tb;
       "errors":         test_errors();
       "reset_mid":      test_reset_mid();
       "exhaust":        test_exhaust();
+      "held":           test_held();
       "yield":          test_yield(1'b0);
       "yield_fp":       test_yield(1'b1);
       "yield_lower":    test_yield_lower();
@@ -2202,6 +2344,13 @@ module snd_pipe_tb;
     end
     if ($value$plusargs("min_hits=%d", seed) && n_hit < seed) begin
       fail($sformatf("%0d cache hits, the test expects at least %0d", n_hit, seed));
+    end
+    if (rob_kept.size() != 0) fail($sformatf("%0d reorder slots kept and never read back", rob_kept.size()));
+    if (n_kept != 0 || $test$plusargs("min_held")) begin
+      $display("MEASURE held lines: %0d reorder slots kept, %0d read back", n_kept, n_back);
+    end
+    if ($value$plusargs("min_held=%d", seed) && n_kept < seed) begin
+      fail($sformatf("%0d lines held in reorder slots, the test expects at least %0d", n_kept, seed));
     end
     $display("%0d accepted, %0d responses, %0d reads returned, %0d writes accepted, %0d DRAM reads, %0d DRAM writes",
              n_acc, n_rsp, n_rob, n_wr_accept, u_dram.reads, u_dram.writes);

@@ -21,6 +21,7 @@ module snd_sched_if_tb;
   logic [LINE_W-1:0] rd_line;
   logic [  ID_W-1:0] rd_id;
   logic              rd_patrol;
+  logic              rd_held;
   logic              lk_valid;
   logic [LINE_W-1:0] lk_line;
   logic [  ID_W-1:0] lk_id;
@@ -39,6 +40,7 @@ module snd_sched_if_tb;
   logic [  CW_W-1:0] fill_codeword;
   logic              srv_fill_valid;
   logic [  ID_W-1:0] srv_fill_id;
+  logic              srv_fill_held;
   logic              done_valid;
   logic [  ID_W-1:0] done_id;
   logic              sch_rd_cmd_valid;
@@ -64,6 +66,7 @@ module snd_sched_if_tb;
       .rd_line          (rd_line),
       .rd_id            (rd_id),
       .rd_patrol        (rd_patrol),
+      .rd_held          (rd_held),
       .lk_valid         (lk_valid),
       .lk_line          (lk_line),
       .lk_id            (lk_id),
@@ -82,6 +85,7 @@ module snd_sched_if_tb;
       .fill_codeword    (fill_codeword),
       .srv_fill_valid   (srv_fill_valid),
       .srv_fill_id      (srv_fill_id),
+      .srv_fill_held    (srv_fill_held),
       .done_valid       (done_valid),
       .done_id          (done_id),
       .sch_rd_cmd_valid (sch_rd_cmd_valid),
@@ -165,12 +169,15 @@ module snd_sched_if_tb;
   int wr_accepted = 0;
   int rd_accept_cycle;
   logic [LINE_W+ID_W-1:0] rd_taken[$];
+  bit rd_taken_held[$];
   logic [LINE_W+ID_W+CW_W-1:0] wr_taken[$];
 
   int rd_forced = 0;
   bit rd_to_hit = 1'b0;
   int hit_pct = 0;
   int rd_forced_sent = 0;
+  bit rd_to_held = 1'b0;
+  int held_pct = 0;
   bit rd_took;
   bit rd_replace = 1'b0;
   bit wr_took;
@@ -184,12 +191,16 @@ module snd_sched_if_tb;
     end else begin
       if (!rd_valid || rd_took || (rd_replace && ($urandom % 4) == 0)) begin
         if (rd_forced != rd_forced_sent || ($urandom % 100) < rd_odds) begin
+          // A held read is a demand read, never a patrol read
+          bit held;
+          held = rd_to_held || (($urandom % 100) < held_pct);
           rd_forced_sent = rd_forced;
           rd_valid  <= 1'b1;
           rd_line   <= (rd_to_hit || ($urandom % 100) < hit_pct) ? ({$urandom, $urandom} & ~LINE_W'(3)) :
               {$urandom, $urandom};
           rd_id     <= ID_W'($urandom);
-          rd_patrol <= !rd_to_hit && (($urandom % 4) == 0);
+          rd_patrol <= !rd_to_hit && !held && (($urandom % 4) == 0);
+          rd_held   <= held;
         end else begin
           rd_valid <= 1'b0;
         end
@@ -212,6 +223,7 @@ module snd_sched_if_tb;
     wr_took <= rst_n && wr_valid && wr_ready;
     if (rst_n && rd_valid && rd_ready) begin
       rd_taken.push_back({rd_line, rd_id});
+      rd_taken_held.push_back(rd_held);
       rd_accepted++;
       rd_accept_cycle = cycle;
     end
@@ -230,8 +242,8 @@ module snd_sched_if_tb;
   // queue slot, which is granted again after a random delay.
   int rd_grant_pending = 0;
   int wr_grant_pending = 0;
-  int rd_held = 0;
-  int wr_held = 0;
+  int rd_in_hand = 0;
+  int wr_in_hand = 0;
   int slot_delay_max = 8;
   bit regrant = 1'b1;
   int rd_cmds = 0;
@@ -275,12 +287,12 @@ module snd_sched_if_tb;
       if (rd_grant_pending > 0 && ($urandom % 4) != 0) begin
         sch_rd_credit <= 1'b1;
         rd_grant_pending--;
-        rd_held++;
+        rd_in_hand++;
       end
       if (wr_grant_pending > 0 && ($urandom % 4) != 0) begin
         sch_wr_credit <= 1'b1;
         wr_grant_pending--;
-        wr_held++;
+        wr_in_hand++;
       end
       // Returns come out of order across ids, one of each kind a cycle
       foreach (rd_returns[i]) begin
@@ -303,8 +315,9 @@ module snd_sched_if_tb;
     end
   end
 
-  // Served reads in the order taken, with their codewords
-  logic [ID_W+CW_W-1:0] srv_expect[$];
+  // Served reads in the order taken, with their held flags and codewords
+  logic [ID_W+CW_W:0] srv_expect[$];
+  int held_served = 0;
 
   // Commands seen at the scheduler, then reads served. A command shows one
   // cycle after it leaves the queue, so it is matched first.
@@ -312,23 +325,25 @@ module snd_sched_if_tb;
     if (rst_n && sch_rd_cmd_valid) begin
       rd_cmds++;
       rd_last_cmd_cycle = cycle;
-      if (rd_held == 0) fail("read command without a read credit");
-      rd_held--;
+      if (rd_in_hand == 0) fail("read command without a read credit");
+      rd_in_hand--;
       if (rd_taken.size() == 0) begin
         fail("read command that the tracker never sent");
       end else begin
         if ({sch_rd_cmd_addr, sch_rd_cmd_id} !== rd_taken[0]) begin
           fail($sformatf("read command %h/%h, expected %h", sch_rd_cmd_addr, sch_rd_cmd_id, rd_taken[0]));
         end
+        if (rd_taken_held[0]) fail($sformatf("read command %h/%h for a held read", sch_rd_cmd_addr, sch_rd_cmd_id));
         void'(rd_taken.pop_front());
+        void'(rd_taken_held.pop_front());
       end
       if (regrant) rd_regrants.push_back(cycle + 1 + $urandom % slot_delay_max);
       rd_returns.push_back('{cycle + 2 + $urandom % 30, sch_rd_cmd_id, random_codeword()});
     end
     if (rst_n && sch_wr_cmd_valid) begin
       wr_cmds++;
-      if (wr_held == 0) fail("write command without a write credit");
-      wr_held--;
+      if (wr_in_hand == 0) fail("write command without a write credit");
+      wr_in_hand--;
       if (wr_taken.size() == 0) begin
         fail("write command that the encoder never sent");
       end else begin
@@ -349,9 +364,29 @@ module snd_sched_if_tb;
         if ({lk_line, lk_id} !== rd_taken[0]) begin
           fail($sformatf("read served %h/%h, expected %h", lk_line, lk_id, rd_taken[0]));
         end
+        if (rd_taken_held[0]) fail($sformatf("held read %h/%h served by the cache", lk_line, lk_id));
         void'(rd_taken.pop_front());
+        void'(rd_taken_held.pop_front());
       end
-      srv_expect.push_back({lk_id, line_codeword(lk_line)});
+      srv_expect.push_back({lk_id, 1'b0, line_codeword(lk_line)});
+    end
+
+    // A held read leaves from the head without a command, a credit or a
+    // lookup, and enters the decoder as zeros
+    if (rst_n && u_dut.sif_rd_serve_held) begin
+      held_served++;
+      if (lk_take || lk_lookup) fail("held read looked up in the cache");
+      if (rd_taken.size() == 0) begin
+        fail("held read served that the tracker never sent");
+      end else begin
+        if ({lk_line, lk_id} !== rd_taken[0] || !rd_taken_held[0]) begin
+          fail($sformatf("held read served %h/%h, expected %h held %b", lk_line, lk_id, rd_taken[0],
+                         rd_taken_held[0]));
+        end
+        void'(rd_taken.pop_front());
+        void'(rd_taken_held.pop_front());
+      end
+      srv_expect.push_back({lk_id, 1'b1, CW_W'(0)});
     end
   end
 
@@ -370,7 +405,7 @@ module snd_sched_if_tb;
       if (srv_expect.size() == 0) begin
         fail("served codeword with no read served");
       end else begin
-        if ({srv_fill_id, fill_codeword} !== srv_expect[0]) begin
+        if ({srv_fill_id, srv_fill_held, fill_codeword} !== srv_expect[0]) begin
           fail($sformatf("served codeword for %h out of order", srv_fill_id));
         end
         void'(srv_expect.pop_front());
@@ -394,6 +429,7 @@ module snd_sched_if_tb;
     @(negedge clk);
     if (sch_rd_cmd_valid || sch_wr_cmd_valid) fail("command valid in reset");
     rd_taken.delete();
+    rd_taken_held.delete();
     wr_taken.delete();
     srv_expect.delete();
     rd_returns.delete();
@@ -402,8 +438,8 @@ module snd_sched_if_tb;
     wr_regrants.delete();
     rd_grant_pending = 0;
     wr_grant_pending = 0;
-    rd_held          = 0;
-    wr_held          = 0;
+    rd_in_hand       = 0;
+    wr_in_hand       = 0;
     @(posedge clk);
     #2 rst_n = 1'b1;
   endtask
@@ -509,8 +545,23 @@ module snd_sched_if_tb;
     if (served < 50) fail($sformatf("%0d reads served in 100 cycles of hits with no credit", served));
     rd_to_hit = 1'b0;
 
-    // Hits among misses, with credits scarce and returns in the way
-    hit_pct = 50;
+    // Held reads with no read credit and the cache off are served as zeros,
+    // and spend nothing
+    apply_reset();
+    cmds_before = rd_cmds;
+    hit_on      = 1'b0;
+    rd_to_held  = 1'b1;
+    rd_odds     = 100;
+    repeat (100) @(negedge clk);
+    if (rd_cmds != cmds_before) fail("read command sent for a held read");
+    if (held_served < 50) fail($sformatf("%0d held reads served in 100 cycles with no credit", held_served));
+    rd_to_held = 1'b0;
+    hit_on     = 1'b1;
+
+    // Hits and held reads among misses, with credits scarce and returns in
+    // the way
+    hit_pct  = 50;
+    held_pct = 20;
     for (int round = 0; round < 4; round++) begin
       apply_reset();
       slot_delay_max   = 2 + $urandom % 20;
@@ -525,9 +576,11 @@ module snd_sched_if_tb;
     wr_odds = 0;
     wait_quiet(2000);
     repeat (50) @(negedge clk);
-    hit_on  = 1'b0;
-    hit_pct = 0;
-    $display("%0d reads served by the cache, %0d served codewords returned, %0d lookups", served, srv_seen, lookups);
+    hit_on   = 1'b0;
+    hit_pct  = 0;
+    held_pct = 0;
+    $display("%0d reads served by the cache, %0d held reads, %0d served codewords returned, %0d lookups", served,
+             held_served, srv_seen, lookups);
     if (srv_seen < 500) fail($sformatf("only %0d served codewords", srv_seen));
 
     if (errors == 0 && fills_seen > 1000 && dones_seen > 1000) begin
