@@ -685,6 +685,14 @@ Interface Specification are listed below with their tests and cover points.
      - None. ``rand_mixed_wl`` fails unless each subchannel had exactly 128
        writes outstanding at once, and ``wp_table_full`` unless one of them
        had.
+   * - Lone read corrected on an unmarked device while no replay context
+       and no line buffer of its pipeline is free, its line held in its
+       reorder buffer slot, with requests that meet the line there and with
+       eight such lines at once (section 14)
+     - ``held_lone_ce``, ``held_lone_ce_persist``, ``held_lone_queue``,
+       ``held_lone_many``, ``held_rand_withheld``, ``held_rand_writes``
+     - None. The random rows print how often the case arose, as estimated
+       from the model, and fail below their set count.
 
 5 Design Review
 ===============
@@ -2707,3 +2715,197 @@ The following was not run or not reached:
   testbench, which follow the Interface Specification. That the real port,
   pipelines and response merge meet the same obligations is checked by the
   neighbour assertions of ``snd_admit_chk`` only in the top-level tests.
+
+14 Corrected Lone Reads Held for a Buffer
+=========================================
+
+The tests of this section build the case of the Interface Specification,
+section 9.3, in which the fill of a lone AXI read is corrected on an
+unmarked device while no replay context and no line buffer of its pipeline
+is free. The corrected line then waits in the read's reorder buffer slot
+until a buffer is given to it, and is written back from there without a
+second read. The tests are in ``dv/tb/tb_tests_held.svh`` and their rows in
+``dv/lists/top.list``.
+
+14.1 Set-up
+-----------
+
+Each directed test resets the engine with a read latency of 10 cycles, a
+write completion latency of 20 cycles, 64 read credits and one write credit
+per subchannel, and the reset values of MODE. WB_DELAY is written 0. One ADD
+to a line of pipeline 0 spends the write credit, and from then on the
+scheduler model grants no write credit until the test asks for it. 84 ADDs
+of size 3 and operand 1 to distinct absent lines of pipeline 0 follow, one
+per cycle. Their dirty lines take the four write-out slots, the four
+contexts and the 64 buffers of the pipeline, and the remaining ADDs wait at
+the atomic port. The test fails when every ADD is accepted, because the
+buffers might then not all be taken. The upstream presents only requesters
+whose admit bit is high, so that an atomic of another class reaches the
+tracker past the ADDs that wait.
+
+400 cycles after the first of the 84 ADDs, a lone read (ARLEN 0, ARSIZE 6,
+INCR) is sent to an absent line L of pipeline 0, whose DRAM copy has one
+failed symbol of device 8 in codeword 3. Its read command is in cycle r and
+its data in cycle r + 10, which the test checks. In cycle r + 110 a symbol
+of device 3 fails in codeword 6 of the DRAM copy, so that any further read
+of L decodes UE, and write credits are granted again. The reference model
+keeps the corrected line as the value of L, so a response that a second
+read of L changed is reported as a mismatch. The testbench counts the error
+events of every line and the cycles of the read commands of L.
+
+The scheduler model takes a persistent pattern per line
+(``persist_pattern``), which it adds to every read of the line whatever the
+engine writes to it, as a failed device would. The pattern must decode to
+the stored line.
+
+14.2 Tests
+----------
+
+The directed tests are listed below. Each also checks that every request
+gets exactly one response, as the reference model predicts it, and that
+the DRAM content equals the model at the end.
+
+.. list-table:: Tests of held lone reads
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``held_lone_ce``
+     - The set-up above, then a later read of L once L is written back
+     - The R beat OKAY, RUSER 0 and the corrected line, before cycle
+       r + 110. One read command and one event for L, CORRECTED on
+       device 8. One write command of L, whose codeword and the DRAM copy
+       after it decode CLEAN to the original line. The later read OKAY and
+       RUSER 0. CE_COUNT of device 8 at 1, the other counters of
+       subchannel 0 and UE_COUNT0 at 0, and one error log record, for L
+   * - ``held_lone_ce_persist``
+     - The same with the failed symbol of device 8 on every read of L, no
+       second failure and no later read
+     - The same up to the write-back, the line written back clean
+   * - ``held_lone_queue``
+     - The set-up, then, while L waits in its slot, an ADD from a requester
+       of class 1 to bytes 16 to 23 of L, a partial write of bytes 16 to 19
+       and a second read of L, each sent once the one before is accepted
+     - All three accepted before cycle r + 100. The ADD returns the
+       corrected word, and the second read and the write-back carry the
+       corrected line with the ADD and the write applied in that order. One
+       read command, one event and one record
+   * - ``held_lone_many``
+     - The set-up with eight lone reads three cycles apart, line i with a
+       failed symbol in codeword i of devices 0, 1, 2, 4, 5, 7, 8 and 9,
+       then four INCR bursts of 64 beats over 4 KB pages with RREADY high
+       in 30% of the cycles. A second device of each line fails before the
+       credits return, after the page reads or 3,000 cycles
+     - The R beats of the lone reads before the credits return. Per line
+       one read command, one event and one write-back of the corrected
+       line. CE_COUNT at 1 on each of the eight devices and eight records.
+       Every page beat answered, before or after the credits return
+
+14.3 Random rows
+----------------
+
+``rand_knobs`` takes two plusargs for these rows, listed below.
+
+.. list-table:: Plusargs of the held rows
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Plusarg
+     - Effect
+   * - ``+HOLD_WR=N``
+     - The write credits of both subchannels are withheld for N/2 to 3N/2
+       cycles at a time, with grants of 50 to 50 + N/4 cycles between them,
+       until every request is issued
+   * - ``+HELD_COUNT=N``
+     - The run counts the CORRECTED fills of residencies that held only
+       reads, and those among them that met a full pipeline, prints both,
+       and fails with fewer than N of the latter
+
+A full pipeline is not seen inside the engine, so the count estimates it.
+A fill is taken to meet one when at least 72 lines of its pipeline wait for
+a write-back, as many as its 64 buffers, 4 contexts and 4 write-out slots
+hold. A line waits when a write or a performed atomic of it was accepted
+after its last write command, or when a corrected fill of reads alone found
+room by the same count and no read command of the line followed, and no
+write of it is in flight. A line held in a slot that a write then meets is
+counted although it holds no buffer, and a line made dirty in another way is
+missed, so the figure is an indication and not a measurement. Up to 82
+waiting lines were counted in one pipeline.
+
+The rows are listed below. Both use 256 AXI IDs, so that a read waiting for
+a busy line holds back few others, and pools of 1,000 lines or more, so that
+few reads meet a line in the engine.
+
+.. list-table:: Random rows of held lone reads
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Row
+     - Traffic
+   * - ``held_rand_withheld``
+     - 3,000 requests over 3,000 lines and one hot line, 50% reads and 35%
+       writes, device errors on 25% of DRAM reads, write credits withheld
+       about 3,000 cycles at a time. At least 10 fills must meet a full
+       pipeline
+   * - ``held_rand_writes``
+     - 3,000 requests over 1,000 lines, 45% reads and 40% writes, half of
+       them full, device and bit errors on 15% of DRAM reads each, WB_DELAY
+       0, write credits withheld about 3,000 cycles at a time. At least 10
+       fills must meet a full pipeline
+
+14.4 Results
+------------
+
+``make test`` ran each of the six rows on its own, first on the engine
+before the held line was built and then on the revision that builds it. On
+the engine before it, the four directed tests failed as listed below, and
+the two random rows passed.
+
+.. list-table:: Held lone reads on the engine before the held line
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Outcome
+   * - ``held_lone_ce``
+     - A second read command of L in cycle r + 118, whose fill decoded UE
+       and gave a second event. L not written back, the later read answered
+       with RUSER 1, UE_COUNT0 at 2 and three records. FAIL
+   * - ``held_lone_ce_persist``
+     - A second read command in cycle r + 118 and a second CORRECTED event,
+       CE_COUNT of device 8 at 2, L written back once. FAIL
+   * - ``held_lone_queue``
+     - A second read command in cycle r + 118 with a UE fill. The ADD
+       answered POISON, the second read with RUSER 1, and L written back
+       poisoned. FAIL
+   * - ``held_lone_many``
+     - Each line read a second time after the credits returned, with a UE
+       fill and a second event, and none written back. UE_COUNT0 at 8 and
+       16 records. FAIL
+   * - ``held_rand_withheld``
+     - 420 corrected fills of reads alone, 24 of them at a full pipeline.
+       PASS
+   * - ``held_rand_writes``
+     - 516 corrected fills of reads alone, 17 of them at a full pipeline.
+       PASS
+
+On the revision with the held line all six rows passed. In the directed
+tests the lone read's R beat came 17 cycles after its read command and its
+line had one read command and one event. In ``held_lone_ce`` the line was
+written back 256 cycles after the credits returned, with 84 other dirty
+lines sharing the one write credit. In ``held_lone_many`` every page read
+was answered before the credits returned. ``held_rand_withheld`` counted 482 corrected
+fills of reads alone, 41 of them at a full pipeline, and
+``held_rand_writes`` 357 and 20.
+
+The following was not run or not reached:
+
+* ``make coverage`` was not run with these tests. The transition that
+  section 7 lists as reached by no test belongs to the engine before the
+  held line, and the coverage of the new one was not measured.
+* No test checks the cycle without an R beat when a held line is read from
+  its slot, a held line with the retained line cache enabled, or a reset
+  while a line is held.
+* The random rows were run at their list seeds only.

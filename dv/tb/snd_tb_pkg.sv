@@ -69,6 +69,7 @@ package snd_tb_pkg;
     int           force_err[bit [33:0]];
     int           transient_err[bit [33:0]];
     cw_t          force_pattern[bit [33:0]];
+    cw_t          persist_pattern[bit [33:0]];
     longint       due_at[bit [33:0]];
     int           err_device_only = -1;
 
@@ -250,6 +251,7 @@ package snd_tb_pkg;
         x8_line_once.delete(line);
         return read_x8_transient(line, stored, want, f, epoch_known);
       end
+      if (persist_pattern.exists(line)) return read_persist(line, stored, want);
       if (force_err.exists(line)) begin
         kind   = force_err[line];
         forced = 1;
@@ -354,6 +356,23 @@ package snd_tb_pkg;
       model.dram.corrupt[line] = 1;
       model.fault_on_read(line, raw);
       n_ue_injected++;
+      return bad;
+    endfunction
+
+    // A correctable pattern on every read of a line, as a failed device
+    // gives it, whatever the engine writes to the line
+    function cw_t read_persist(bit [33:0] line, cw_t stored, lval_t want);
+      cw_t   bad = stored ^ persist_pattern[line];
+      int    status;
+      lval_t raw = outcome(bad, ecc_x8, status);
+      if (raw != want || status == DEC_UE) begin
+        fail($sformatf("persistent pattern on line %h decodes %0d, not to the stored line", line,
+                       status));
+        return stored;
+      end
+      n_forced++;
+      note($sformatf("sub %0d line %h read through its persistent pattern, decodes %0d", sub, line,
+                     status));
       return bad;
     endfunction
 

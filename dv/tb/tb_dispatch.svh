@@ -222,5 +222,3 @@ endtask
 `include "tb_tests_yield.svh"
 `SND_TEST("yield_burst_8",       t_yield_burst(8, 40))
 `SND_TEST("yield_burst_16",      t_yield_burst(16, 30))
-
-`undef SND_TEST

@@ -369,6 +369,7 @@ task automatic t_rand_knobs();
   int pm_two = 0;
   int lat_min = 20;
   int lat_max = 160;
+  int hold_wr = 0;
   line_pool p;
   vec_mix(6);
   void'($value$plusargs("HOT=%d", hot));
@@ -384,6 +385,7 @@ task automatic t_rand_knobs();
   void'($value$plusargs("RD_LAT_MAX=%d", lat_max));
   void'($value$plusargs("PCT_FULL=%d", gen.pct_full));
   void'($value$plusargs("ID_MAX=%d", gen.id_max));
+  void'($value$plusargs("HOLD_WR=%d", hold_wr));
   foreach (sched[s]) begin
     sched[s].rd_lat_min = lat_min;
     sched[s].rd_lat_max = lat_max;
@@ -394,8 +396,11 @@ task automatic t_rand_knobs();
   p = mixed_pool(hot, many);
   set_backpressure(bp);
   set_errors(pm_bit, pm_dev, pm_two);
-  run_random(n_ops, p, pct_read, pct_write);
+  held_rand_start();
+  if (hold_wr > 0) held_rand_traffic(n_ops, p, pct_read, pct_write, hold_wr);
+  else run_random(n_ops, p, pct_read, pct_write);
   finish_test();
+  held_rand_report();
 endtask
 
 // ============================================================================

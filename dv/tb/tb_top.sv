@@ -720,4 +720,18 @@ module tb_top;
   `include "tb_gate_rtl.svh"
 `endif
 
+  // ==========================================================================
+  // Tests after every other block
+  // ==========================================================================
+
+  // Their initial blocks come last, because a block declared ahead of
+  // others changes the random streams of those after it
+  `include "tb_tests_held.svh"
+  `SND_TEST("held_lone_ce",         t_held_lone_ce(0))
+  `SND_TEST("held_lone_ce_persist", t_held_lone_ce(1))
+  `SND_TEST("held_lone_queue",      t_held_lone_queue())
+  `SND_TEST("held_lone_many",       t_held_lone_many())
+
+  `undef SND_TEST
+
 endmodule
