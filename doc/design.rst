@@ -550,39 +550,43 @@ pipeline zero-extends the tracker entry and the write-pending slot to that
 width, and elaboration stops where the entries or the write-pending slots do
 not fit in it.
 
-=================  =====  ===  ===============================================
-Signal             Width  Dir  Meaning
-=================  =====  ===  ===============================================
-``rd_valid``       1      in   Read command from the tracker
-``rd_ready``       1      out  Taken into the read command queue
-``rd_line``        33     in   Line address
-``rd_id``          7      in   Tracker entry (read ID)
-``rd_patrol``      1      in   The read comes from a patrol scrub request
-``lk_valid``       1      out  Head read to look up, not a patrol read
-``lk_line``        33     out  Line address of the head read
-``lk_id``          7      out  Tracker entry of the head read
-``lk_hit``         1      in   The cache holds the line
-``lk_hold``        1      in   A patrol fill is checked in the cache in this
-                               cycle, so no read is served
-``lk_take``        1      out  The head read is served by the cache
-``lk_lookup``      1      out  A non-patrol read leaves in this cycle, its
-                               lookup cycle
-``srv_codeword``   640    in   Codeword of the read served last cycle
-``wr_valid``       1      in   Write command from the encoder
-``wr_ready``       1      out  Taken into the write-out queue
-``wr_line``        33     in   Line address
-``wr_id``          7      in   Write-pending slot
-``wr_codeword``    640    in   Codeword
-``fill_valid``     1      out  Read data return, never held back
-``fill_id``        7      out  Tracker entry
-``fill_codeword``  640    out  Codeword of the return, else of the served
-                               codeword
-``srv_fill_valid`` 1      out  Served codeword into the decoder, in a cycle
-                               without a return
-``srv_fill_id``    7      out  Its tracker entry
-``done_valid``     1      out  Write completion, never held back
-``done_id``        7      out  Write-pending slot
-=================  =====  ===  ===============================================
+==================  =====  ===  ==============================================
+Signal              Width  Dir  Meaning
+==================  =====  ===  ==============================================
+``rd_valid``        1      in   Read command from the tracker
+``rd_ready``        1      out  Taken into the read command queue
+``rd_line``         33     in   Line address
+``rd_id``           7      in   Tracker entry (read ID)
+``rd_patrol``       1      in   The read comes from a patrol scrub request
+``rd_held``         1      in   The line is held in its reorder slot, so the
+                                read is served as a codeword of zeros
+``lk_valid``        1      out  Head read to look up, not a patrol or held
+                                read
+``lk_line``         33     out  Line address of the head read
+``lk_id``           7      out  Tracker entry of the head read
+``lk_hit``          1      in   The cache holds the line
+``lk_hold``         1      in   A patrol fill is checked in the cache in this
+                                cycle, so no read is served
+``lk_take``         1      out  The head read is served by the cache
+``lk_lookup``       1      out  A looked-up read leaves in this cycle, its
+                                lookup cycle
+``srv_codeword``    640    in   Codeword of the read served last cycle
+``wr_valid``        1      in   Write command from the encoder
+``wr_ready``        1      out  Taken into the write-out queue
+``wr_line``         33     in   Line address
+``wr_id``           7      in   Write-pending slot
+``wr_codeword``     640    in   Codeword
+``fill_valid``      1      out  Read data return, never held back
+``fill_id``         7      out  Tracker entry
+``fill_codeword``   640    out  Codeword of the return, else of the served
+                                codeword
+``srv_fill_valid``  1      out  Served codeword into the decoder, in a cycle
+                                without a return
+``srv_fill_id``     7      out  Its tracker entry
+``srv_fill_held``   1      out  The served codeword is that of a held read
+``done_valid``      1      out  Write completion, never held back
+``done_id``         7      out  Write-pending slot
+==================  =====  ===  ==============================================
 
 The tracker registers its read command a cycle ahead, so the command, with
 its line, ID and patrol flag, arrives from flops. A read command goes

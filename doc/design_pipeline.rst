@@ -59,7 +59,8 @@ Module                    Function
 The decoder, encoder, atomic ALU, FP adder, vector adder and scheduler
 interface are instantiated from their own units. ``snd_pipe`` also holds the
 register of the retain write ahead of the encoder (section 14.3) and the fill
-data select of a repaired patrol fill (section 14.4).
+data select of a repaired patrol fill (section 14.4) and of a line read back
+from its reorder slot (section 5.5).
 
 2. Accept interface
 ===================
@@ -425,8 +426,9 @@ S1, and the sum is dropped, so the line and its dirty flag are unchanged.
 
 Each entry holds a line address, a state, a buffer index, the queue head,
 tail and length, the context of a line in RUN, the reorder slot of a lone
-read, the write-pending slot of a line in WB_WAIT, a pending-read flag and a
-patrol flag. The states are listed below.
+read, the write-pending slot of a line in WB_WAIT, a pending-read flag, a
+patrol flag and a held flag, set while a corrected lone read's line waits in
+its reorder slot (section 5.5). The states are listed below.
 
 ===========  ==============================================================
 State        Meaning
@@ -439,7 +441,8 @@ RUN          Line in a context, or on its way into a reserved context
 IDLE         Dirty line in a buffer with an empty queue
 WB_WAIT      Ops queued behind a write of the line in the write-pending
              table, until that write completes
-REREAD       Needs a buffer and a fresh read
+REREAD       Needs a buffer and a fresh read, or with the held flag a
+             buffer and the line from its reorder slot
 ===========  ==============================================================
 
 The tracker alone writes entry state. Every event touches its own entry. An

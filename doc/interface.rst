@@ -1297,72 +1297,72 @@ Offset  Name            Access  Reset         Contents
 The fields are listed below. All other bits are reserved. The fields of
 LOG_DATA0 and LOG_DATA1 are in section 9.7.
 
-==============  ======  ============  ======  =================================
-Register        Bits    Field         Reset   Meaning
-==============  ======  ============  ======  =================================
-MODE            0       STRICT        0       0 folding, 1 strict (section
-                                              11.1)
-MODE            1       UE_ERROR      0       0 POISON mode, 1 ERROR mode (9.2)
-MODE            2       DEMAND_SCRUB  1       Write back lines corrected on an
-                                              unmarked device (9.3)
-MODE            3       ECC_X8        0       0 x4 devices, 1 x8 devices, both
-                                              subchannels (section 16)
-WB_DELAY        15:0    DELAY         64      Idle cycles before a dirty idle
-                                              line is written back (11.2)
-PATROL_CTRL     0       ENABLE        0       Patrol walk on (9.6)
-PATROL_IVL      23:0    IVL           4096    Cycles between scrub requests,
-                                              0 acting as 1
-PATROL_BASE_LO  31:0    BASE_LO       0       First channel line index of the
-                                              walk, bits 31:0
-PATROL_BASE_HI  1:0     BASE_HI       0       The same, bits 33:32
-PATROL_LIM_LO   31:0    LIMIT_LO      0       Last channel line index of the
-                                              walk, bits 31:0
-PATROL_LIM_HI   1:0     LIMIT_HI      0       The same, bits 33:32
-PATROL_POS_LO   31:0    POS_LO        0       Index of the next request, bits
-                                              31:0
-PATROL_POS_HI   1:0     POS_HI        0       Bits 33:32 of the index, as
-                                              taken by the last read of
-                                              PATROL_POS_LO
-PATROL_PASSES   31:0    PASSES        0       Wraps of the walk, saturating
-MARKn           3:0     DEVICE        0       Marked device, 0 to 9, a nibble
-                                              in x8 mode (16.3)
-MARKn           8       VALID         0       Mark in use. With DEVICE above 9
-                                              it is treated as no mark
-IRQ_STATUS      0       CE_THRESHOLD  0       A device counter reached
-                                              CE_THRESHOLD (9.8)
-IRQ_STATUS      1       UE            0       An uncorrectable error occurred
-IRQ_ENABLE      1:0     ENABLE        0       Enables of the two causes, bit
-                                              for bit
-CE_THRESHOLD    15:0    THRESHOLD     0xFFFF  Corrected errors of one device
-                                              that set CE_THRESHOLD
-RETAIN_CTRL     0       ENABLE        0       Retained line cache on (14.5)
-RETAIN_CTRL     15:8    MIN_OPS       2       Ops of a context turn that make
-                                              a residency hot (14.3)
-RETAIN_LOOKUPn  31:0    COUNT         0       Lookups, saturating (14.5)
-RETAIN_HITn     31:0    COUNT         0       Hits, saturating (14.5)
-ADMIT_CTRL      0       ENABLE        0       Admission limits on (17.1)
-ADMIT_CTRL      14:8    YIELD_OPS     64      Ops after which a context yields
-                                              to a waiting line, 0 acting as
-                                              1 (17.7)
-ADMIT_QUERY     7:0     REQUESTER     0       Requester to report
-ADMIT_QUERY     9:8     CLASS         0       Effective class of REQUESTER,
-                                              read only
-ADMIT_QUERY     26:16   COUNT         0       Outstanding atomics of
-                                              REQUESTER, read only
-ADMIT_LIMITn    10:0    REQ           2047    Per requester of class n (17.1)
-ADMIT_LIMITn    21:11   CLASS         2047    All requesters of class n
-ADMIT_LIMITn    29:22   LINES         255     Tracker entries of class n per
-                                              pipeline
-ADMIT_COUNTn    10:0    COUNT         0       Outstanding atomics of class n
-ADMIT_HELDn     31:0    CYCLES        0       Cycles in which the input
-                                              register held a request of
-                                              class n, saturating
-ADMIT_CLASSn    2i+1:2i CLASS_i       0       Class of requester 16n + i
-LOG_STATUS      4:0     COUNT         0       Records held, 0 to 16
-LOG_STATUS      31:16   OVERFLOW      0       Records lost, saturating
-CE_COUNT        15:0    COUNT         0       Events counted, saturating
-UE_COUNTn       15:0    COUNT         0       Events counted, saturating
-==============  ======  ============  ======  =================================
+==============  =======  ============  ======  =================================
+Register        Bits     Field         Reset   Meaning
+==============  =======  ============  ======  =================================
+MODE            0        STRICT        0       0 folding, 1 strict (section
+                                               11.1)
+MODE            1        UE_ERROR      0       0 POISON mode, 1 ERROR mode (9.2)
+MODE            2        DEMAND_SCRUB  1       Write back lines corrected on an
+                                               unmarked device (9.3)
+MODE            3        ECC_X8        0       0 x4 devices, 1 x8 devices, both
+                                               subchannels (section 16)
+WB_DELAY        15:0     DELAY         64      Idle cycles before a dirty idle
+                                               line is written back (11.2)
+PATROL_CTRL     0        ENABLE        0       Patrol walk on (9.6)
+PATROL_IVL      23:0     IVL           4096    Cycles between scrub requests,
+                                               0 acting as 1
+PATROL_BASE_LO  31:0     BASE_LO       0       First channel line index of the
+                                               walk, bits 31:0
+PATROL_BASE_HI  1:0      BASE_HI       0       The same, bits 33:32
+PATROL_LIM_LO   31:0     LIMIT_LO      0       Last channel line index of the
+                                               walk, bits 31:0
+PATROL_LIM_HI   1:0      LIMIT_HI      0       The same, bits 33:32
+PATROL_POS_LO   31:0     POS_LO        0       Index of the next request, bits
+                                               31:0
+PATROL_POS_HI   1:0      POS_HI        0       Bits 33:32 of the index, as
+                                               taken by the last read of
+                                               PATROL_POS_LO
+PATROL_PASSES   31:0     PASSES        0       Wraps of the walk, saturating
+MARKn           3:0      DEVICE        0       Marked device, 0 to 9, a nibble
+                                               in x8 mode (16.3)
+MARKn           8        VALID         0       Mark in use. With DEVICE above 9
+                                               it is treated as no mark
+IRQ_STATUS      0        CE_THRESHOLD  0       A device counter reached
+                                               CE_THRESHOLD (9.8)
+IRQ_STATUS      1        UE            0       An uncorrectable error occurred
+IRQ_ENABLE      1:0      ENABLE        0       Enables of the two causes, bit
+                                               for bit
+CE_THRESHOLD    15:0     THRESHOLD     0xFFFF  Corrected errors of one device
+                                               that set CE_THRESHOLD
+RETAIN_CTRL     0        ENABLE        0       Retained line cache on (14.5)
+RETAIN_CTRL     15:8     MIN_OPS       2       Ops of a context turn that make
+                                               a residency hot (14.3)
+RETAIN_LOOKUPn  31:0     COUNT         0       Lookups, saturating (14.5)
+RETAIN_HITn     31:0     COUNT         0       Hits, saturating (14.5)
+ADMIT_CTRL      0        ENABLE        0       Admission limits on (17.1)
+ADMIT_CTRL      14:8     YIELD_OPS     64      Ops after which a context yields
+                                               to a waiting line, 0 acting as
+                                               1 (17.7)
+ADMIT_QUERY     7:0      REQUESTER     0       Requester to report
+ADMIT_QUERY     9:8      CLASS         0       Effective class of REQUESTER,
+                                               read only
+ADMIT_QUERY     26:16    COUNT         0       Outstanding atomics of
+                                               REQUESTER, read only
+ADMIT_LIMITn    10:0     REQ           2047    Per requester of class n (17.1)
+ADMIT_LIMITn    21:11    CLASS         2047    All requesters of class n
+ADMIT_LIMITn    29:22    LINES         255     Tracker entries of class n per
+                                               pipeline
+ADMIT_COUNTn    10:0     COUNT         0       Outstanding atomics of class n
+ADMIT_HELDn     31:0     CYCLES        0       Cycles in which the input
+                                               register held a request of
+                                               class n, saturating
+ADMIT_CLASSn    2i+1:2i  CLASS_i       0       Class of requester 16n + i
+LOG_STATUS      4:0      COUNT         0       Records held, 0 to 16
+LOG_STATUS      31:16    OVERFLOW      0       Records lost, saturating
+CE_COUNT        15:0     COUNT         0       Events counted, saturating
+UE_COUNTn       15:0     COUNT         0       Events counted, saturating
+==============  =======  ============  ======  =================================
 
 A read of PATROL_POS_LO also takes bits 33:32 of the same index into
 PATROL_POS_HI, in the cycle of its setup phase. Software reads PATROL_POS_LO
@@ -1733,7 +1733,8 @@ slots             decision to the write
 Read credits      One per read in flight      credits / R
 Write credits     One per write in flight     credits / W
 Reorder buffer    Lone reads, acceptance to   80 / (R + 8) for lone reads
-                  R beat
+                  R beat, or until a held
+                  line moves on (9.3)
 ================  ==========================  ================================
 
 The line buffers set the limit. A buffer is held for R + 5 cycles, from the
