@@ -1091,3 +1091,56 @@ was built. Each has a test, and the first two were fixed.
      - ``pipe_lines_busy``, ``pipe_lines_idle`` (known issues),
        ``admit_rand_retain_strict`` in the coverage build.
      - Open
+
+13 Review of the Admission Revision
+===================================
+
+The findings below came from a review of the revision with the admission
+limits, by cases worked at the ports. The first changed the RTL and the
+second the constraints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 7 24 25 12
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - RV-1
+     - Write credits withheld while 84 ADDs to distinct lines of pipeline 0
+       hold its four contexts and 64 buffers with dirty lines. A lone read
+       of a line with one bad symbol on device 8 is answered with the
+       corrected data, finds neither a context nor a buffer and goes to
+       REREAD, dropping the corrected line. A second device of the line
+       fails before credits return, the re-read decodes UE and the line is
+       poisoned. With a persistent single error the correction is counted
+       and logged twice.
+     - high
+     - The corrected line stays in the read's reorder buffer slot, which
+       stays busy after the R beat, and enters a buffer from there when
+       the re-read gets one, with no read command and no second event
+       (Interface Specification, section 9.3).
+     - ``held_lone_ce``, ``held_lone_ce_persist``, ``held_lone_queue``,
+       ``held_lone_many``, ``held_rand_withheld``, ``held_rand_writes``,
+       ``pipe_held``, ``pipe_held_random``, ``axi_keep_contend``,
+       ``axi_keep_slow``, the proofs ``f_kept_not_reused``,
+       ``f_et_held_state``, ``f_et_held_read``, ``f_sif_held_no_cmd`` and
+       ``f_sif_held_no_lookup``.
+     - Passes. The four directed top-level tests failed on the revision
+       before the fix.
+   * - RV-2
+     - The minimum output delay was written as +20 ps for a 20 ps hold time
+       on the far side, which requires an output to hold for 0 ps instead
+       of 20 ps after the edge, and the minimum input delay of 50 ps is
+       above the fastest clock to output of an RVT register (32.2 ps).
+       Hold at every port was signed off up to 40 ps loose.
+     - medium
+     - Minimum input delay 32.2 ps, minimum output delay -20 ps, and the
+       layout report holds the worst input and output hold slack of each
+       corner, which ``make pnr`` requires (Synthesis and Timing document,
+       section 2).
+     - ``make pnr``
+     - Not yet run with these constraints (Known Issues document)

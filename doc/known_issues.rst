@@ -62,9 +62,12 @@ and Timing document, sections 4.2 and 5.
 
 The checks below have not been run, or cover less than the whole design.
 The layout and equivalence runs named were made on the RTL of release 1.3
-and have not been repeated on the RTL of this revision, which adds the
-requester admission limits (section 6.2). The gate-level runs were repeated
-on it.
+and of the first revision with the admission limits (section 6.2). The
+gate-level runs were made on the revision before the line held in its
+reorder slot (section 7). None of the three has been run on the RTL of
+this revision, and no layout has been run with the present minimum port
+delays or has written the port hold slacks that ``make pnr`` now requires
+(Synthesis and Timing, section 2).
 
 .. list-table::
    :header-rows: 1
@@ -747,3 +750,43 @@ not been run in the coverage build since.
        ``snd_regs.v`` holds 513 after its admission registers were moved to
        ``snd_regs_admit.v``. ``snd_hazard_tracker.v``, ``snd_entry_table.v``
        and ``snd_top.v`` are past the limit too and were not split.
+
+7 Lines Held in Reorder Slots
+=============================
+
+A corrected lone read that finds neither a context nor a buffer keeps its
+line in its reorder buffer slot (Interface Specification, section 9.3). The
+points below are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - State
+   * - Layout, equivalence and gate-level simulation
+     - Not run on this RTL (section 2). ``make pnr``, ``make equiv`` and
+       ``make gate`` are to be repeated on it with the present constraints.
+   * - Timing
+     - The read-back adds a select to the fill data beside that of a
+       repaired patrol fill, a zero mask on the served codeword and a term
+       in the R issue of each reorder buffer. Their timing is known only from
+       ``make synth`` of this revision, when it has run (Synthesis and
+       Timing document).
+   * - Cases without a test
+     - No test checks that a held line takes the next buffer ahead of new
+       misses, the one-cycle wait of an R beat in a read-back cycle at the
+       ports, a held line with the retained line cache on, or a reset while a
+       line is held. The AXI unit tests reach read-backs before and after the
+       R beat and reorder buffers full of kept slots.
+   * - Reorder slots held
+     - A held line keeps its slot until its pipeline gives it a buffer, so
+       with write credits withheld up to 80 held lines can hold every slot
+       of a pipeline and stop its AXI reads until credits return. The AR
+       rate of ``meas_axi_ports`` is measured with no held line.
+   * - Proofs
+     - The AXI proof of the kept slot is bounded (10 cycles, 2 slots). The
+       equivalence proofs of mutants M22, M47 and M54 and of the class-count
+       miters were not run again after the entry table gained the held flag
+       and the served slot lookup.
+

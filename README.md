@@ -17,9 +17,13 @@ admit vector tells the upstream which requesters can send without waiting.
 Each pipeline keeps one atomic intake per class, so a class that waits for
 a resource no longer holds the others back, and a line waiting READY for a
 context keeps its place until it is loaded. One of the four victim figures
-of the feature is missed after two attempts. The layout and equivalence
-runs were made on the first revision of the feature and not on this one,
-so it is not tagged (Known issues).
+of the feature is missed after two attempts. A lone read whose corrected
+line finds no free context or buffer now keeps the line in its reorder
+slot until a buffer is free, where it used to read the line again and
+could lose the correction. The minimum port delays of the constraints now
+follow their stated basis. The layout and equivalence runs were made on the
+first revision of the feature and not on this one, so it is not tagged
+(Known issues).
 
 Release 1.3 is tagged `v1.3`. It adds an ECC mode for x8 RDIMMs to
 release 1.2: with `MODE.ECC_X8` set, the same codewords are decoded for
@@ -111,6 +115,8 @@ the estimate of synthesis, and named the tracker's signals in whole words.
   (`YIELD_OPS`, smallest value 1).
 - Poisoned lines returned with RUSER set or answered with SLVERR, by mode.
 - Demand scrub, and patrol scrub with a programmable interval and range.
+  A corrected line is written back once, also when it arrives for a lone
+  read while every context and buffer is held.
 - Error log with per-device counters, a 16-entry record FIFO, a threshold
   interrupt, and an APB register file. A corrected event is counted only
   under the ECC mode it was decoded in. `sw/snd_regs.h` is the register header.
@@ -369,9 +375,14 @@ The Known Issues document in `doc/` holds, in short:
   no longer see a line wait for a context, which their own checks require,
   now that the READY candidate is held until it is loaded;
 - `make pnr` and `make equiv` passed on the first revision of the admission
-  limits and were not repeated on this one, the proof of the admission unit
-  holds at 4 requesters only, and three mutants of its lines are proved at
-  reduced size only;
+  limits and `make gate` on the revision before the held line below, and
+  none of them has been repeated on this RTL or with the present minimum
+  port delays, the proof of the admission unit holds at 4 requesters only,
+  and three mutants of its lines are proved at reduced size only;
+- a corrected lone read that finds no free context or buffer keeps its line
+  in its reorder slot until a buffer is free; its timing is known only from
+  synthesis, and a held line with the retained line cache on, a reset while
+  a line is held and the R-beat wait of a read-back cycle have no test;
 - the upstream that follows `amo_req_admit` runs as a process of its own in
   the top-level testbench, so the top-level random streams differ from
   those of release 1.3;
