@@ -328,6 +328,18 @@ the default of the folder, which runs with the cache off, and were given
 run. The table was committed before any of the rows ran, and now holds 86
 rows, 47 control and 39 data.
 
+M66 left the table when the scheduler interface's read leave was rewritten
+for the read of a line held in its reorder slot (section 5). The twelfth
+draw, on that change, took its lines from the diff of the change with
+``--lines`` and seed ``held12``: three control and three data rows of 34
+candidates, M91 to M96, on the tracker, the entry table and the pipeline.
+M91 and M92 were given ``pipe_held_random``, the pipe test that holds lines,
+before any run, and the other four keep ``pipe_random_1``. The table was
+committed before any of the rows ran and now holds 91 rows, 49 control and
+42 data. ``make mutants MUTANTS='M91 M92 M93 M94 M95 M96' JOBS=1`` printed
+``mutants: 6 killed, 0 proved equivalent, 0 waived, 0 open, 0 failed
+(none), 0 not yet run, 67 s`` and exited 0.
+
 ``snd_regs_admit.v`` joined ``dv/mutants/enabled.txt`` after that run,
 because its unit tests (``regs_apb``, ``regs_apb_s3`` and ``regs_apb_s4``)
 pass, so M90 runs in ``make mutants`` with the default list.
@@ -916,6 +928,42 @@ numbers, contexts and notes.
      - ``rdata = {APB_DATA_W{1'b0}};``
      - ``rdata = {APB_DATA_W{1'b1}};``
      - ``regs_apb``
+     - killed
+   * - M91
+     - ``pipe/snd_hazard_tracker.v``
+     - ``assign rob_keep = tk_alloc_lone_want && !tk_alloc_lone_ok;``
+     - ``assign rob_keep = tk_alloc_lone_want || !tk_alloc_lone_ok;``
+     - ``pipe_held_random``
+     - killed
+   * - M92
+     - ``pipe/snd_entry_table.v``
+     - ``wire et_hold = dec_valid && !to_ctx_s3 && lone_s3 && !lone_load && !lone_save && lone_want;``
+     - ``wire et_hold = dec_valid || !to_ctx_s3 && lone_s3 && !lone_load && !lone_save && lone_want;``
+     - ``pipe_held_random``
+     - killed
+   * - M93
+     - ``pipe/snd_pipe.v``
+     - ``assign fill_data = ({LINE_W{trk_repair_valid}} & retain_held_line) | ...``
+     - ``assign fill_data = ({LINE_W{trk_repair_valid}} | retain_held_line) | ...``
+     - ``pipe_random_1``
+     - killed
+   * - M94
+     - ``pipe/snd_entry_table.v``
+     - ``ent_held_q <= {ENTRIES{1'b0}};``
+     - ``ent_held_q <= {ENTRIES{1'b1}};``
+     - ``pipe_random_1``
+     - killed
+   * - M95
+     - ``pipe/snd_entry_table.v``
+     - ``ent_held_q[e] <= 1'b0;``
+     - ``ent_held_q[e] <= 1'b1;``
+     - ``pipe_random_1``
+     - killed
+   * - M96
+     - ``pipe/snd_pipe.v``
+     - ``rob_keep_q  <= 1'b0;``
+     - ``rob_keep_q  <= 1'b1;``
+     - ``pipe_random_1``
      - killed
 
 Of the 38 rows of the first three draws, 36 were killed by their test and 2
