@@ -784,6 +784,12 @@ points below are open.
        with write credits withheld up to 80 held lines can hold every slot
        of a pipeline and stop its AXI reads until credits return. The AR
        rate of ``meas_axi_ports`` is measured with no held line.
+   * - ``held_rand_writes`` in the coverage build
+     - At its list seed the coverage build's random stream gave 9 corrected
+       fills of read-only residencies at a pipeline with 72 or more dirty
+       lines waiting, against the 10 that the row asks of its own stimulus,
+       so it fails there and is listed in ``dv/coverage/known_failures.txt``.
+       No other check failed. It passes in the simulator with 20.
    * - Proofs
      - The AXI proof of the kept slot is bounded (10 cycles, 2 slots). The
        equivalence proofs of mutants M22, M47 and M54 and of the class-count

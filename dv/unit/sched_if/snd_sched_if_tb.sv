@@ -221,12 +221,6 @@ module snd_sched_if_tb;
   always @(posedge clk) begin
     rd_took <= rst_n && rd_valid && rd_ready;
     wr_took <= rst_n && wr_valid && wr_ready;
-    if (rst_n && rd_valid && rd_ready) begin
-      rd_taken.push_back({rd_line, rd_id});
-      rd_taken_held.push_back(rd_held);
-      rd_accepted++;
-      rd_accept_cycle = cycle;
-    end
     if (rst_n && wr_valid && wr_ready) begin
       wr_taken.push_back({wr_line, wr_id, wr_codeword});
       wr_accepted++;
@@ -319,9 +313,18 @@ module snd_sched_if_tb;
   logic [ID_W+CW_W:0] srv_expect[$];
   int held_served = 0;
 
-  // Commands seen at the scheduler, then reads served. A command shows one
-  // cycle after it leaves the queue, so it is matched first.
+  // Reads taken, then commands seen at the scheduler, then reads served. A
+  // read taken in this cycle can be served in it, so it is queued first in
+  // the same process, whatever order the simulator runs processes in. A
+  // command shows one cycle after it leaves the queue, so it is matched
+  // before the reads served.
   always @(posedge clk) begin
+    if (rst_n && rd_valid && rd_ready) begin
+      rd_taken.push_back({rd_line, rd_id});
+      rd_taken_held.push_back(rd_held);
+      rd_accepted++;
+      rd_accept_cycle = cycle;
+    end
     if (rst_n && sch_rd_cmd_valid) begin
       rd_cmds++;
       rd_last_cmd_cycle = cycle;
