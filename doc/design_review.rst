@@ -1142,5 +1142,7 @@ second the constraints.
        layout report holds the worst input and output hold slack of each
        corner, which ``make pnr`` requires (Synthesis and Timing document,
        section 2).
-     - ``make pnr``
-     - Not yet run with these constraints (Known Issues document)
+     - ``make pnr`` on this revision, whose report holds the port hold
+       slacks of both corners
+     - Passes. Port hold slack 46.8 ps and 64.5 ps at WC, 22.8 ps and
+       14.4 ps at BC (inputs, outputs)

@@ -21,9 +21,9 @@ of the feature is missed after two attempts. A lone read whose corrected
 line finds no free context or buffer now keeps the line in its reorder
 slot until a buffer is free, where it used to read the line again and
 could lose the correction. The minimum port delays of the constraints now
-follow their stated basis. The layout and equivalence runs were made on the
-first revision of the feature and not on this one, so it is not tagged
-(Known issues).
+follow their stated basis, and the layout, equivalence and gate-level runs
+were repeated on this RTL with them. Open points are in the Known Issues
+document.
 
 Release 1.3 is tagged `v1.3`. It adds an ECC mode for x8 RDIMMs to
 release 1.2: with `MODE.ECC_X8` set, the same codewords are decoded for
@@ -255,44 +255,44 @@ whose rows run, and was killed with the file added for its run.
 
 Every unit meets 320 MHz at the ASAP7 slow corner on its own in synthesis
 (`make synth-units`). The whole engine at full size, with the admission
-limits, meets 320 MHz with 5 ps to spare by the estimate of synthesis
-(`make synth`), 756,389 cells. The margin is below the 20 ps to 25 ps by
+limits and the held line, meets 320 MHz with 10 ps to spare by the
+estimate of synthesis (`make synth`), 766,424 cells. The margin is below the 20 ps to 25 ps by
 which the estimate has moved between runs of equal logic (Known issues). Figures and paths are in the Synthesis and Timing document
 in `syn/`.
 
 ## Layout
 
-The whole engine has 756,389 cells after synthesis, more than ten times the
+The whole engine has 766,424 cells after synthesis, more than ten times the
 40,000 cells up to which a block is laid out whole, so `make pnr` lays it out
 at reduced sizes: 32 tracker entries, 32 line buffers, 64 pool slots,
 16 store entries (12 of them for vector ops), 16 reorder slots and 32
 write-pending slots per pipeline. Every unit and every datapath is kept, the
 retained line caches at their full 16 lines and the vector adders at their
 16 lanes. The table gives the runs of `make pnr` on the first revision
-with the admission limits (commit 08547b3) and on the RTL of release 1.3
-(commit 1f3d1a4), at 320 MHz, with slacks in picoseconds after routing and
-extraction. Neither was repeated on the RTL of this revision, which adds
-the hot rule of the contexts, the held READY candidate and the split of
-two units to the first.
+of this revision (commit 739d380), on the first revision with the
+admission limits (commit 08547b3) and on the RTL of release 1.3 (commit
+1f3d1a4), at 320 MHz, with slacks in picoseconds after routing and
+extraction.
 
 | Run | Cells | Core area | Utilization | WC setup | WC hold | BC setup | BC hold | Slew and load over limit | Unrouted nets | Router DRC |
 |---|---|---|---|---|---|---|---|---|---|---|
+| `make pnr`, 739d380 | 565,884 (136 macros) | 217,754 um2 | 42.5% | 522.6 | 38.9 | 1,340.0 | 12.2 | 0 | 0 | 0 |
 | `make pnr`, 08547b3 | 557,982 (136 macros) | 216,270 um2 | 42.4% | 375.9 | 37.5 | 1,298.2 | 9.7 | 0 | 0 | 0 |
 | `make pnr`, release 1.3 | 433,528 (136 macros) | 175,391 um2 | 42.6% | 222.1 | 46.0 | 1,255.9 | 11.9 | 0 | 0 | 0 |
 
-Both runs passed every criterion that `make pnr` had then (Synthesis and
-Timing document, section 6): every net routed with no router DRC violation,
-setup and hold met at the slow (WC) and fast (BC) corners, with minimum and
-maximum delays on every port, and no pin above the slew or capacitance
-limit of the libraries at either corner, where the worst slew is 31.31 ps
-and 8.67 ps inside the limit. They took about 90 and 21 minutes on 4 cores.
-Their minimum port delays were 50 ps at the inputs and 20 ps at the
-outputs, looser for hold than the present ones (Synthesis and Timing
-document, section 2), and `make pnr` now also requires the hold slack of
-the ports at each corner in its report. Neither run has been repeated with
-these.
+The run of this revision passed every criterion of `make pnr` (Synthesis
+and Timing document, section 6): every net routed with no router DRC
+violation, setup and hold met at the slow (WC) and fast (BC) corners, with
+minimum and maximum delays on every port, the hold slack of the ports at
+least 46.8 ps (inputs) and 64.5 ps (outputs) at WC and 22.8 ps and 14.4 ps
+at BC, and no pin above the slew or capacitance limit of the libraries at
+either corner. Its layout step took about 25 minutes with 4 threads on a
+machine of 2 cores. The two earlier runs passed every criterion that
+`make pnr` had then, with minimum port delays of 50 ps at the inputs and
+20 ps at the outputs, looser for hold than the present ones (Synthesis and
+Timing document, section 2), and no report of the port hold slacks.
 
-`make equiv` proved the routed netlists of both layouts, and their
+`make equiv` proved the routed netlists of the three layouts, and their
 synthesized netlists, equal to their RTL at the same sizes, and each routed
 netlist equal to its synthesized one. `make gate` ran nine tests on the
 full-size netlist of synthesis of this revision from an unknown state,
@@ -374,19 +374,16 @@ The Known Issues document in `doc/` holds, in short:
 - three READY tests (`ready_fair`, `ready_fair_ri`, `ready_class_fair`)
   no longer see a line wait for a context, which their own checks require,
   now that the READY candidate is held until it is loaded;
-- `make pnr` and `make equiv` passed on the first revision of the admission
-  limits and `make gate` on the revision before the held line below, and
-  none of them has been repeated on this RTL or with the present minimum
-  port delays, the proof of the admission unit holds at 4 requesters only,
-  and three mutants of its lines are proved at reduced size only;
-- a corrected lone read that finds no free context or buffer keeps its line
-  in its reorder slot until a buffer is free; its timing is known only from
-  synthesis, and a held line with the retained line cache on, a reset while
-  a line is held and the R-beat wait of a read-back cycle have no test;
+- the proof of the admission unit holds at 4 requesters only, and three
+  mutants of its lines are proved at reduced size only;
+- a held line with the retained line cache on, a reset while a line is held
+  and the R-beat wait of a read-back cycle have no test, and `held_rand_writes`
+  misses its own count of full pipelines in the coverage build's random
+  stream;
 - the upstream that follows `amo_req_admit` runs as a process of its own in
   the top-level testbench, so the top-level random streams differ from
   those of release 1.3;
-- the whole engine meets 320 MHz by the estimate of synthesis with 5 ps to
+- the whole engine meets 320 MHz by the estimate of synthesis with 10 ps to
   spare, where the estimate has moved 20 ps to 25 ps between runs of equal
   logic;
 - the vector reduce ops hold a line 130 cycles from allocation to encoder
