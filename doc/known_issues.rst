@@ -16,8 +16,9 @@ and 6, which run and do not count. The issues below are open.
 
 One figure of the vector reduce ops and one of the admission limits are
 missed (below and section 6.1). The whole engine
-with the admission limits meets 320 MHz at the ASAP7 slow corner with
-5 ps to spare by the estimate of synthesis (``make synth``). The estimate
+with the admission limits and the held line meets 320 MHz at the ASAP7
+slow corner with 10 ps to spare by the estimate of synthesis (``make
+synth``). The estimate
 of one path has moved by 20 ps to 25 ps between runs of equal logic, so a
 change elsewhere in the engine can make it miss. Release 1.2 met it with
 88 ps, and the run before its last change of the RTL missed it by 88 ps. The runs of
@@ -32,10 +33,11 @@ and Timing document, sections 4.2 and 5.
      - State
    * - 320 MHz for the whole engine at full size, by the estimate of
        synthesis at the ASAP7 slow corner
-     - Met with 5 ps to spare (``make synth`` on this revision, 756,389
-       cells), on a path from the source grant of pipeline 0 into the bank
-       pick of its buffer control. The first revision with the admission
-       limits met it with 6 ps and release 1.3 with 5 ps,
+     - Met with 10 ps to spare (``make synth`` on this revision, 766,424
+       cells), on a path from the count of the read command queue of
+       pipeline 1 into the read command register of its entry table. The
+       revision before the held line met it with 5 ps, the first revision
+       with the admission limits with 6 ps and release 1.3 with 5 ps,
        release 1.2 with 88 ps, and release 1.0 missed by 26 ps on the read
        pick.
    * - Each line buffer held at most 128 cycles from allocation to encoder
@@ -61,13 +63,9 @@ and Timing document, sections 4.2 and 5.
 ==============================
 
 The checks below have not been run, or cover less than the whole design.
-The layout and equivalence runs named were made on the RTL of release 1.3
-and of the first revision with the admission limits (section 6.2). The
-gate-level runs were made on the revision before the line held in its
-reorder slot (section 7). None of the three has been run on the RTL of
-this revision, and no layout has been run with the present minimum port
-delays or has written the port hold slacks that ``make pnr`` now requires
-(Synthesis and Timing, section 2).
+The layout, equivalence and gate-level runs named were made on the RTL of
+this revision, with the minimum port delays of the Synthesis and Timing
+document, section 2.
 
 .. list-table::
    :header-rows: 1
@@ -80,29 +78,30 @@ delays or has written the port hold slacks that ``make pnr`` now requires
        entries, 32 buffers, 64 pool slots, 16 store entries of which
        vector ops may hold 12, 16 reorder slots, 32 write-pending slots,
        16-line retained line caches, 16-lane vector adders), not at full
-       size. Its run on release 1.3 passed: every net routed, no router
-       DRC violation, setup and hold met at WC and BC, with 222.1 ps and
-       46.0 ps at WC, and no pin above the slew or capacitance limit at
-       either corner (Synthesis and Timing, section 6.4).
+       size. Its run on this revision passed: every net routed, no router
+       DRC violation, setup and hold met at WC and BC, with 522.6 ps and
+       38.9 ps at WC, port hold slacks of 14.4 ps or more, and no pin above
+       the slew or capacitance limit at either corner (Synthesis and
+       Timing, section 6.4).
    * - Slew in the layout
-     - The worst slew of that run at WC is 8.67 ps inside the 320 ps limit,
-       on a buffer of the timing repair. The reports of release 1.2's run,
-       which had 2 pins above the limit, were not kept, so which step put
-       them there is not known. Antenna violations are not counted by
-       ``make pnr``. The antenna logs of the router's global and detailed
-       routing hold no entry in that run.
+     - The worst slew of that run at WC is 59.05 ps inside the 320 ps
+       limit. The reports of release 1.2's run, which had 2 pins above the
+       limit, were not kept, so which step put them there is not known.
+       Antenna violations are not counted by ``make pnr``, and the antenna
+       logs of this run were not read.
    * - Equivalence of the routed netlist
-     - ``make equiv`` proved the routed netlist (in 1,995 s) and the
-       synthesized netlist (in 566 s) of the reduced engine of release
-       1.3 equal to the RTL at the same sizes, and the routed netlist
-       equal to the synthesized one register by register (in 18 s). The
+     - ``make equiv`` proved the routed netlist (in 1,147 s) and the
+       synthesized netlist (in 656 s) of the reduced engine of this
+       revision equal to the RTL at the same sizes, and the routed netlist
+       equal to the synthesized one register by register (in 19 s). The
        engine at full size, power connections and timing are not covered
        (Synthesis and Timing, section 7).
    * - Gate-level simulation
      - ``make gate`` passed all 9 tests of the gate list on the
-       756,389-cell netlist of this revision, ``gate_admit`` with the
-       admission limits on among them. Release 1.3 passed the other 8 on its
-       643,124-cell netlist: reset from an unknown state
+       766,424-cell netlist of this revision, ``gate_admit`` with the
+       admission limits on among them. No gate-level test builds a held
+       line. Release 1.3 passed the other 8 on its 643,124-cell netlist:
+       reset from an unknown state
        with idle and with unknown payload inputs, ``rand_mixed``,
        ``err_correctable`` and ``reset_mid`` of the top-level list,
        ``vec_smoke`` and a shortened ``vec_rand_shared`` of the vector
@@ -638,28 +637,26 @@ not been run in the coverage build since.
    * - Check
      - State
    * - Layout and equivalence
-     - ``make pnr`` passed on commit 08547b3, the first revision with the
-       admission limits, and ``make equiv`` proved its routed and
-       synthesized netlists equal to that RTL (Synthesis and Timing
-       document, sections 6.4 and 7.1). The RTL of this revision differs
-       from it in the hot rule of the contexts, the READY candidate held
-       until it is loaded, and the register file and line pipeline split
-       into more units. Neither run was repeated on this RTL, so release
-       1.4 is not tagged.
+     - ``make pnr``, ``make equiv`` and ``make gate`` passed on the RTL of
+       this revision (section 2, and Synthesis and Timing document,
+       sections 6.4 and 7.1). Release 1.4 is not tagged.
    * - CI of this revision
-     - The last full ``.ci/run`` ran on a clean clone of commit ccdd70a.
-       ``make lint``, ``make test`` (577 passed, 0 failed, 17 known issues),
-       ``make ecc-sweep`` and ``make elab`` passed. ``make coverage`` failed:
-       the coverage build of ``tb_top`` stopped on an internal error of its
-       compiler at a loop of ``tb_tests_ready.svh``, so the 391 top-level
-       rows failed there, although line (99.8%) and branch (99.7%) coverage
-       of the rest met 90%. The loop was rewritten afterwards, and the three
-       READY tests that use it print the same figures in the simulator. The
-       coverage build was not run again, and a check of the rewritten file
-       by the coverage build's compiler did not finish in 420 s. ``make
-       formal`` (117 of 117 in 19 tasks) and ``make mutants`` (75 killed, 9
-       proved equivalent, 2 waived, 0 open, exit 0) passed on the same
-       commit outside CI.
+     - ``.ci/run`` ran on a clean clone of commit 739d380, with an empty
+       HOME and CI set. ``make lint``, ``make test`` (588 passed, 0 failed,
+       16 known issues), ``make ecc-sweep``, ``make elab``, ``make formal``
+       (126 of 126 in 19 tasks) and ``make mutants`` (74 killed, 9 proved
+       equivalent, 2 waived, 0 open, exit 0) passed. ``make coverage``
+       reached 99.9% of lines and 99.8% of branches and all 163 cover
+       points of the plan, and failed on four rows of the coverage build:
+       ``sched_if_credits``, ``sched_if_credits_s2`` and
+       ``sched_if_random_init``, whose testbench queued a read taken in a
+       process that Verilator ran after the check of a read served in the
+       same cycle, and ``held_rand_writes`` (section 7). The testbench was
+       mended and the three rows pass in both builds, and
+       ``held_rand_writes`` is listed in ``dv/coverage/known_failures.txt``.
+       ``make coverage`` then ran again on a clean clone of commit 87a12d6
+       and exited 0: 604 tests of 22 testbenches, 99.9% of lines, 99.8% of
+       branches, and the cycle stamps of both builds equal.
    * - Proof of the admission unit
      - ``dv/formal/snd_admit.sby`` proves its 13 properties and 4
        strengthening invariants for every reachable state, by k-induction
@@ -765,14 +762,13 @@ points below are open.
    * - Point
      - State
    * - Layout, equivalence and gate-level simulation
-     - Not run on this RTL (section 2). ``make pnr``, ``make equiv`` and
-       ``make gate`` are to be repeated on it with the present constraints.
+     - Run on this RTL (section 2). No gate-level test builds a held line.
    * - Timing
      - The read-back adds a select to the fill data beside that of a
        repaired patrol fill, a zero mask on the served codeword and a term
-       in the R issue of each reorder buffer. Their timing is known only from
-       ``make synth`` of this revision, when it has run (Synthesis and
-       Timing document).
+       in the R issue of each reorder buffer. ``make synth`` of this
+       revision meets 320 MHz with 10 ps by its estimate, with none of them
+       on its latest path.
    * - Cases without a test
      - No test checks that a held line takes the next buffer ahead of new
        misses, the one-cycle wait of an R beat in a read-back cycle at the
@@ -792,7 +788,8 @@ points below are open.
        No other check failed. It passes in the simulator with 20.
    * - Proofs
      - The AXI proof of the kept slot is bounded (10 cycles, 2 slots). The
-       equivalence proofs of mutants M22, M47 and M54 and of the class-count
-       miters were not run again after the entry table gained the held flag
-       and the served slot lookup.
+       equivalence proofs of the mutants (M19, M22, M47, M54, M62, M80,
+       M81, M84 and M86) passed again on this RTL in ``make mutants`` of the
+       CI run (section 6.2), with the new inputs of the entry table left
+       unconnected in their miters, where they are not read.
 
